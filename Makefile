@@ -1,0 +1,33 @@
+# Baffin-PSW build targets
+
+SHELL := /bin/bash
+BUILD ?= build
+export TMPDIR ?= /tmp
+
+.PHONY: all lint elab test mutants model synth pnr clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh $(BUILD)/elab
+
+test:
+	python3 scripts/run_tests.py --out $(BUILD)/sim
+
+mutants:
+	python3 scripts/mutants.py run --out $(BUILD)/mutants
+
+model:
+	model/run.sh $(BUILD)/model
+
+synth:
+	syn/run.sh synth $(BUILD)/syn
+
+pnr:
+	syn/run.sh pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,342 @@
+// Baffin-PSW shared types
+
+package bpsw_pkg;
+
+  // Geometry
+  // Widths are sized for the full switch. Reduced builds (PORTS_PER_LEAF = 2,
+  // NUM_PLANES = 2) keep the same field widths and leave the upper codes unused.
+  localparam int NUM_LEAVES = 4;
+  localparam int MAX_PORTS_PER_LEAF = 8;
+  localparam int MAX_PORTS = NUM_LEAVES * MAX_PORTS_PER_LEAF;
+  localparam int MAX_PLANES = 8;
+  localparam int PORT_W = $clog2(MAX_PORTS);
+  localparam int LEAF_W = $clog2(NUM_LEAVES);
+  localparam int LOCAL_W = $clog2(MAX_PORTS_PER_LEAF);
+  localparam int PLANE_W = $clog2(MAX_PLANES);
+
+  // Virtual channels and classes
+  localparam int NUM_VCS = 2;
+  localparam int NUM_CLASSES = 3;
+  localparam int NUM_IVCS = NUM_VCS * NUM_CLASSES;
+  localparam int IVC_W = $clog2(NUM_IVCS);
+  localparam int NUM_TCS = 8;
+
+  typedef enum logic [1:0] {
+    CLS_P   = 2'd0,
+    CLS_NP  = 2'd1,
+    CLS_CPL = 2'd2
+  } cls_e;
+
+  // Internal VC: egress VC times class, index = vc * NUM_CLASSES + cls
+  typedef struct packed {
+    logic vc;
+    cls_e cls;
+  } ivc_t;
+
+  // Cells
+  localparam int CELL_W = 256;
+  localparam int CELL_BYTES = CELL_W / 8;
+  localparam int CELL_DWS = CELL_W / 32;
+  localparam int DW_CNT_W = 4;
+  localparam int HDR_W = 128;
+  localparam int MAX_TLP_CELLS = 17;
+  localparam int CELL_CNT_W = $clog2(MAX_TLP_CELLS + 1);
+
+  // Packet buffer
+  localparam int NUM_BANKS = 32;
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int BANK_ROWS = 128;
+  localparam int ROW_W = $clog2(BANK_ROWS);
+  localparam int LEAF_CELLS = NUM_BANKS * BANK_ROWS;
+  localparam int CELL_ADDR_W = BANK_W + ROW_W;
+  localparam int BUF_OCC_W = $clog2(LEAF_CELLS + 1);
+  localparam int BUF_RD_LAT = 1;
+  localparam int BUF_HEAD_LAT = 1;
+
+  // Per-port reservation
+  localparam int PORT_RES_CELLS = 509;
+  localparam int PORT_RES_DESCS = 66;
+  localparam int INJ_RES_CELLS = 2;
+  localparam int INJ_RES_DESCS = 2;
+  localparam int PORT_DESCS = PORT_RES_DESCS + INJ_RES_DESCS;
+  localparam int DESC_IDX_W = $clog2(PORT_DESCS);
+  localparam int AHEAD_W = $clog2(PORT_DESCS + 1);
+  localparam int SEQ_W = 8;
+  localparam int SCHED_WINDOW = 8;
+
+  // Flow table
+  localparam int FLOW_ENTRIES = 128;
+  localparam int FLOW_IDX_W = $clog2(FLOW_ENTRIES);
+
+  // Fabric
+  localparam int TX_LANES = 2;
+  localparam int FAB_BUF_CELLS = 10;
+  localparam int FAB_VC_MAX = 5;
+  localparam int FAB_CRD_W = $clog2(FAB_BUF_CELLS + 1);
+  localparam int TX_LANE_CRD_INIT = 4;
+  localparam int LEAF_OUT_W = $clog2(MAX_PORTS_PER_LEAF + MAX_PLANES);
+
+  // Egress staging
+  localparam int STG_CELLS = 64;
+  localparam int STG_ADDR_W = $clog2(STG_CELLS);
+  localparam int TX_FRONT_CELLS = 4;
+
+  // Link flow control, PCIe units: one header, 16 data bytes
+  localparam int FC_HDR_W = 8;
+  localparam int FC_DATA_W = 12;
+
+  // Max Payload Size encoding (Device Control bits 7:5)
+  localparam logic [2:0] MPS_128 = 3'd0;
+  localparam logic [2:0] MPS_256 = 3'd1;
+  localparam logic [2:0] MPS_512 = 3'd2;
+
+  // TLP header, DW0 (bit numbers as in the PCIe header diagrams)
+  typedef enum logic [2:0] {
+    FMT_3DW      = 3'b000,
+    FMT_4DW      = 3'b001,
+    FMT_3DW_DATA = 3'b010,
+    FMT_4DW_DATA = 3'b011,
+    FMT_PREFIX   = 3'b100
+  } fmt_e;
+
+  typedef struct packed {
+    fmt_e fmt;
+    logic [4:0] typ;
+    logic t9;
+    logic [2:0] tc;
+    logic t8;
+    logic attr2;
+    logic ln;
+    logic th;
+    logic td;
+    logic ep;
+    logic [1:0] attr;
+    logic [1:0] at;
+    logic [9:0] length;
+  } tlp_dw0_t;
+
+  // Type field values
+  localparam logic [4:0] TYP_MEM = 5'b00000;
+  localparam logic [4:0] TYP_MEM_LK = 5'b00001;
+  localparam logic [4:0] TYP_IO = 5'b00010;
+  localparam logic [4:0] TYP_CFG0 = 5'b00100;
+  localparam logic [4:0] TYP_CFG1 = 5'b00101;
+  localparam logic [4:0] TYP_CPL = 5'b01010;
+  localparam logic [4:0] TYP_CPL_LK = 5'b01011;
+  localparam logic [4:0] TYP_FETCH_ADD = 5'b01100;
+  localparam logic [4:0] TYP_SWAP = 5'b01101;
+  localparam logic [4:0] TYP_CAS = 5'b01110;
+  localparam logic [1:0] TYP_MSG_HI = 2'b10;
+
+  // Message routing subfield (Type[2:0] of a Msg or MsgD)
+  typedef enum logic [2:0] {
+    MRT_TO_RC     = 3'b000,
+    MRT_BY_ADDR   = 3'b001,
+    MRT_BY_ID     = 3'b010,
+    MRT_BCAST     = 3'b011,
+    MRT_LOCAL     = 3'b100,
+    MRT_GATHER    = 3'b101,
+    MRT_RSVD6     = 3'b110,
+    MRT_RSVD7     = 3'b111
+  } msg_route_e;
+
+  // Attribute bits in DW0
+  localparam int ATTR_NS = 0;
+  localparam int ATTR_RO = 1;
+
+  // Completion status
+  localparam logic [2:0] CPL_SC = 3'b000;
+  localparam logic [2:0] CPL_UR = 3'b001;
+  localparam logic [2:0] CPL_CA = 3'b100;
+
+  // Decoded TLP kind
+  typedef enum logic [3:0] {
+    KIND_MRD     = 4'd0,
+    KIND_MWR     = 4'd1,
+    KIND_IORD    = 4'd2,
+    KIND_IOWR    = 4'd3,
+    KIND_CFGRD0  = 4'd4,
+    KIND_CFGWR0  = 4'd5,
+    KIND_CFGRD1  = 4'd6,
+    KIND_CFGWR1  = 4'd7,
+    KIND_MSG     = 4'd8,
+    KIND_CPL     = 4'd9,
+    KIND_ATOMIC  = 4'd10,
+    KIND_MRD_LK  = 4'd11,
+    KIND_BAD     = 4'd15
+  } tlp_kind_e;
+
+  // Routing request, one per received TLP, rx to route
+  typedef struct packed {
+    tlp_kind_e kind;
+    cls_e cls;
+    logic [2:0] tc;
+    logic addr64;
+    logic [63:0] addr;
+    logic [15:0] req_id;
+    logic [15:0] tgt_id;
+    msg_route_e msg_route;
+    logic [7:0] msg_code;
+  } route_req_t;
+
+  // Routing outcome
+  typedef enum logic [2:0] {
+    RDISP_FWD   = 3'd0,
+    RDISP_BCAST = 3'd1,
+    RDISP_CFG   = 3'd2,
+    RDISP_LOCAL = 3'd3,
+    RDISP_UR    = 3'd4,
+    RDISP_DROP  = 3'd5
+  } route_disp_e;
+
+  typedef struct packed {
+    route_disp_e disp;
+    logic [PORT_W-1:0] dst_port;
+    logic dst_vc;
+    logic cfg_t0;
+  } route_rsp_t;
+
+  // Disposition held in a descriptor
+  typedef enum logic [1:0] {
+    DISP_FWD     = 2'd0,
+    DISP_DISCARD = 2'd1,
+    DISP_BCAST   = 2'd2,
+    DISP_CFG     = 2'd3
+  } disp_e;
+
+  // Ordering queue descriptor
+  typedef struct packed {
+    logic [CELL_ADDR_W-1:0] head;
+    logic [CELL_CNT_W-1:0] cells;
+    logic [PORT_W-1:0] dst_port;
+    logic dst_vc;
+    cls_e cls;
+    logic ro;
+    logic ido;
+    logic pass_p;
+    logic [FLOW_IDX_W-1:0] flow_idx;
+    disp_e disp;
+    logic inj;
+    logic cfg_t0;
+  } desc_t;
+
+  // Acknowledge tag carried on a start cell and returned in the ack
+  typedef struct packed {
+    logic on_bound;
+    logic off_ro;
+    logic off_ido;
+    logic flow_vld;
+    logic [FLOW_IDX_W-1:0] flow_idx;
+  } ack_tag_t;
+
+  // Routing sideband, meaningful on a start cell
+  typedef struct packed {
+    logic [PORT_W-1:0] dst_port;
+    logic [PORT_W-1:0] src_port;
+    logic [PLANE_W-1:0] plane;
+    logic rsvd;
+    logic cfg_t0;
+    logic ack_req;
+    ack_tag_t tag;
+  } cell_sb_t;
+
+  // Cell on every internal link
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    ivc_t ivc;
+    logic [DW_CNT_W-1:0] dw_cnt;
+    logic nullify;
+    cell_sb_t sb;
+    logic [CELL_W-1:0] data;
+  } cell_t;
+
+  // Ack from a tx port to the source leaf
+  typedef struct packed {
+    logic [PORT_W-1:0] src_port;
+    logic [PORT_W-1:0] dst_port;
+    logic vc;
+    cls_e cls;
+    logic [PLANE_W-1:0] plane;
+    ack_tag_t tag;
+  } ack_t;
+
+  // Injected TLP, always a single cell
+  typedef struct packed {
+    logic [PORT_W-1:0] dst_port;
+    logic dst_vc;
+    cls_e cls;
+    logic [DW_CNT_W-1:0] dw_cnt;
+    logic [CELL_W-1:0] data;
+  } inj_t;
+
+  // Release of a stored TLP back to its ingress credit accounting
+  typedef struct packed {
+    logic vc;
+    cls_e cls;
+    logic [CELL_CNT_W-1:0] cells;
+    logic inj;
+  } rel_t;
+
+  // Error events
+  typedef enum logic [2:0] {
+    EV_MALFORMED  = 3'd0,
+    EV_UR_NP      = 3'd1,
+    EV_UNROUTED_P = 3'd2,
+    EV_POISONED   = 3'd3,
+    EV_EGRESS_MPS = 3'd4,
+    EV_SRC_VALID  = 3'd5,
+    EV_CONTAIN_NP = 3'd6
+  } err_ev_e;
+
+  typedef struct packed {
+    err_ev_e kind;
+    logic [PORT_W-1:0] src_port;
+    logic [HDR_W-1:0] hdr;
+  } err_ev_t;
+
+  // UR completions a port may have pending in bpsw_err, equal to the NP header
+  // credits it may have outstanding on its link across both VCs
+  localparam int UR_QUEUE_DEPTH = 8;
+
+  // Routing and control fields of one port function
+  typedef struct packed {
+    logic [7:0] pri_bus;
+    logic [7:0] sec_bus;
+    logic [7:0] sub_bus;
+    logic mem_en;
+    logic bus_master;
+    logic [11:0] mem_base;
+    logic [11:0] mem_limit;
+    logic [43:0] pf_base;
+    logic [43:0] pf_limit;
+    logic [2:0] mps;
+    logic ro_en;
+    logic ido_req_en;
+    logic ido_cpl_en;
+    logic [NUM_TCS-1:0] vc1_tc_map;
+    logic vc1_en;
+    logic [3:0] vc0_weight;
+    logic [3:0] vc1_weight;
+    logic p2p_req_redirect;
+    logic p2p_cpl_redirect;
+    logic src_valid_en;
+    logic contained;
+    logic link_up;
+  } port_cfg_t;
+
+  // Helpers
+  function automatic logic [IVC_W-1:0] ivc_index(ivc_t ivc);
+    return IVC_W'(ivc.vc) * IVC_W'(NUM_CLASSES) + IVC_W'(ivc.cls);
+  endfunction
+
+  // Flow table index: stream plus requester ID (IDO P) or plus transaction ID (Cpl)
+  function automatic logic [FLOW_IDX_W-1:0] flow_hash(logic [PORT_W-1:0] src_port,
+                                                      logic [PORT_W-1:0] dst_port, logic vc,
+                                                      logic [15:0] id, logic [7:0] tag);
+    logic [34:0] key;
+    key = {src_port, dst_port, vc, id, tag};
+    return key[6:0] ^ key[13:7] ^ key[20:14] ^ key[27:21] ^ key[34:28];
+  endfunction
+
+endpackage
