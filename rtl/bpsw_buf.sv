@@ -1,0 +1,89 @@
+// Shared packet buffer of one leaf
+
+module bpsw_buf
+  import bpsw_pkg::*;
+#(
+    parameter int PORTS_PER_LEAF = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Write ports
+    input  logic [PORTS_PER_LEAF-1:0]                  i_wr_valid,
+    input  logic [PORTS_PER_LEAF-1:0]                  i_wr_sop,
+    input  logic [PORTS_PER_LEAF-1:0]                  i_wr_eop,
+    input  logic [PORTS_PER_LEAF-1:0]                  i_wr_nullify,
+    input  logic [PORTS_PER_LEAF-1:0][     CELL_W-1:0] i_wr_data,
+    output logic [PORTS_PER_LEAF-1:0]                  o_wr_head_valid,
+    output logic [PORTS_PER_LEAF-1:0][CELL_ADDR_W-1:0] o_wr_head,
+
+    // Read ports
+    input  logic [PORTS_PER_LEAF-1:0]                  i_rd_valid,
+    input  logic [PORTS_PER_LEAF-1:0][CELL_ADDR_W-1:0] i_rd_addr,
+    input  logic [PORTS_PER_LEAF-1:0]                  i_rd_free,
+    input  logic [PORTS_PER_LEAF-1:0]                  i_rd_skip,
+    output logic [PORTS_PER_LEAF-1:0]                  o_rd_ready,
+    output logic [PORTS_PER_LEAF-1:0]                  o_rd_rsp_valid,
+    output logic [PORTS_PER_LEAF-1:0][     CELL_W-1:0] o_rd_data,
+    output logic [PORTS_PER_LEAF-1:0][CELL_ADDR_W-1:0] o_rd_next,
+    output logic [PORTS_PER_LEAF-1:0]                  o_rd_eop,
+    output logic [PORTS_PER_LEAF-1:0]                  o_rd_nullify,
+
+    output logic [PORTS_PER_LEAF-1:0][BUF_OCC_W-1:0] o_occ
+);
+
+  // Each port owns an equal group of banks, which holds its whole reservation
+  for (genvar p = 0; p < PORTS_PER_LEAF; p++) begin : g_port
+    bpsw_buf_group #(
+        .PORTS_PER_LEAF(PORTS_PER_LEAF),
+        .PORT_INDEX    (p)
+    ) u_group (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_wr_valid     (i_wr_valid[p]),
+        .i_wr_sop       (i_wr_sop[p]),
+        .i_wr_eop       (i_wr_eop[p]),
+        .i_wr_nullify   (i_wr_nullify[p]),
+        .i_wr_data      (i_wr_data[p]),
+        .o_wr_head_valid(o_wr_head_valid[p]),
+        .o_wr_head      (o_wr_head[p]),
+        .i_rd_valid     (i_rd_valid[p]),
+        .i_rd_addr      (i_rd_addr[p]),
+        .i_rd_free      (i_rd_free[p]),
+        .i_rd_skip      (i_rd_skip[p]),
+        .o_rd_ready     (o_rd_ready[p]),
+        .o_rd_rsp_valid (o_rd_rsp_valid[p]),
+        .o_rd_data      (o_rd_data[p]),
+        .o_rd_next      (o_rd_next[p]),
+        .o_rd_eop       (o_rd_eop[p]),
+        .o_rd_nullify   (o_rd_nullify[p]),
+        .o_occ          (o_occ[p])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Check the group size and the latencies built here
+  // A group must hold a whole reservation plus its reserved nullify cell.
+  localparam int GROUP_CELLS = LEAF_CELLS / PORTS_PER_LEAF;
+
+  initial begin
+    a_ports :
+    assert (PORTS_PER_LEAF >= 2 && PORTS_PER_LEAF <= MAX_PORTS_PER_LEAF
+            && NUM_BANKS % PORTS_PER_LEAF == 0);
+    a_group_size : assert (GROUP_CELLS >= PORT_RES_CELLS + INJ_RES_CELLS + 1);
+    a_latency : assert (BUF_RD_LAT == 1 && BUF_HEAD_LAT == 1);
+  end
+
+  // Start-cell addresses follow start cells by one cycle
+  logic [PORTS_PER_LEAF-1:0] sop_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sop_seen_r <= '0;
+    else sop_seen_r <= i_wr_valid & i_wr_sop;
+  end
+
+  a_head_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_head_valid == sop_seen_r);
+`endif
+
+endmodule
