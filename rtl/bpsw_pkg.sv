@@ -74,6 +74,8 @@ package bpsw_pkg;
   localparam int FAB_VC_MAX = 5;
   localparam int FAB_CRD_W = $clog2(FAB_BUF_CELLS + 1);
   localparam int TX_LANE_CRD_INIT = 4;
+  // Lane 1 starts without credit, so the tx front buffer cannot be overrun by both lanes at once
+  localparam int TX_LANE1_CRD_INIT = 0;
   localparam int LEAF_OUT_W = $clog2(MAX_PORTS_PER_LEAF + MAX_PLANES);
 
   // Egress staging
@@ -194,7 +196,11 @@ package bpsw_pkg;
     logic [PORT_W-1:0] dst_port;
     logic dst_vc;
     logic cfg_t0;
+    logic src_fail;
   } route_rsp_t;
+
+  // Cycles from a route request to its response
+  localparam int ROUTE_LAT = 3;
 
   // Disposition held in a descriptor
   typedef enum logic [1:0] {
