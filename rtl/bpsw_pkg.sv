@@ -267,6 +267,31 @@ package bpsw_pkg;
     ack_tag_t tag;
   } ack_t;
 
+  // Path request from an ordering queue to plane selection
+  typedef struct packed {
+    logic [PORT_W-1:0] dst_port;
+    logic dst_vc;
+    cls_e cls;
+    logic ro;
+    logic ido;
+    logic pass_p;
+    logic [FLOW_IDX_W-1:0] flow_idx;
+    logic [CELL_CNT_W-1:0] cells;
+    logic [DESC_IDX_W-1:0] desc;
+  } ps_req_t;
+
+  // Path answer, PS_LAT cycles after the request; a grant commits the dispatch
+  typedef struct packed {
+    logic grant;
+    logic [PLANE_W-1:0] plane;
+    logic rsvd;
+    logic ack_req;
+    ack_tag_t tag;
+    logic [DESC_IDX_W-1:0] desc;
+  } ps_rsp_t;
+
+  localparam int PS_LAT = 2;
+
   // Injected TLP, always a single cell
   typedef struct packed {
     logic [PORT_W-1:0] dst_port;

@@ -1,0 +1,510 @@
+Transaction ordering
+====================
+
+The switch keeps PCIe transaction ordering per stream. A stream is the
+traffic from one ingress port to one egress port in one egress VC, which is
+at least as strict as ordering per traffic class. Three units apply the
+rules: ``bpsw_ordq`` among the TLPs still queued at ingress, ``bpsw_plsel``
+for the paths that dispatched TLPs take through the planes, and ``bpsw_tx``
+among the TLPs in egress staging. The normative rule set is the ordering
+table in PCIe transaction ordering article, section 3. Where the table lets
+a later TLP pass but does not require it, the switch is free to keep the
+order, and this document says where it uses the permission.
+
+Sequence numbers never decide a pass, because they wrap while an entry
+waits without limit. Every pass between queues is decided by counts of the
+P ahead.
+
+Ordering table
+--------------
+
+Later TLPs are rows and earlier TLPs columns, as in the article. "NP" is a
+read (B) or a non-posted request with data (C).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 14 56
+
+   * - Entry
+     - Later TLP
+     - Earlier TLP
+     - As applied by the switch
+   * - A2a
+     - P
+     - P
+     - Never passes. Kept by the ordq P queue, the bound plane and the tx P
+       queue.
+   * - A2b
+     - P with RO, or P with IDO and another requester ID
+     - P
+     - Used. A P with RO passes any earlier P. A P with IDO passes an
+       earlier P whose flow index differs.
+   * - A3
+     - P
+     - Read
+     - Must be able to pass. A P never waits for an NP anywhere.
+   * - A4
+     - P
+     - NP with data
+     - As A3.
+   * - A5a
+     - P
+     - Cpl
+     - Used. A P never waits for a Cpl.
+   * - A5b
+     - P
+     - Cpl
+     - Applies to PCIe-to-PCI bridges only. The switch behaves as in A5a.
+   * - B2a
+     - Read
+     - P
+     - Never passes.
+   * - B2b
+     - Read with IDO and another requester ID
+     - P
+     - Not used. The read is ordered as if IDO were clear.
+   * - B3
+     - Read
+     - Read
+     - Used. No order is kept between NP.
+   * - B4
+     - Read
+     - NP with data
+     - As B3.
+   * - B5
+     - Read
+     - Cpl
+     - Used. No order is kept between NP and Cpl.
+   * - C2a
+     - NP with data
+     - P
+     - Never passes unless C2b applies.
+   * - C2b
+     - NP with data and RO, or with IDO and another requester ID
+     - P
+     - Used for RO. IDO is not used.
+   * - C3
+     - NP with data
+     - Read
+     - As B3.
+   * - C4
+     - NP with data
+     - NP with data
+     - As B3.
+   * - C5
+     - NP with data
+     - Cpl
+     - As B5.
+   * - D2a
+     - Cpl
+     - P
+     - Never passes unless D2b applies.
+   * - D2b
+     - I/O or configuration Cpl, Cpl with RO, Cpl with IDO and another ID
+     - P
+     - Used for RO only (see below).
+   * - D3
+     - Cpl
+     - Read
+     - Must be able to pass. A Cpl never waits for an NP anywhere.
+   * - D4
+     - Cpl
+     - NP with data
+     - As D3.
+   * - D5a
+     - Cpl of another transaction ID
+     - Cpl
+     - Used in ordq and on the planes. Tx keeps completions of one VC in
+       arrival order.
+   * - D5b
+     - Cpl of the same transaction ID
+     - Cpl
+     - Never passes. Kept by the flow index in ordq, the pinned flow plane
+       and the tx Cpl queue.
+
+The I/O and configuration clause of D2b is not used. A completion for an
+I/O or configuration read cannot be told from a memory read completion by
+its header, and the switch routes no I/O requests, so D2b here means a
+completion with RO honored. Completions that the switch generates are
+ordered like any other completion.
+
+IDO is used only between posted requests. A read, an NP with data or a
+completion with IDO set is ordered as if IDO were clear, because passing
+only the P of other requesters would need per-requester counts of the P
+ahead.
+
+Enables and descriptor flags
+----------------------------
+
+Rx computes the flags below from the header and the ingress port's
+configuration and writes them into the descriptor. The ingress port's
+Device Control bit 4 (Enable Relaxed Ordering, ``ro_en``) gates RO, and its
+Device Control 2 bit 8 (IDO Request Enable, ``ido_req_en``) gates IDO. A
+TLP whose bit is not enabled is ordered as if the attribute were clear.
+Device Control 2 bit 9 (IDO Completion Enable, ``ido_cpl_en``) has no
+effect on ordering, because completions never use IDO. Attributes are
+forwarded unchanged, and TLPs that the switch generates carry neither
+attribute and have every flag clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 28 30
+
+   * - Flag
+     - P
+     - NP
+     - Cpl
+   * - ``ro``
+     - Attr[1] and ``ro_en``
+     - Attr[1] and ``ro_en``
+     - Attr[1] and ``ro_en``
+   * - ``ido``
+     - Attr[2] and ``ido_req_en``
+     - 0
+     - 0
+   * - ``pass_p``
+     - 0
+     - ``ro`` for a request with data (I/O write, configuration write,
+       AtomicOp), otherwise 0
+     - ``ro``
+   * - ``flow_idx``
+     - ``flow_hash`` of the stream and the requester ID, tag 0
+     - 0 (unused)
+     - ``flow_hash`` of the stream, the requester ID and tag bits [7:0]
+
+Every P gets a flow index, because an IDO P compares it with the P ahead.
+Two requesters or two transactions that share a flow index are treated as
+one, which only adds order.
+
+Ingress queues
+--------------
+
+Each ordq keeps P, NP and Cpl queues per ingress VC, each in arrival order.
+TLPs of one traffic class share both the ingress VC and the egress VC, so
+the rules below compare entries of one stream within one VC's queues.
+
+When an NP or Cpl entry is enqueued it records ``p_all``, the number of
+entries in its VC's P queue, and ``p_own``, the number of those in its own
+stream. When a P entry leaves from position r of its P queue (r older P
+entries are still queued), every NP and Cpl entry of the VC with
+``p_all`` above r decrements ``p_all``, and also ``p_own`` if the P belongs
+to its stream. A P at a position of ``p_all`` or more arrived after the
+entry and changes nothing. An entry leaves when plsel takes it.
+
+An entry may leave ahead of older entries of its stream as follows, and
+entries of other streams never constrain it.
+
+* A P may pass an older queued P of its stream only if it has ``ro``, or
+  it has ``ido`` and the two flow indexes differ.
+* An NP may leave when ``p_own`` is zero or it has ``pass_p``.
+* A Cpl may leave when ``p_own`` is zero or it has ``pass_p``, and no
+  older Cpl of its stream with the same flow index is queued.
+* A P passes NP and Cpl, and NP and Cpl pass each other, without condition.
+
+The scheduling window holds the oldest eight entries of each queue, so it
+also holds every older entry of the same queue that a window entry must be
+compared with.
+
+Plane selection
+---------------
+
+For every remote stream ``bpsw_plsel`` keeps the bound plane, a dispatch
+count ``bound_sent`` and an ack count ``bound_acked`` of P on the bound
+plane, and the in-flight counts ``off_ro`` and ``off_ido`` of RO and IDO P
+sent off the bound plane. Each flow table entry holds a plane and an
+in-flight count. A dispatch tags its start cell with what it was counted in
+(``ack_tag_t``), and the ack undoes exactly that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - TLP
+     - Waits until
+     - Takes
+   * - P with RO
+     - Never waits
+     - Any plane, or the bound plane while another entry of its stream
+       waits
+   * - P without RO or IDO
+     - ``off_ro`` and ``off_ido`` are zero
+     - The bound plane
+   * - P with IDO, without RO
+     - ``off_ro`` is zero and, off the bound plane, the snapshot is reached
+       and no other entry of its stream waits
+     - Its flow's plane while the flow count is above zero, otherwise any
+       plane (the bound plane while another entry waits)
+   * - NP or Cpl without ``pass_p``
+     - The snapshot is reached and ``off_ro`` and ``off_ido`` are zero
+     - An NP any plane, a Cpl its flow's plane while the flow count is
+       above zero, otherwise any plane
+   * - NP or Cpl with ``pass_p``
+     - Never waits
+     - As the row above
+
+A P on the bound plane counts in ``bound_sent``, an RO P off it in
+``off_ro``, and an IDO P off it in ``off_ido``. An IDO P and every Cpl also
+count in their flow entry. NP count nowhere and need no ack.
+
+Each rule is safe for the following reasons.
+
+* Cells of one plane and one internal VC stay in dispatch order from the
+  read port to staging, and tx keeps the order from the start cell on, so a
+  P that follows earlier P of its stream on one plane cannot pass them.
+* A P with RO may pass every earlier P, so it needs no wait.
+* Every earlier P of a stream that is still in flight is either on the
+  bound plane ahead of a plain P or counted off the bound plane, so zero
+  off-bound counts mean that no earlier P can be passed.
+* The earlier P that an IDO P may not pass are those of its own requester.
+  Its earlier IDO P share its flow entry and plane. Its earlier non-IDO P
+  are on the bound plane, and its earlier RO P are on the bound plane or in
+  ``off_ro``.
+* NP and Cpl travel in other internal VCs and can overtake P inside one
+  plane, so they need every earlier P acknowledged, on the bound plane and
+  off it.
+* Completions of one transaction ID share a flow entry, which keeps them on
+  one plane and one internal VC while any of them is in flight.
+
+A waiting entry takes a snapshot of ``bound_sent`` when it first waits,
+and the snapshot is reached when ``bound_acked`` catches up with it. The
+counters are W bits wide and free running, and ``bound_acked`` can run far
+past an old snapshot while RO P keep flowing on the bound plane. To avoid a
+false compare after a wrap, the entry sets a sticky flag in the first cycle
+in which (``bound_acked`` - snapshot) modulo 2\ :sup:`W` is below
+2\ :sup:`W-1` and compares no more. W must be large enough that the P of
+one stream between choice and ack never reach 2\ :sup:`W-1`. While any entry of a stream waits, no
+new P of that stream leaves the bound plane, so the off-bound counts only
+fall and no wait can starve. An IDO P whose flow is pinned off the bound
+plane therefore waits until the other entry is released or its flow count
+reaches zero.
+
+The bound plane may change only in a cycle in which ``bound_sent``,
+including dispatches still in the pipeline, equals ``bound_acked``, no
+entry of the stream waits, and no TLP of the stream is chosen. A flow may
+take a new plane only when its count, including dispatches still in the
+pipeline, is zero.
+
+The plsel pipeline reads the tables at choice and writes them a fixed
+number of cycles later. It needs these bypasses and stalls.
+
+* Every read at choice adds the dispatches still in the pipeline to
+  ``bound_sent``, ``off_ro``, ``off_ido`` and the flow count, and takes the
+  plane of the youngest pending dispatch of a flow entry.
+* Only one dispatch may touch a flow entry per cycle. A second requester of
+  the entry waits a cycle and then sees the first through the bypass.
+* The table write adds one to the counts it touches, and acks subtract one
+  in the cycle they are applied. A value read at choice is never written
+  back, because acks applied in between would be lost.
+* Acks are applied at two or more a cycle and never wait. The write of a
+  dispatch must land before its own ack can arrive, which holds because
+  the write takes fewer cycles than the path from choice to the start cell
+  in staging (at least 14 cycles by the latency budget). A count never
+  underflows, and the RTL asserts this.
+
+Local streams
+~~~~~~~~~~~~~
+
+A local egress port has one path, through the leaf switch. Its TLPs need no
+acks only if their start cells reach staging in dispatch order. A read port
+therefore sends a start cell only after the start cells of every packet it
+dispatched earlier, whatever their internal VC, and the leaf and the tx
+front buffer write the cells of one input into staging in the order they
+arrive. Cells after the start cell interleave by internal VC as the read
+port allows. Order within each internal VC alone is not enough, because a
+read would then overtake a write whose start cell waits for credit. If the
+read port cannot keep start cells in dispatch order, a local stream must be
+tracked like a remote stream with one plane.
+
+Egress
+------
+
+Tx links each start cell into the queue of its class and VC when it writes
+the cell into staging, and sends the ack in that cycle. An NP or Cpl
+records ``p_ahead``, the number of P in its VC's P queue that have not
+started on the link. Within a VC the following apply.
+
+* The P queue starts its head when the partner's P header and data credits
+  cover it. A P never waits for an NP or Cpl.
+* The NP queue starts its head when ``p_ahead`` is zero or it has
+  ``pass_p``, and the partner's NP credits cover it. NP credits may stay at
+  zero for any time.
+* The Cpl queue starts its head when ``p_ahead`` is zero or it has
+  ``pass_p``, and the partner's Cpl credits cover it.
+* When a P starts, or is dropped (Max Payload Size check, contained port),
+  every NP and Cpl of the VC with ``p_ahead`` above zero decrements it.
+
+Up to two TLPs of one class can arrive at once, one per lane. Staging
+keeps one cell per class that only the oldest incomplete TLP of that class
+(in start-cell order) may use. Without it the younger TLP could take the
+last free cells while the older one, which must leave first, can never
+complete.
+
+Models
+------
+
+``make model`` runs two Murphi models with rumur, two threads each, and a
+set of deliberate faults on copies of them. A model must finish in five
+minutes. Every fault must be reported with its expected error, which shows
+that the checks can fail. The whole target takes about seven minutes.
+
+The message model (``model/ordering_msg.m``) holds one stream from one
+ingress port to one egress port through two planes. It has ordq with
+``p_own`` counts and the position rule, the table checks between queued
+entries, the stream table with snapshots and waits, rebinding, a flow
+table of three entries in which the IDO flow of requester 1 and the
+completion flow of transaction 0 share an entry, per-plane FIFOs per
+internal VC, acks returned in order per plane and internal VC, and tx with
+``p_ahead`` counts. Plane choice, ack timing, NP transmission and rebinding
+are free, so every interleaving is explored. It checks that every pair
+delivered out of arrival order is permitted by the table (an error names
+the entry), that nothing is lost or duplicated, that the counts equal the
+TLPs in flight and return to zero, that some TLP can always move, and that
+P and Cpl always have a move that needs no NP transmission, so posted
+traffic and completions keep moving while NP are stalled on credits. An ack
+or a cell that a state does not expect is an error.
+
+The pipeline model (``model/plsel_pipe.m``) runs plsel cycle by cycle with
+a two-cycle choice-to-write pipeline. Port 0 presents up to three TLPs (P,
+P with RO, read, Cpl) and port 1 up to two Cpl, and all completions share
+one flow entry. Each cycle zero to two acks arrive from any plane and
+internal VC. It checks against the TLPs really in flight that a flow is
+never dispatched on a second plane, that no count underflows, and that no
+waiting TLP is released before the acks it depends on.
+
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+   :widths: 26 44 12 8 10
+
+   * - Run
+     - Size
+     - States
+     - Time (s)
+     - Result
+   * - ordering_msg
+     - 4 TLPs of 5 kinds (P, RO P, IDO P of requester 1, read, Cpl of
+       transaction 0), 2 planes
+     - 1,581,209
+     - 169
+     - Pass
+   * - ordering_msg_all3
+     - 3 TLPs of all 9 kinds (adds IDO P of requester 0, NP with data and
+       RO, Cpl of transaction 1, Cpl with RO), 2 planes
+     - 276,412
+     - 20
+     - Pass
+   * - ordering_msg_one_plane
+     - As ordering_msg_all3 on one plane
+     - 81,809
+     - 4
+     - Pass
+   * - ordering_msg_local
+     - As ordering_msg_all3 on the local path, start cells in dispatch
+       order, no ack waits
+     - 78,690
+     - 3
+     - Pass
+   * - plsel_pipe
+     - 2 ports, 5 TLPs, 1 shared flow entry, 2 planes
+     - 32,684
+     - 36
+     - Pass
+
+The times were measured with two threads per model on a shared
+eight-core machine under heavy load. The pipeline model was also run once with
+``PIPE`` set to 3 (74,628 states, 142 s, no error), which ``make model``
+does not repeat.
+
+What the models leave out:
+
+* One stream and one VC, so ``p_all`` equals ``p_own`` and streams never
+  meet. Other streams only pass freely.
+* Single-cell TLPs, unbounded fabric and staging queues, and no credits.
+  The staging reserve for the oldest incomplete TLP and the read port's
+  credit behaviour are therefore not modeled.
+* The read port of a remote stream is not modeled apart from the plane,
+  because a FIFO per internal VC in front of a FIFO per internal VC keeps
+  the same order.
+* The scheduling window, sequence numbers, counter wrap and the sticky
+  snapshot flag. The models use exact counts.
+* P with both RO and IDO, IDO on NP and Cpl (not used), broadcast, discard,
+  nullify, containment and congestion hold-back.
+* In the pipeline model, IDO P and the off-bound IDO count, and bypassing
+  within a port (one head per port), so the rule that no P leaves the bound
+  plane while an entry waits is checked only by the message model.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each fault below is a rule that the models rejected, with a trace that
+rumur reported (the trace can differ from run to run, because the search is
+threaded), the rule now stated above, and the directed test that must
+reproduce the case at the top level. All fault runs of ``make model`` report
+their expected error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Fault run
+     - Trace
+     - Rule and test
+   * - fault_local_start_by_ivc
+     - Local path with order kept only per internal VC and no acks. A
+       write and then a read are dispatched. The read's start cell reaches
+       tx before the write's and is sent first (B2a).
+     - Start cells of a read port leave in dispatch order.
+       ``top_ord_local_read_after_write``: writes then a read to a local
+       port whose P staging is full, read must follow the writes.
+   * - fault_ahead_any_p
+     - A write, a read and an RO write are queued. The RO write leaves
+       first, as it may, and the read's count falls on that departure, so
+       the read leaves while the first write is still queued (B2a). Another
+       run found the same with an IDO write of another requester.
+     - The position rule for ``p_all``.
+       ``top_ord_read_after_waiting_write``: a write held in ordq, a read,
+       then an IDO write of another requester and RO writes that leave
+       first.
+   * - fault_np_ignores_off_bound
+     - An IDO write, then a read. The write goes off the bound plane, and
+       the read is released on the bound-plane snapshot alone, takes the
+       same plane in the NP internal VC and arrives first (B2a).
+     - NP and Cpl also wait for zero off-bound counts.
+       ``top_ord_ro_burst_then_read``: RO writes onto a congested plane,
+       then a non-RO write and a read.
+   * - fault_ido_ignores_bound
+     - P then IDO P of one requester. The IDO P goes off the bound plane
+       at once and is delivered first (A2a).
+     - An IDO P off the bound plane waits for the snapshot.
+       ``top_ord_ido_same_requester``: a write then an IDO write of the
+       same requester while the bound plane is congested.
+   * - fault_tx_p_behind_np
+     - Tx holds P behind a head NP that may leave. With NP never sent, a P
+       in staging can no longer move.
+     - A P never waits for an NP. ``top_ord_np_credit_stall``: egress NP
+       header credits at zero for thousands of cycles, posted bound checked.
+   * - fault_duplicate_at_tx
+     - A start cell is linked twice into a tx queue. The check that nothing
+       is lost or duplicated fails at once.
+     - Check of the model only, no test.
+   * - fault_lost_bound_ack
+     - An ack on the bound plane is not counted. The count check fails at
+       once.
+     - Check of the model only, no test.
+   * - fault_no_flow_forward
+     - Port 1 binds the shared flow entry. In the next cycle port 0 reads
+       the committed count of zero and binds the entry to the other plane
+       (D5b exposure).
+     - Pending dispatches are forwarded. ``top_ord_flow_hash_collision``:
+       completions of two ports that share a flow entry, on consecutive
+       cycles.
+   * - fault_same_cycle_bind
+     - Ports 0 and 1 bind the shared entry in one cycle to two planes.
+     - One dispatch per flow entry per cycle. Same test, with both
+       completions offered in one cycle.
+   * - fault_no_stream_forward, fault_rebind_pending
+     - A P is chosen on the bound plane. While its write is pending the
+       committed counts are equal, the stream rebinds, and the next P takes
+       the new plane and passes the first (A2a).
+     - Rebinding counts pending dispatches. ``top_ord_rebind_pending_write``:
+       two non-RO writes of an idle stream a few cycles apart while the
+       first plane loses its uplink credit.
