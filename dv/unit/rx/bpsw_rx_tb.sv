@@ -1,0 +1,1164 @@
+// Receive port and routing smoke testbench
+
+`timescale 1ns / 1ps
+
+module bpsw_rx_tb;
+  import bpsw_pkg::*;
+
+  localparam int PPL = 2;
+  localparam int NPORTS = 4 * PPL;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int REL_DELAY = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  port_cfg_t [MAX_PORTS-1:0] cfg;
+
+  // Two receive ports, the two lanes of leaf 0
+  logic [PPL-1:0] rx_valid, rx_sop, rx_eop, link_up;
+  logic [PPL-1:0][CELL_W-1:0] rx_data;
+  logic [PPL-1:0][DW_CNT_W-1:0] rx_dw_cnt;
+  logic [PPL-1:0][NUM_VCS-1:0][NUM_CLASSES-1:0][FC_HDR_W-1:0] fc_hdr;
+  logic [PPL-1:0][NUM_VCS-1:0][NUM_CLASSES-1:0][FC_DATA_W-1:0] fc_data;
+  logic [PPL-1:0] inj_valid, inj_ready;
+  inj_t [PPL-1:0] inj;
+  logic [PPL-1:0] route_valid, rsp_valid;
+  route_req_t [PPL-1:0] route_req;
+  route_rsp_t [PPL-1:0] rsp;
+  logic [PPL-1:0] wr_valid, wr_sop, wr_eop, wr_nullify;
+  logic [PPL-1:0][CELL_W-1:0] wr_data;
+  logic [PPL-1:0] head_valid;
+  logic [PPL-1:0][CELL_ADDR_W-1:0] head;
+  logic [PPL-1:0] enq_valid, enq_vc;
+  desc_t [PPL-1:0] enq_desc;
+  logic [PPL-1:0] rel_valid;
+  rel_t [PPL-1:0] rel;
+  logic [PPL-1:0] err_valid;
+  err_ev_t [PPL-1:0] err;
+
+  for (genvar p = 0; p < PPL; p++) begin : g_rx
+    bpsw_rx #(
+        .PORT_ID       (p),
+        .PORTS_PER_LEAF(PPL)
+    ) u_rx (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_cfg          (cfg[p]),
+        .i_rx_valid     (rx_valid[p]),
+        .i_rx_sop       (rx_sop[p]),
+        .i_rx_eop       (rx_eop[p]),
+        .i_rx_data      (rx_data[p]),
+        .i_rx_dw_cnt    (rx_dw_cnt[p]),
+        .i_link_up      (link_up[p]),
+        .o_fc_hdr       (fc_hdr[p]),
+        .o_fc_data      (fc_data[p]),
+        .i_inj_valid    (inj_valid[p]),
+        .i_inj          (inj[p]),
+        .o_inj_ready    (inj_ready[p]),
+        .o_route_valid  (route_valid[p]),
+        .o_route_req    (route_req[p]),
+        .i_route_valid  (rsp_valid[p]),
+        .i_route_rsp    (rsp[p]),
+        .o_wr_valid     (wr_valid[p]),
+        .o_wr_sop       (wr_sop[p]),
+        .o_wr_eop       (wr_eop[p]),
+        .o_wr_nullify   (wr_nullify[p]),
+        .o_wr_data      (wr_data[p]),
+        .i_wr_head_valid(head_valid[p]),
+        .i_wr_head      (head[p]),
+        .o_enq_valid    (enq_valid[p]),
+        .o_enq_vc       (enq_vc[p]),
+        .o_enq_desc     (enq_desc[p]),
+        .i_rel_valid    (rel_valid[p]),
+        .i_rel          (rel[p]),
+        .o_err_valid    (err_valid[p]),
+        .o_err          (err[p])
+    );
+  end
+
+  bpsw_route #(
+      .LEAF_ID       (0),
+      .PORTS_PER_LEAF(PPL)
+  ) u_route (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_req_valid(route_valid),
+      .i_req      (route_req),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp      (rsp)
+  );
+
+  always #1 clk = !clk;
+
+  // Buffer model: a running head address per port
+  logic [PPL-1:0][ BUF_HEAD_LAT:0] sop_pipe;
+  logic [PPL-1:0][CELL_ADDR_W-1:0] next_head;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      sop_pipe[p] <= {sop_pipe[p][BUF_HEAD_LAT-1:0], wr_valid[p] && wr_sop[p] && rst_n};
+      if (sop_pipe[p][BUF_HEAD_LAT-1]) next_head[p] <= next_head[p] + 7'd37;
+    end
+  end
+
+  for (genvar p = 0; p < PPL; p++) begin : g_head
+    assign head_valid[p] = sop_pipe[p][BUF_HEAD_LAT-1];
+    assign head[p] = next_head[p];
+  end
+
+  // Records of what the ports wrote, queued and reported
+  typedef struct {
+    int cells;
+    bit nullify;
+    logic [CELL_W-1:0] first;
+  } wr_rec_t;
+  typedef struct {
+    desc_t desc;
+    logic vc;
+    logic [CELL_ADDR_W-1:0] head;
+  } enq_rec_t;
+
+  wr_rec_t wr_q[PPL][$];
+  enq_rec_t enq_q[PPL][$];
+  err_ev_t err_q[PPL][$];
+  int wr_cells[PPL];
+  logic [CELL_W-1:0] wr_first[PPL];
+  logic [CELL_ADDR_W-1:0] head_q[PPL][$];
+  int rel_wait[PPL][$];
+  rel_t rel_pending[PPL][$];
+  bit hold_release = 0;
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    for (int p = 0; p < PPL; p++) begin
+      if (rst_n && head_valid[p]) head_q[p].push_back(head[p]);
+      if (rst_n && wr_valid[p]) begin
+        if (wr_sop[p]) begin
+          wr_cells[p] = 0;
+          wr_first[p] = wr_data[p];
+        end
+        wr_cells[p]++;
+        if (wr_eop[p]) wr_q[p].push_back('{wr_cells[p], wr_nullify[p], wr_first[p]});
+      end
+      if (rst_n && enq_valid[p]) begin
+        enq_q[p].push_back('{enq_desc[p], enq_vc[p], head[p]});
+        rel_wait[p].push_back(cycle + REL_DELAY);
+        rel_pending[p].push_back('{vc: enq_vc[p], cls: enq_desc[p].cls, cells: enq_desc[p].cells,
+                                 inj: enq_desc[p].inj});
+      end
+      if (rst_n && err_valid[p]) err_q[p].push_back(err[p]);
+    end
+  end
+
+  // Release stored TLPs a while after their enqueue
+  always @(posedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      if (rel_wait[p].size() > 0 && rel_wait[p][0] <= cycle && !hold_release) begin
+        void'(rel_wait[p].pop_front());
+        rel_valid[p] <= 1'b1;
+        rel[p] <= rel_pending[p].pop_front();
+      end else begin
+        rel_valid[p] <= 1'b0;
+      end
+    end
+  end
+
+  // Check helpers
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+      $display("cycle %0d: pass %s", cycle, what);
+    end else begin
+      failed++;
+      $display("cycle %0d: FAIL %s", cycle, what);
+    end
+  endtask
+
+  // Header builders
+  function automatic logic [31:0] dw0(logic [2:0] fmt, logic [4:0] typ, int len, logic [2:0] tc = 0,
+                                      logic ep = 0, logic td = 0, logic [1:0] attr = 0);
+    tlp_dw0_t d;
+    d = '0;
+    d.fmt = fmt_e'(fmt);
+    d.typ = typ;
+    d.tc = tc;
+    d.ep = ep;
+    d.td = td;
+    d.attr = attr;
+    d.length = 10'(len);
+    return d;
+  endfunction
+
+  function automatic logic [127:0] mem_hdr(bit write, longint addr, int len, logic [15:0] rid,
+                                           logic [2:0] tc = 0, logic ep = 0, logic td = 0);
+    logic [31:0] d0, d1;
+    d0 = dw0(
+        addr[63:32] != 0 ? (write ? 3'b011 : 3'b001) : (write ? 3'b010 : 3'b000),
+        TYP_MEM,
+        len,
+        tc,
+        ep,
+        td
+    );
+    d1 = {rid, 8'h11, (len == 1) ? 4'h0 : 4'hF, 4'hF};
+    if (addr[63:32] != 0) return {addr[31:0], addr[63:32], d1, d0};
+    return {32'h0, addr[31:0], d1, d0};
+  endfunction
+
+  function automatic logic [127:0] cfg_hdr(bit type1, bit write, int bus, int dev,
+                                           logic [15:0] rid);
+    logic [31:0] d0, d1, d2;
+    d0 = dw0(write ? 3'b010 : 3'b000, type1 ? TYP_CFG1 : TYP_CFG0, 1);
+    d1 = {rid, 8'h22, 4'h0, 4'hF};
+    d2 = {8'(bus), 5'(dev), 3'd0, 16'h0010};
+    return {32'h0, d2, d1, d0};
+  endfunction
+
+  function automatic logic [127:0] cpl_hdr(int len, logic [15:0] cid, logic [15:0] rid, bit lk = 0);
+    logic [31:0] d0, d1, d2;
+    d0 = dw0(len > 0 ? 3'b010 : 3'b000, lk ? TYP_CPL_LK : TYP_CPL, len);
+    d1 = {cid, 3'b000, 1'b0, 12'(4 * len)};
+    d2 = {rid, 8'h33, 8'h00};
+    return {32'h0, d2, d1, d0};
+  endfunction
+
+  function automatic logic [127:0] msg_hdr(logic [2:0] route, logic [7:0] code, logic [15:0] rid);
+    logic [31:0] d0, d1;
+    d0 = dw0(3'b001, {2'b10, route}, 0);
+    d1 = {rid, 8'h00, code};
+    return {64'h0, d1, d0};
+  endfunction
+
+  // Send one TLP; beats overrides the beat count and last_dw the end DW count
+  // Two nonblocking writes to one bit with a variable index can land out of
+  // order in this simulator, so a back-to-back TLP keeps the valid high
+  task automatic idle(int p);
+    rx_valid[p] <= 1'b0;
+    rx_sop[p]   <= 1'b0;
+    rx_eop[p]   <= 1'b0;
+  endtask
+
+  task automatic send(int p, logic [127:0] hdr, int payload_dws, int beats = -1, int last_dw = -1,
+                      int down_at = -1, bit hold = 0);
+    tlp_dw0_t d0;
+    int total, n, end_dw;
+    d0 = hdr[31:0];
+    total = 4 + payload_dws + d0.td;
+    n = (total + 7) / 8;
+    end_dw = ((total - 1) % 8) + 1;
+    if (beats >= 0) n = beats;
+    if (last_dw >= 0) end_dw = last_dw;
+    for (int b = 0; b < n; b++) begin
+      if (b == down_at) link_up[p] <= 1'b0;
+      rx_valid[p] <= 1'b1;
+      rx_sop[p] <= b == 0;
+      rx_eop[p] <= b == n - 1;
+      rx_data[p] <= (b == 0) ? {{4{32'hA5A5_0000 + 32'(b)}}, hdr} : {8{32'h5A5A_0000 + 32'(b)}};
+      rx_dw_cnt[p] <= (b == n - 1) ? 4'(end_dw) : 4'd8;
+      @(posedge clk);
+    end
+    if (!hold) idle(p);
+  endtask
+
+  task automatic settle(int n = 30);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic flush();
+    for (int p = 0; p < PPL; p++) begin
+      wr_q[p].delete();
+      enq_q[p].delete();
+      err_q[p].delete();
+    end
+  endtask
+
+  // Expect one stored TLP with the given outcome
+  task automatic expect_tlp(int p, string name, int cells, bit nullify, disp_e disp, int dst = -1,
+                            int vc = -1, int ev = -1, bit t0 = 0);
+    bit ok;
+    ok = wr_q[p].size() == 1 && enq_q[p].size() == 1;
+    if (ok) begin
+      ok = wr_q[p][0].cells == cells && wr_q[p][0].nullify == nullify &&
+          enq_q[p][0].desc.disp == disp && enq_q[p][0].desc.cfg_t0 == t0;
+      if (dst >= 0 && enq_q[p][0].desc.dst_port != PORT_W'(dst)) ok = 0;
+      if (vc >= 0 && enq_q[p][0].desc.dst_vc != 1'(vc)) ok = 0;
+    end
+    if (ev < 0) ok = ok && err_q[p].size() == 0;
+    else
+      ok = ok && err_q[p].size() == 1 && err_q[p][0].kind == err_ev_e'(ev) &&
+        err_q[p][0].src_port == PORT_W'(p);
+    if (!ok) begin
+      $display("  writes %0d enqueues %0d errors %0d", wr_q[p].size(), enq_q[p].size(),
+               err_q[p].size());
+      if (wr_q[p].size() > 0)
+        $display("  cells %0d nullify %0d", wr_q[p][0].cells, wr_q[p][0].nullify);
+      if (enq_q[p].size() > 0) $display("  desc %p", enq_q[p][0].desc);
+      if (err_q[p].size() > 0) $display("  event %s", err_q[p][0].kind.name());
+    end
+    check(ok, name);
+    flush();
+  endtask
+
+  // Expect a TLP that was never stored
+  task automatic expect_dropped(int p, string name, int ev);
+    bit ok;
+    ok = wr_q[p].size() == 0 && enq_q[p].size() == 0 && err_q[p].size() == 1 &&
+        err_q[p][0].kind == err_ev_e'(ev);
+    if (!ok)
+      $display(
+          "  writes %0d enqueues %0d errors %0d", wr_q[p].size(), enq_q[p].size(), err_q[p].size()
+      );
+    check(ok, name);
+    flush();
+  endtask
+
+  // Consumed credits as the partner counts them
+  int cons_hdr [PPL][NUM_VCS][NUM_CLASSES];
+  int cons_data[PPL][NUM_VCS][NUM_CLASSES];
+
+  task automatic consume(int p, int vc, cls_e cls, int data_dws);
+    cons_hdr[p][vc][cls] += 1;
+    cons_data[p][vc][cls] += (data_dws + 3) / 4;
+  endtask
+
+  function automatic int init_hdr(int vc, int cls);
+    return (vc == 0 && cls == 0) ? 48 : 1;
+  endfunction
+
+  function automatic int init_data(int vc, int cls);
+    if (vc == 0 && cls == 0) return 752;
+    return (cls == 1) ? 2 : 32;
+  endfunction
+
+  // Outstanding credits are back at the initial advertisement once all is released
+  task automatic expect_credits(int p, string name, bit vc1);
+    bit ok;
+    ok = 1;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        int want_h, want_d, got_h, got_d;
+        want_h = (vc == 0 || vc1) ? init_hdr(vc, cls) : 0;
+        want_d = (vc == 0 || vc1) ? init_data(vc, cls) : 0;
+        got_h  = int'(8'(fc_hdr[p][vc][cls] - 8'(cons_hdr[p][vc][cls])));
+        got_d  = int'(12'(fc_data[p][vc][cls] - 12'(cons_data[p][vc][cls])));
+        if (got_h != want_h || got_d != want_d) begin
+          ok = 0;
+          $display("  vc %0d cls %0d outstanding %0d/%0d, want %0d/%0d", vc, cls, got_h, got_d,
+                   want_h, want_d);
+        end
+      end
+    end
+    check(ok, name);
+  endtask
+
+  // Port map: downstream port d has memory window d*16..d*16+15 MiB and buses 4d..4d+3
+  initial begin
+    cfg = '0;
+    for (int d = 0; d < MAX_PORTS; d++) begin
+      cfg[d].mem_base  = 12'hFFF;
+      cfg[d].mem_limit = 12'h000;
+      cfg[d].pf_base   = '1;
+      cfg[d].pf_limit  = '0;
+      cfg[d].sec_bus   = 8'hFF;
+      cfg[d].sub_bus   = 8'h00;
+    end
+    cfg[0].sec_bus   = 8'd1;
+    cfg[0].sub_bus   = 8'd40;
+    cfg[0].mem_base  = 12'h010;
+    cfg[0].mem_limit = 12'h08F;
+    for (int d = 0; d < NPORTS; d++) begin
+      cfg[d].mem_en = 1'b1;
+      cfg[d].bus_master = 1'b1;
+      cfg[d].link_up = 1'b1;
+      cfg[d].mps = MPS_512;
+      if (d > 0) begin
+        cfg[d].pri_bus   = 8'd1;
+        cfg[d].sec_bus   = 8'(4 * d);
+        cfg[d].sub_bus   = 8'(4 * d + 3);
+        cfg[d].mem_base  = 12'(16 * d);
+        cfg[d].mem_limit = 12'(16 * d + 15);
+      end
+    end
+    cfg[5].pf_base = 44'h1000;
+    cfg[5].pf_limit = 44'h100F;
+    cfg[3].vc1_en = 1'b1;
+    cfg[3].vc1_tc_map = 8'b0000_1000;
+  end
+
+  // Directed checks of decode, routing, faults and credits
+  task automatic run_directed();
+    // Initial advertisement
+    expect_credits(0, "initial advertisement port 0", 0);
+    expect_credits(1, "initial advertisement port 1", 0);
+
+    // Peer write from port 1 to port 3, 256 bytes
+    send(1, mem_hdr(1, 64'h0300_0040, 64, 16'h0400), 64);
+    consume(1, 0, CLS_P, 64);
+    settle();
+    expect_tlp(1, "peer write to port 3", 9, 0, DISP_FWD, 3, 0);
+
+    // TC3 maps to VC1 at port 3 only
+    send(1, mem_hdr(1, 64'h0300_0040, 1, 16'h0400, 3), 1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    expect_tlp(1, "egress VC from the egress map", 1, 0, DISP_FWD, 3, 1);
+
+    // Read outside port 0's window goes upstream
+    send(1, mem_hdr(0, 64'h2000_0000, 1, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(1, "read outside port 0 window goes upstream", 1, 0, DISP_FWD, 0);
+
+    // Read inside port 0's window but no downstream window
+    send(1, mem_hdr(0, 64'h0800_0000, 1, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(1, "read in port 0 window only is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
+
+    // Read into the own window
+    send(1, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(1, "read to own window is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
+
+    // 64-bit prefetchable window of port 5 from port 0
+    send(0, mem_hdr(1, 64'h1_0000_0000 + 64'h0040_0000, 8, 16'h0100), 8);
+    consume(0, 0, CLS_P, 8);
+    settle();
+    expect_tlp(0, "64-bit write to prefetchable window", 2, 0, DISP_FWD, 5);
+
+    // Unroutable write and read from port 0
+    send(0, mem_hdr(1, 64'h7000_0000, 1, 16'h0100), 1);
+    consume(0, 0, CLS_P, 1);
+    settle();
+    expect_tlp(0, "unroutable write from port 0", 1, 0, DISP_DISCARD, -1, -1, EV_UNROUTED_P);
+    send(0, mem_hdr(0, 64'h7000_0000, 1, 16'h0100), 0);
+    consume(0, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(0, "unroutable read from port 0", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
+
+    // Poisoned write is forwarded and reported
+    send(0, mem_hdr(1, 64'h0200_0000, 4, 16'h0100, 0, 1), 4);
+    consume(0, 0, CLS_P, 4);
+    settle();
+    expect_tlp(0, "poisoned write forwarded", 1, 0, DISP_FWD, 2, 0, EV_POISONED);
+
+    // Configuration requests
+    send(0, cfg_hdr(1, 0, 8, 0, 16'h0100), 0);
+    consume(0, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(0, "type 1 to port 2 secondary bus", 1, 0, DISP_FWD, 2, 0, -1, 1);
+    send(0, cfg_hdr(1, 0, 9, 3, 16'h0100), 0);
+    consume(0, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(0, "type 1 below port 2", 1, 0, DISP_FWD, 2, 0, -1, 0);
+    send(0, cfg_hdr(1, 1, 8, 1, 16'h0100), 1);
+    consume(0, 0, CLS_NP, 1);
+    settle();
+    expect_tlp(0, "type 1 to device 1 on a secondary bus is UR", 1, 0, DISP_DISCARD, -1, -1,
+               EV_UR_NP);
+    send(0, cfg_hdr(1, 0, 1, 2, 16'h0100), 0);
+    consume(0, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(0, "type 1 to the internal bus", 1, 0, DISP_CFG);
+    send(0, cfg_hdr(0, 0, 0, 0, 16'h0100), 0);
+    consume(0, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(0, "type 0 at port 0", 1, 0, DISP_CFG);
+    send(1, cfg_hdr(0, 0, 0, 0, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(1, "configuration at a downstream port is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
+
+    // Completions by requester bus
+    send(1, cpl_hdr(4, 16'h0400, 16'h1E00), 4);
+    consume(1, 0, CLS_CPL, 4);
+    settle();
+    expect_tlp(1, "completion to port 7", 1, 0, DISP_FWD, 7);
+    send(1, cpl_hdr(0, 16'h0400, 16'h6400), 0);
+    consume(1, 0, CLS_CPL, 0);
+    settle();
+    expect_tlp(1, "completion above port 0 range goes up", 1, 0, DISP_FWD, 0);
+    send(0, cpl_hdr(0, 16'h0100, 16'h6400), 0);
+    consume(0, 0, CLS_CPL, 0);
+    settle();
+    expect_tlp(0, "unroutable completion dropped silently", 1, 0, DISP_DISCARD);
+
+    // Messages
+    send(1, msg_hdr(MRT_LOCAL, 8'h20, 16'h0400), 0);
+    consume(1, 0, CLS_P, 0);
+    settle();
+    expect_tlp(1, "INTx goes upstream", 1, 0, DISP_FWD, 0);
+    send(0, msg_hdr(MRT_BCAST, 8'h19, 16'h0100), 0);
+    consume(0, 0, CLS_P, 0);
+    settle();
+    expect_tlp(0, "PME_Turn_Off broadcast", 1, 0, DISP_BCAST);
+    send(1, msg_hdr(MRT_BCAST, 8'h19, 16'h0400), 0);
+    consume(1, 0, CLS_P, 0);
+    settle();
+    expect_dropped(1, "broadcast at a downstream port is malformed", EV_MALFORMED);
+    send(1, msg_hdr(MRT_TO_RC, 8'h30, 16'h0400), 0);
+    consume(1, 0, CLS_P, 0);
+    settle();
+    expect_tlp(1, "ERR_COR to the root", 1, 0, DISP_FWD, 0);
+    send(1, msg_hdr(MRT_LOCAL, 8'h30, 16'h0400), 0);
+    consume(1, 0, CLS_P, 0);
+    settle();
+    expect_dropped(1, "ERR_COR with local routing is malformed", EV_MALFORMED);
+    send(1, msg_hdr(MRT_LOCAL, 8'h7F, 16'h0400), 0);
+    consume(1, 0, CLS_P, 0);
+    settle();
+    expect_tlp(1, "local vendor message terminated", 1, 0, DISP_DISCARD);
+
+    // Header faults
+    send(1, mem_hdr(1, 64'h0300_0000, 256, 16'h0400), 256);
+    consume(1, 0, CLS_P, 256);
+    settle();
+    expect_dropped(1, "write above Max Payload Size", EV_MALFORMED);
+    send(1, mem_hdr(0, 64'h0300_0F00, 128, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_dropped(1, "read crossing 4 KiB", EV_MALFORMED);
+    // The prefixed TLP is a read, and the partner counts it as one
+    send(1, {96'h0, dw0(3'b100, 5'b00000, 1)}, 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_dropped(1, "TLP prefix", EV_MALFORMED);
+    send(1, {mem_hdr(1, 64'h0300_0000, 1, 16'h0400)} | 128'h0000_0000_0000_0000_0000_00F0_0000_0000,
+         1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    expect_dropped(1, "one-DW write with last byte enables", EV_MALFORMED);
+
+    // Length faults
+    send(1, mem_hdr(1, 64'h0300_0000, 16, 16'h0400), 16, 2);
+    consume(1, 0, CLS_P, 16);
+    settle();
+    expect_tlp(1, "early end beat", 2, 1, DISP_DISCARD, -1, -1, EV_MALFORMED);
+    send(1, mem_hdr(1, 64'h0300_0000, 4, 16'h0400), 4, 3);
+    consume(1, 0, CLS_P, 4);
+    settle();
+    expect_tlp(1, "missing end beat", 1, 1, DISP_DISCARD, -1, -1, EV_MALFORMED);
+    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, 3);
+    consume(1, 0, CLS_P, 128);
+    settle();
+    expect_tlp(1, "late DW count fault after cut-through", 17, 1, DISP_FWD, 3, 0, EV_MALFORMED);
+    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, 20);
+    consume(1, 0, CLS_P, 128);
+    settle();
+    expect_tlp(1, "beats beyond the header", 17, 1, DISP_FWD, 3, 0, EV_MALFORMED);
+
+    // Source validation
+    cfg[1].src_valid_en = 1'b1;
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h3200), 1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    expect_tlp(1, "source validation failure", 1, 0, DISP_DISCARD, -1, -1, EV_SRC_VALID);
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0500), 1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    expect_tlp(1, "source validation pass", 1, 0, DISP_FWD, 3);
+    cfg[1].src_valid_en = 1'b0;
+
+    // P2P redirect
+    cfg[1].p2p_req_redirect = 1'b1;
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0400), 1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    expect_tlp(1, "P2P request redirect", 1, 0, DISP_FWD, 0);
+    cfg[1].p2p_req_redirect = 1'b0;
+
+    // Contained egress
+    cfg[3].contained = 1'b1;
+    send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400), 0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    expect_tlp(1, "read to a contained port is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
+    cfg[3].contained = 1'b0;
+
+    // Relaxation flags follow the ingress enables
+    cfg[1].ro_en = 1'b1;
+    cfg[1].ido_req_en = 1'b1;
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0400) | 128'h0000_0000_0000_0000_0000_0000_0004_2000,
+         1);
+    consume(1, 0, CLS_P, 1);
+    settle();
+    check(
+        enq_q[1].size() == 1 && enq_q[1][0].desc.ro && enq_q[1][0].desc.ido &&
+          !enq_q[1][0].desc.pass_p && enq_q[1][0].desc.flow_idx ==
+          flow_hash(
+        5'd1, 5'd3, 1'b0, 16'h0400, 8'h00), "RO and IDO write flags");
+    flush();
+    send(1, cpl_hdr(1, 16'h0400, 16'h1E00) | 128'h0000_0000_0000_0000_0000_0000_0004_2000, 1);
+    consume(1, 0, CLS_CPL, 1);
+    settle();
+    check(
+        enq_q[1].size() == 1 && enq_q[1][0].desc.ro && !enq_q[1][0].desc.ido &&
+          enq_q[1][0].desc.pass_p && enq_q[1][0].desc.flow_idx ==
+          flow_hash(
+        5'd1, 5'd7, 1'b0, 16'h1E00, 8'h33), "RO completion flags and flow");
+    flush();
+    cfg[1].ro_en = 1'b0;
+    send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400) | 128'h0000_0000_0000_0000_0000_0000_0004_2000,
+         0);
+    consume(1, 0, CLS_NP, 0);
+    settle();
+    check(
+        enq_q[1].size() == 1 && !enq_q[1][0].desc.ro && !enq_q[1][0].desc.ido &&
+          !enq_q[1][0].desc.pass_p && enq_q[1][0].desc.flow_idx == '0,
+        "read flags with RO disabled");
+    flush();
+    cfg[1].ido_req_en = 1'b0;
+
+    // Injection at port 0
+    @(posedge clk);
+    inj_valid[0] <= 1'b1;
+    inj[0] <= '{
+        dst_port: 5'd0,
+        dst_vc: 1'b0,
+        cls: CLS_CPL,
+        dw_cnt: 4'd3,
+        data: {128'h0, cpl_hdr(0, 16'h0100, 16'h0000)}
+    };
+    do @(posedge clk); while (!inj_ready[0]);
+    inj_valid[0] <= 1'b0;
+    settle();
+    expect_tlp(0, "injected completion", 1, 0, DISP_FWD, 0);
+
+    // Credits return to the initial advertisement
+    settle(60);
+    expect_credits(0, "credits returned port 0", 0);
+    expect_credits(1, "credits returned port 1", 0);
+
+    // Link down in the middle of a 512-byte write
+    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, -1, 5);
+    settle(5);
+    check(fc_hdr[1][0][0] == '0 && fc_data[1][0][0] == '0, "limits at zero while down");
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        cons_hdr[1][vc][cls]  = 0;
+        cons_data[1][vc][cls] = 0;
+      end
+    end
+    link_up[1] <= 1'b1;
+    settle();
+    expect_tlp(1, "link down closes the open TLP", 6, 1, DISP_FWD, 3);
+    settle(60);
+    expect_credits(1, "credits after link-up", 0);
+
+    // Limits stay at zero after a link-up until held TLPs leave room
+    hold_release = 1;
+    for (int i = 0; i < 3; i++) begin
+      send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, -1, -1, 1);
+      consume(1, 0, CLS_P, 128);
+    end
+    idle(1);
+    settle();
+    link_up[1] <= 1'b0;
+    settle(10);
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        cons_hdr[1][vc][cls]  = 0;
+        cons_data[1][vc][cls] = 0;
+      end
+    end
+    link_up[1] <= 1'b1;
+    settle(40);
+    check(fc_hdr[1] == '0 && fc_data[1] == '0, "limits held at zero while TLPs are held");
+    hold_release = 0;
+    begin
+      int waited;
+      logic [FC_DATA_W-1:0] last_data;
+      waited = 0;
+      while (fc_data[1][0][0] == '0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      last_data = fc_data[1][0][0];
+      check(
+          fc_hdr[1][0][0] == 8'd48 && last_data == 12'd752 && fc_hdr[1][0][1] == 8'd1 &&
+            fc_data[1][0][1] == 12'd2 && fc_hdr[1][0][2] == 8'd1 && fc_data[1][0][2] == 12'd32,
+          "limits step to the initial values in one cycle");
+    end
+    flush();
+    settle(60);
+    expect_credits(1, "credits after the held link-up", 0);
+
+    // VC1 advertises only while enabled
+    cfg[1].vc1_en = 1'b1;
+    settle(20);
+    expect_credits(1, "VC1 advertised once enabled", 1);
+    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 0), 32);
+    consume(1, 0, CLS_P, 32);
+    @(posedge clk);
+    cfg[1].vc1_tc_map = 8'b0000_0100;
+    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 2), 32);
+    consume(1, 1, CLS_P, 32);
+    settle(60);
+    check(enq_q[1].size() == 2 && enq_q[1][0].vc == 1'b0 && enq_q[1][1].vc == 1'b1,
+          "ingress VC from the ingress map");
+    flush();
+    expect_credits(1, "VC1 credits returned", 1);
+    cfg[1].vc1_tc_map = '0;
+    cfg[1].vc1_en = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      cons_hdr[1][1][cls]  = 0;
+      cons_data[1][1][cls] = 0;
+    end
+    settle(20);
+    expect_credits(1, "VC1 limits read zero once disabled", 0);
+
+  endtask
+
+
+  // Random traffic on both ports with faults, link-down, containment and injection
+  typedef enum int {
+    EXP_STORED,
+    EXP_NULLIFIED,
+    EXP_MALFORMED,
+    EXP_DISCARDED,
+    EXP_UNKNOWN
+  } expect_e;
+
+  typedef struct {
+    logic [127:0] hdr;
+    int cells;
+    expect_e outcome;
+  } sent_t;
+
+  sent_t sent_q[PPL][$];
+  int inj_sent[PPL];
+  int serial = 0;
+  bit random_done = 0;
+  int random_cycles = 20000;
+
+  function automatic bit can_send(int p, int vc, cls_e cls, int data_dws);
+    int need_d;
+    logic [7:0] h;
+    logic [11:0] d;
+    need_d = (data_dws + 3) / 4;
+    h = fc_hdr[p][vc][cls] - 8'(cons_hdr[p][vc][cls] + 1);
+    d = fc_data[p][vc][cls] - 12'(cons_data[p][vc][cls] + need_d);
+    return h <= 8'd128 && d <= 12'd2048;
+  endfunction
+
+  // Build one random TLP for port p
+  // Pick an address in one of the window categories of the port map
+  function automatic longint random_addr();
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 50)
+      return 64'(32'h0100_0000 * $urandom_range(
+          1, NPORTS - 1
+      ) + 32'h1000 * $urandom_range(
+          0, 4095
+      ));
+    if (pick < 65) return 64'(32'h0800_0000 + 32'h1000 * $urandom_range(0, 4095));
+    if (pick < 85) return 64'(32'h2000_0000 + 32'h1000 * $urandom_range(0, 4095));
+    return 64'h1_0000_0000 + 64'(32'h1000 * $urandom_range(0, 4095));
+  endfunction
+
+  task automatic random_tlp(int p, output logic [127:0] hdr, output cls_e cls, output int data_dws);
+    int kind, len;
+    logic [15:0] id;
+    logic [ 7:0] tag;
+    serial++;
+    tag  = 8'(serial);
+    id   = (p == 0) ? 16'h0100 : 16'h0400 | 16'($urandom_range(0, 3) << 8);
+    kind = $urandom_range(0, 9);
+    len  = $urandom_range(0, 3) == 0 ? $urandom_range(1, 128) : $urandom_range(1, 16);
+    if (kind <= 3) begin
+      hdr = mem_hdr(1, random_addr(), len, id);
+      hdr[47:40] = tag;
+      cls = CLS_P;
+      data_dws = len;
+    end else if (kind <= 5) begin
+      hdr = mem_hdr(0, random_addr(), len, id);
+      hdr[47:40] = tag;
+      cls = CLS_NP;
+      data_dws = 0;
+    end else if (kind <= 7) begin
+      hdr = cpl_hdr(len, id, 16'($urandom_range(0, 63)) << 8);
+      hdr[87:80] = tag;
+      cls = CLS_CPL;
+      data_dws = len;
+    end else if (kind == 8) begin
+      hdr = cfg_hdr($urandom_range(0, 3) != 0, 0, $urandom_range(0, 40), $urandom_range(0, 2), id);
+      hdr[47:40] = tag;
+      cls = CLS_NP;
+      data_dws = 0;
+    end else begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: hdr = msg_hdr(MRT_LOCAL, 8'h20 + 8'($urandom_range(0, 7)), id);
+        1: hdr = msg_hdr(MRT_TO_RC, 8'h30, id);
+        2: hdr = msg_hdr(MRT_LOCAL, 8'h7E, id);
+        default: hdr = msg_hdr(p == 0 ? MRT_BCAST : MRT_TO_RC, p == 0 ? 8'h19 : 8'h31, id);
+      endcase
+      hdr[127:96] = 32'(serial);
+      cls = CLS_P;
+      data_dws = 0;
+    end
+    hdr[15] = $urandom_range(0, 7) == 0;
+  endtask
+
+  // Routing reference, from the routing table of the interface document
+  function automatic bit window_hit(int d, longint addr);
+    logic [63:0] a;
+    a = addr;
+    if (!cfg[d].mem_en) return 0;
+    if (a[63:32] == '0 && a[31:20] >= cfg[d].mem_base && a[31:20] <= cfg[d].mem_limit) return 1;
+    return a[63:20] >= cfg[d].pf_base && a[63:20] <= cfg[d].pf_limit;
+  endfunction
+
+  function automatic bit bus_hit(int d, int bus);
+    return bus >= int'(cfg[d].sec_bus) && bus <= int'(cfg[d].sub_bus);
+  endfunction
+
+  // Returns the descriptor disposition and sets the egress port and Type 0 flag
+  function automatic disp_e model_route(int p, logic [127:0] hdr, output int dst, output bit t0);
+    tlp_dw0_t d0;
+    bit np, cpl, routed, mem;
+    int claim, bus;
+    longint addr;
+    d0 = hdr[31:0];
+    dst = 0;
+    t0 = 0;
+    claim = -1;
+    cpl = d0.typ == TYP_CPL;
+    np = !cpl && !d0.fmt[1] && d0.typ[4:3] != 2'b10;
+    routed = 0;
+    mem = d0.typ == TYP_MEM;
+    if (mem) begin
+      addr = d0.fmt[0] ? {hdr[95:64], hdr[127:96]} : 64'(hdr[95:64]);
+      for (int d = NPORTS - 1; d >= 1; d--) if (d != p && window_hit(d, addr)) claim = d;
+      if (p == 0) begin
+        routed = claim > 0;
+        dst = claim;
+      end else if (!window_hit(p, addr)) begin
+        if (claim > 0) begin
+          routed = 1;
+          dst = cfg[p].p2p_req_redirect ? 0 : claim;
+        end else if (!window_hit(0, addr)) begin
+          routed = 1;
+          dst = 0;
+        end
+      end
+    end else if (cpl) begin
+      bus = int'(hdr[95:88]);
+      for (int d = NPORTS - 1; d >= 1; d--) if (d != p && bus_hit(d, bus)) claim = d;
+      if (p == 0) begin
+        routed = claim > 0;
+        dst = claim;
+      end else if (!bus_hit(p, bus)) begin
+        if (claim > 0) begin
+          routed = 1;
+          dst = cfg[p].p2p_cpl_redirect ? 0 : claim;
+        end else if (!bus_hit(0, bus)) begin
+          routed = 1;
+          dst = 0;
+        end
+      end
+    end else if (d0.typ == TYP_CFG0 || d0.typ == TYP_CFG1) begin
+      bus = int'(hdr[95:88]);
+      if (p != 0) return DISP_DISCARD;
+      if (d0.typ == TYP_CFG0 || bus == int'(cfg[0].sec_bus)) return DISP_CFG;
+      for (int d = NPORTS - 1; d >= 1; d--) if (bus_hit(d, bus)) claim = d;
+      if (claim < 0) return DISP_DISCARD;
+      t0 = bus == int'(cfg[claim].sec_bus);
+      if (t0 && hdr[87:83] != '0) begin
+        t0 = 0;
+        return DISP_DISCARD;
+      end
+      dst = claim;
+      return DISP_FWD;
+    end else begin
+      case (msg_route_e'(d0.typ[2:0]))
+        MRT_TO_RC: begin
+          routed = p != 0;
+          dst = 0;
+        end
+        MRT_BCAST: return (p == 0) ? DISP_BCAST : DISP_DISCARD;
+        default: begin
+          if (hdr[39:35] == 5'b00100 && p != 0) begin
+            routed = 1;
+            dst = 0;
+          end else return DISP_DISCARD;
+        end
+      endcase
+    end
+    if (routed && cfg[dst].contained) routed = 0;
+    if (!routed) dst = 0;
+    return routed ? DISP_FWD : DISP_DISCARD;
+  endfunction
+
+  task automatic random_port(int p);
+    logic [127:0] hdr;
+    cls_e cls;
+    int data_dws, total, cells, fault, beats, last_dw, down_at;
+    expect_e  outcome;
+    tlp_dw0_t d0;
+    while (cycle < random_cycles) begin
+      int gap;
+      gap = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 4);
+      if (gap > 0) begin
+        idle(p);
+        repeat (gap) @(posedge clk);
+      end
+      random_tlp(p, hdr, cls, data_dws);
+      d0 = hdr[31:0];
+      fault = $urandom_range(0, 39);
+      if (fault == 0) begin
+        hdr = mem_hdr(1, 64'h0300_0000, 256, 16'h0400);
+        d0 = hdr[31:0];
+        data_dws = 256;
+        cls = CLS_P;
+      end
+      total   = 4 + data_dws + d0.td;
+      cells   = (total + 7) / 8;
+      beats   = cells;
+      last_dw = ((total - 1) % 8) + 1;
+      outcome = EXP_STORED;
+      if (fault == 0) outcome = EXP_MALFORMED;
+      if (fault == 1 && cells > 1) begin
+        beats   = $urandom_range(1, cells - 1);
+        last_dw = 8;
+        outcome = EXP_NULLIFIED;
+      end
+      if (fault == 2) begin
+        beats   = cells + $urandom_range(1, 3);
+        outcome = EXP_NULLIFIED;
+      end
+      if (fault == 3 && last_dw != 8) begin
+        last_dw = last_dw + 1;
+        outcome = EXP_NULLIFIED;
+      end
+      down_at = -1;
+      if (p == 1 && $urandom_range(0, 299) == 0 && beats > 2) begin
+        down_at = $urandom_range(1, beats - 1);
+        outcome = EXP_UNKNOWN;
+      end
+      if (!can_send(p, 0, cls, data_dws)) begin
+        idle(p);
+        while (!can_send(p, 0, cls, data_dws)) @(posedge clk);
+      end
+      if (cfg[p].contained) outcome = EXP_DISCARDED;
+      consume(p, 0, cls, data_dws);
+      sent_q[p].push_back('{hdr, cells, outcome});
+      send(p, hdr, data_dws, beats, last_dw, down_at, 1);
+      if (down_at >= 0) begin
+        idle(p);
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            cons_hdr[p][vc][c]  = 0;
+            cons_data[p][vc][c] = 0;
+          end
+        end
+        repeat ($urandom_range(5, 40)) @(posedge clk);
+        link_up[p] <= 1'b1;
+        @(posedge clk);
+      end
+    end
+    idle(p);
+  endtask
+
+  // Contain port 0 now and then, only between its TLPs
+  task automatic random_contain();
+    while (cycle < random_cycles) begin
+      repeat ($urandom_range(500, 2000)) @(posedge clk);
+      wait (!rx_valid[0] || (rx_valid[0] && rx_eop[0]));
+      @(negedge clk);
+      if (!rx_valid[0]) begin
+        cfg[0].contained = 1'b1;
+        repeat ($urandom_range(50, 300)) @(posedge clk);
+        @(negedge clk);
+        if (!rx_valid[0]) cfg[0].contained = 1'b0;
+        else begin
+          wait (!rx_valid[0]);
+          @(negedge clk);
+          cfg[0].contained = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic random_inject(int p);
+    while (cycle < random_cycles) begin
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+      inj_valid[p] <= 1'b1;
+      inj[p] <= '{
+          dst_port: 5'(p),
+          dst_vc: 1'b0,
+          cls: CLS_CPL,
+          dw_cnt: 4'd3,
+          data: {128'h0, cpl_hdr(0, 16'hC0DE, 16'(inj_sent[p]))}
+      };
+      do @(posedge clk); while (!inj_ready[p]);
+      inj_valid[p] <= 1'b0;
+      inj_sent[p]++;
+    end
+  endtask
+
+  // Release stored TLPs in random order
+  task automatic random_release_order();
+    while (!random_done) begin
+      @(negedge clk);
+      for (int p = 0; p < PPL; p++) begin
+        if (rel_pending[p].size() > 1 && $urandom_range(0, 7) == 0) begin
+          int   k;
+          rel_t r;
+          k = $urandom_range(1, rel_pending[p].size() - 1);
+          r = rel_pending[p][k];
+          rel_pending[p][k] = rel_pending[p][0];
+          rel_pending[p][0] = r;
+        end
+      end
+    end
+  endtask
+
+  // Compare what was written with what was sent
+  task automatic check_random(int p);
+    int w, bad, malformed_events, malformed_min, malformed_max, injected, unknown;
+    int route_bad, routed_checked;
+    route_bad = 0;
+    routed_checked = 0;
+    w = 0;
+    bad = 0;
+    injected = 0;
+    unknown = 0;
+    malformed_min = 0;
+    for (int i = 0; i < wr_q[p].size(); i++) begin
+      if (wr_q[p][i].first[63:48] == 16'hC0DE) injected++;
+    end
+    for (int i = 0; i < sent_q[p].size(); i++) begin
+      sent_t t;
+      t = sent_q[p][i];
+      while (w < wr_q[p].size() && wr_q[p][w].first[63:48] == 16'hC0DE) w++;
+      case (t.outcome)
+        EXP_STORED, EXP_NULLIFIED: begin
+          if (t.outcome == EXP_NULLIFIED) malformed_min++;
+          if (t.outcome == EXP_STORED && w < enq_q[p].size()) begin
+            disp_e want;
+            int dst;
+            bit t0;
+            desc_t got;
+            want = model_route(p, t.hdr, dst, t0);
+            got  = enq_q[p][w].desc;
+            if (got.disp != want || (want == DISP_FWD && 32'(got.dst_port) != dst) ||
+                got.cfg_t0 != t0) begin
+              // Port 0 may be contained while the lookup runs
+              if (!(p != 0 && want == DISP_FWD && dst == 0 && got.disp == DISP_DISCARD)) begin
+                if (route_bad < 5) begin
+                  $display("  port %0d TLP %0d routed %s to %0d, model %s to %0d", p, i,
+                           got.disp.name(), got.dst_port, want.name(), dst);
+                end
+                route_bad++;
+              end
+            end
+            routed_checked++;
+          end
+          if (w >= wr_q[p].size() || wr_q[p][w].first[127:0] != t.hdr ||
+              wr_q[p][w].nullify != (t.outcome == EXP_NULLIFIED) ||
+              wr_q[p][w].cells > t.cells ||
+              (t.outcome == EXP_STORED && wr_q[p][w].cells != t.cells)) begin
+            if (bad < 5) $display("  port %0d TLP %0d (%s) mismatch", p, i, t.outcome.name());
+            bad++;
+          end
+          w++;
+        end
+        EXP_MALFORMED: malformed_min++;
+        EXP_UNKNOWN: begin
+          unknown++;
+          if (w < wr_q[p].size() && wr_q[p][w].first[127:0] == t.hdr) begin
+            if (wr_q[p][w].cells > t.cells) bad++;
+            w++;
+          end
+        end
+        default: ;
+      endcase
+    end
+    while (w < wr_q[p].size() && wr_q[p][w].first[63:48] == 16'hC0DE) w++;
+    if (w != wr_q[p].size()) begin
+      $display("  port %0d: %0d writes left over", p, wr_q[p].size() - w);
+      bad++;
+    end
+    check(bad == 0, $sformatf("port %0d writes match %0d sent TLPs", p, sent_q[p].size()));
+    check(route_bad == 0 && routed_checked > 0, $sformatf(
+          "port %0d routing of %0d stored TLPs matches the reference", p, routed_checked));
+    check(injected == inj_sent[p], $sformatf("port %0d all %0d injected cells written", p, injected
+          ));
+    check(enq_q[p].size() == wr_q[p].size(), $sformatf("port %0d one enqueue per stored TLP", p));
+    malformed_events = 0;
+    foreach (err_q[p][i]) if (err_q[p][i].kind == EV_MALFORMED) malformed_events++;
+    malformed_max = malformed_min + unknown;
+    check(malformed_events >= malformed_min && malformed_events <= malformed_max, $sformatf(
+          "port %0d malformed events %0d within %0d..%0d",
+          p,
+          malformed_events,
+          malformed_min,
+          malformed_max
+          ));
+  endtask
+
+  task automatic run_random();
+    if ($value$plusargs("cycles=%d", random_cycles));
+    if ($test$plusargs("redirect")) begin
+      cfg[1].p2p_req_redirect = 1'b1;
+      cfg[1].p2p_cpl_redirect = 1'b1;
+    end
+    fork
+      random_port(0);
+      random_port(1);
+      random_contain();
+      random_inject(0);
+      random_inject(1);
+      random_release_order();
+    join_any
+    wait (cycle >= random_cycles);
+    settle(400);
+    random_done = 1;
+    settle(300);
+    check_random(0);
+    check_random(1);
+    expect_credits(0, "port 0 credits returned after random traffic", 0);
+    expect_credits(1, "port 1 credits returned after random traffic", 0);
+  endtask
+
+  initial begin
+    string test;
+    rx_valid = '0;
+    rx_sop = '0;
+    rx_eop = '0;
+    rx_data = '0;
+    rx_dw_cnt = '0;
+    inj_valid = '0;
+    inj = '0;
+    link_up = '1;
+    rel_valid = '0;
+    sop_pipe = '0;
+    next_head = '0;
+    cons_hdr = '{default: '{default: '{default: 0}}};
+    cons_data = '{default: '{default: '{default: 0}}};
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    if (!$value$plusargs("test=%s", test)) test = "directed";
+    $display("running test %s", test);
+    if (test == "directed") run_directed();
+    else if (test == "random") run_random();
+    else $fatal(1, "unknown test %s", test);
+
+    settle();
+    $finish;
+  end
+
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule

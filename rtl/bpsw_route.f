@@ -1,0 +1,4 @@
+rtl/bpsw_pkg.sv
+rtl/bpsw_route_pkg.sv
+rtl/bpsw_route_lane.sv
+rtl/bpsw_route.sv
