@@ -1,0 +1,676 @@
+// Configuration and error unit testbench
+
+`timescale 1ns / 1ps
+
+module bpsw_cfg_tb;
+  import bpsw_pkg::*;
+  import bpsw_cfg_pkg::*;
+
+  parameter int PORTS_PER_LEAF = 2;
+  localparam int PPL = PORTS_PER_LEAF;
+  localparam int NUM_PORTS = NUM_LEAVES * PPL;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam logic [15:0] HOST_ID = 16'h0010;
+
+  logic clk;
+  logic rst_n;
+
+  // Configuration requests
+  logic req_valid;
+  logic [CELL_W-1:0] req_data;
+  logic req_ready;
+
+  // Unit interconnect
+  logic cfg_inj_valid;
+  inj_t cfg_inj;
+  logic cfg_inj_ready;
+  port_cfg_t [MAX_PORTS-1:0] cfg;
+  logic [MAX_PORTS-1:0] link_up;
+  logic [MAX_PORTS-1:0] contained;
+  logic [MAX_PORTS-1:0][15:0] func_id;
+  logic reg_valid;
+  vsec_req_t reg_req;
+  logic [NUM_LEAVES-1:0][31:0] reg_rdata;
+  logic [MAX_PORTS-1:0] irq_port;
+
+  // Leaf-side signals
+  logic [NUM_LEAVES-1:0][PPL-1:0] rx_err_valid;
+  err_ev_t [NUM_LEAVES-1:0][PPL-1:0] rx_err;
+  logic [NUM_LEAVES-1:0][PPL-1:0] tx_err_valid;
+  err_ev_t [NUM_LEAVES-1:0][PPL-1:0] tx_err;
+  logic [NUM_LEAVES-1:0][PPL-1:0] inj_valid;
+  inj_t [NUM_LEAVES-1:0][PPL-1:0] inj;
+  logic [NUM_LEAVES-1:0][PPL-1:0] inj_ready;
+  logic [NUM_LEAVES-1:0][PPL-1:0] leaf_contained;
+  logic [NUM_LEAVES-1:0][PPL-1:0] leaf_irq;
+  logic [NUM_LEAVES-1:0][PPL-1:0] ur_done;
+  logic [NUM_LEAVES-1:0][PPL-1:0] drain_ready;
+
+  int passed;
+  int failed;
+  int cycle;
+  int backpressure_pct;
+
+  // Injected completions at each receive port, and MSI writes
+  inj_t seen[NUM_PORTS][$];
+  inj_t seen_msi[$];
+  int ur_done_count[NUM_PORTS];
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  bpsw_cfg #(
+      .PORTS_PER_LEAF(PPL)
+  ) u_cfg (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_req_valid(req_valid),
+      .i_req_data (req_data),
+      .o_req_ready(req_ready),
+      .o_inj_valid(cfg_inj_valid),
+      .o_inj      (cfg_inj),
+      .i_inj_ready(cfg_inj_ready),
+      .o_cfg      (cfg),
+      .i_link_up  (link_up),
+      .i_contained(contained),
+      .o_func_id  (func_id),
+      .o_reg_valid(reg_valid),
+      .o_reg_req  (reg_req),
+      .i_reg_rdata(reg_rdata)
+  );
+
+  for (genvar l = 0; l < NUM_LEAVES; l++) begin : g_leaf
+    logic cfg_ready;
+
+    bpsw_err #(
+        .LEAF_ID       (l),
+        .PORTS_PER_LEAF(PPL)
+    ) u_err (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_rx_err_valid (rx_err_valid[l]),
+        .i_rx_err       (rx_err[l]),
+        .i_tx_err_valid (tx_err_valid[l]),
+        .i_tx_err       (tx_err[l]),
+        .o_inj_valid    (inj_valid[l]),
+        .o_inj          (inj[l]),
+        .i_inj_ready    (inj_ready[l]),
+        .i_cfg_inj_valid(l == 0 ? cfg_inj_valid : 1'b0),
+        .i_cfg_inj      (cfg_inj),
+        .o_cfg_inj_ready(cfg_ready),
+        .i_cfg          (cfg),
+        .i_func_id      (func_id),
+        .i_reg_valid    (reg_valid),
+        .i_reg_req      (reg_req),
+        .o_reg_rdata    (reg_rdata[l]),
+        .o_irq_port     (leaf_irq[l]),
+        .i_irq_port     (irq_port),
+        .o_contained    (leaf_contained[l]),
+        .o_ur_done      (ur_done[l]),
+        .o_drain_ready  (drain_ready[l])
+    );
+
+    if (l == 0) begin : g_cfg_ready
+      assign cfg_inj_ready = cfg_ready;
+    end
+  end
+
+  always_comb begin
+    contained = '0;
+    irq_port  = '0;
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      contained[l*PPL+:PPL] = leaf_contained[l];
+      irq_port[l*PPL+:PPL]  = leaf_irq[l];
+    end
+  end
+
+  // Watchdog and random injection backpressure
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      for (int i = 0; i < PPL; i++) begin
+        inj_ready[l][i] <= ($urandom_range(99) >= backpressure_pct);
+      end
+    end
+  end
+
+  // Collect injected TLPs
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < NUM_LEAVES; l++) begin
+        for (int i = 0; i < PPL; i++) begin
+          if (inj_valid[l][i] && inj_ready[l][i]) begin
+            if (inj[l][i].cls == CLS_P) seen_msi.push_back(inj[l][i]);
+            else seen[l*PPL+i].push_back(inj[l][i]);
+          end
+          if (ur_done[l][i]) ur_done_count[l*PPL+i]++;
+        end
+      end
+    end
+  end
+
+  // Checking
+  task automatic check(string what, logic [63:0] got, logic [63:0] exp);
+    if (got === exp) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: got 0x%0h, expected 0x%0h", what, got, exp);
+    end
+  endtask
+
+  // Request building
+  function automatic logic [CELL_W-1:0] cfg_request(
+      bit write, bit type1, logic [7:0] bus, logic [4:0] dev, logic [2:0] fn, logic [11:0] offset,
+      logic [3:0] be, logic [31:0] data, logic [9:0] tag);
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    logic [31:0] dw2;
+    dw0 = {
+      write ? 3'b010 : 3'b000, type1 ? 5'b00101 : 5'b00100, tag[9], 3'b000, tag[8], 9'h0, 10'd1
+    };
+    dw1 = {HOST_ID, tag[7:0], 4'h0, be};
+    dw2 = {bus, dev, fn, 4'h0, offset[11:2], 2'b00};
+    return {96'h0, data, 32'h0, dw2, dw1, dw0};
+  endfunction
+
+  function automatic logic [HDR_W-1:0] mrd_header(logic [15:0] requester, logic [9:0] tag,
+                                                  logic [2:0] tc, logic [1:0] attr);
+    logic [31:0] dw0;
+    dw0 = {3'b000, 5'b00000, tag[9], tc, tag[8], 5'h0, attr, 2'b00, 10'd16};
+    return {32'h0, 32'hC000_0000, requester, tag[7:0], 8'hFF, dw0};
+  endfunction
+
+  function automatic logic [HDR_W-1:0] mwr_header(logic [15:0] requester);
+    logic [31:0] dw0;
+    dw0 = {3'b010, 5'b00000, 14'h0, 10'd4};
+    return {32'h0, 32'hD000_0000, requester, 8'h00, 8'hFF, dw0};
+  endfunction
+
+  // Wait for an injected TLP at a receive port
+  task automatic wait_inj(int port, output inj_t tlp);
+    int waited;
+    waited = 0;
+    while (seen[port].size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "no TLP injected at port %0d", port);
+    end
+    tlp = seen[port].pop_front();
+  endtask
+
+  // Send a configuration request and check its completion header
+  task automatic cfg_access(bit write, bit type1, logic [7:0] bus, logic [4:0] dev, logic [2:0] fn,
+                            logic [11:0] offset, logic [3:0] be, logic [31:0] wdata,
+                            logic [15:0] exp_completer, logic [2:0] exp_status,
+                            output logic [31:0] rdata);
+    inj_t tlp;
+    logic [9:0] tag;
+    bit with_data;
+    tag = 10'($urandom);
+    @(posedge clk);
+    req_valid <= 1'b1;
+    req_data  <= cfg_request(write, type1, bus, dev, fn, offset, be, wdata, tag);
+    do @(posedge clk); while (!req_ready);
+    req_valid <= 1'b0;
+    wait_inj(0, tlp);
+    with_data = !write && exp_status == CPL_SC;
+    check("cpl dst_port", 64'(tlp.dst_port), 0);
+    check("cpl class", 64'(tlp.cls), 64'(CLS_CPL));
+    check("cpl dw_cnt", 64'(tlp.dw_cnt), with_data ? 5 : 4);
+    check("cpl DW0", 64'(tlp.data[31:0]), 64'({
+          with_data ? 3'b010 : 3'b000,
+          5'b01010,
+          tag[9],
+          3'b000,
+          tag[8],
+          9'h0,
+          with_data ? 10'd1 : 10'd0
+          }));
+    check("cpl DW1", 64'(tlp.data[63:32]), 64'({exp_completer, exp_status, 1'b0, 12'd4}));
+    check("cpl DW2", 64'(tlp.data[95:64]), 64'({HOST_ID, tag[7:0], 8'h00}));
+    rdata = tlp.data[159:128];
+  endtask
+
+  // Function addressing: port 0 by Type 0, port p as device p - 1 on the secondary bus
+  logic [7:0] up_bus;
+  logic [4:0] up_dev;
+  logic [7:0] sec_bus;
+
+  function automatic logic [15:0] port_id(int port);
+    return (port == 0) ? {up_bus, up_dev, 3'd0} : {sec_bus, 5'(port - 1), 3'd0};
+  endfunction
+
+  task automatic read_reg(int port, logic [11:0] offset, output logic [31:0] value);
+    if (port == 0) begin
+      cfg_access(0, 0, up_bus, up_dev, 0, offset, 4'hF, 0, port_id(0), CPL_SC, value);
+    end else begin
+      cfg_access(0, 1, sec_bus, 5'(port - 1), 0, offset, 4'hF, 0, port_id(port), CPL_SC, value);
+    end
+  endtask
+
+  task automatic write_reg(int port, logic [11:0] offset, logic [3:0] be, logic [31:0] value);
+    logic [31:0] unused;
+    if (port == 0) begin
+      cfg_access(1, 0, up_bus, up_dev, 0, offset, be, value, port_id(0), CPL_SC, unused);
+    end else begin
+      cfg_access(1, 1, sec_bus, 5'(port - 1), 0, offset, be, value, port_id(port), CPL_SC, unused);
+    end
+  endtask
+
+  task automatic expect_reg(int port, logic [11:0] offset, logic [31:0] exp, string what);
+    logic [31:0] value;
+    read_reg(port, offset, value);
+    check($sformatf("port %0d %s", port, what), 64'(value), 64'(exp));
+  endtask
+
+  // Report an error event from a port's receive or transmit side
+  task automatic error_event(bit from_tx, int port, err_ev_e kind, logic [HDR_W-1:0] hdr, int src);
+    int leaf;
+    int local_index;
+    leaf = port / PPL;
+    local_index = port % PPL;
+    @(negedge clk);
+    if (from_tx) begin
+      while (!drain_ready[leaf][local_index] && kind == EV_CONTAIN_NP) @(negedge clk);
+      tx_err_valid[leaf][local_index] = 1'b1;
+      tx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(src), hdr: hdr};
+    end else begin
+      rx_err_valid[leaf][local_index] = 1'b1;
+      rx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(port), hdr: hdr};
+    end
+    @(negedge clk);
+    tx_err_valid[leaf][local_index] = 1'b0;
+    rx_err_valid[leaf][local_index] = 1'b0;
+  endtask
+
+  task automatic expect_ur_cpl(int inject_port, int dst, logic [15:0] requester, logic [9:0] tag,
+                               logic [2:0] tc, logic [1:0] attr, logic [15:0] completer, bit vc);
+    inj_t tlp;
+    wait_inj(inject_port, tlp);
+    check("ur dst_port", 64'(tlp.dst_port), 64'(dst));
+    check("ur dst_vc", 64'(tlp.dst_vc), 64'(vc));
+    check("ur class", 64'(tlp.cls), 64'(CLS_CPL));
+    check("ur dw_cnt", 64'(tlp.dw_cnt), 4);
+    check("ur DW0", 64'(tlp.data[31:0]), 64'({
+          3'b000, 5'b01010, tag[9], tc, tag[8], 5'h0, attr, 2'b00, 10'd0}));
+    check("ur DW1", 64'(tlp.data[63:32]), 64'({completer, CPL_UR, 1'b0, 12'd4}));
+    check("ur DW2", 64'(tlp.data[95:64]), 64'({requester, tag[7:0], 8'h00}));
+    check("ur DW3", 64'(tlp.data[127:96]), 0);
+  endtask
+
+  task automatic wait_msi(output inj_t tlp);
+    int waited;
+    waited = 0;
+    while (seen_msi.size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "no MSI sent");
+    end
+    tlp = seen_msi.pop_front();
+  endtask
+
+  task automatic expect_no_msi(int cycles, string what);
+    repeat (cycles) @(posedge clk);
+    check(what, 64'(seen_msi.size()), 0);
+  endtask
+
+  task automatic expect_no_inj(int port, int cycles, string what);
+    repeat (cycles) @(posedge clk);
+    check(what, 64'(seen[port].size()), 0);
+  endtask
+
+  // Reset values of one port function
+  task automatic test_reset_values(int port);
+    logic [31:0] pcie_type;
+    pcie_type = (port == 0) ? 32'h0052_0010 : 32'h0062_0010;
+    expect_reg(port, 12'h000, 32'h0032_FFFE, "ID");
+    expect_reg(port, 12'h004, 32'h0010_0000, "command/status");
+    expect_reg(port, 12'h008, 32'h0604_0000, "class");
+    expect_reg(port, 12'h00C, 32'h0001_0000, "header type");
+    expect_reg(port, 12'h010, 32'h0, "BAR0");
+    expect_reg(port, 12'h01C, 32'h0, "I/O base");
+    expect_reg(port, 12'h020, 32'h0000_FFF0, "memory base/limit");
+    expect_reg(port, 12'h024, 32'h0001_FFF1, "prefetchable base/limit");
+    expect_reg(port, 12'h028, 32'hFFFF_FFFF, "prefetchable base upper");
+    expect_reg(port, 12'h02C, 32'h0, "prefetchable limit upper");
+    expect_reg(port, 12'h034, 32'h40, "capabilities pointer");
+    expect_reg(port, 12'h03C, 32'h0, "bridge control");
+    expect_reg(port, 12'h040, pcie_type, "PCIe capability");
+    expect_reg(port, 12'h044, 32'h0000_8002, "device capabilities");
+    expect_reg(port, 12'h048, 32'h0000_2810, "device control");
+    expect_reg(port, 12'h04C, {8'(port), 24'h10_0045}, "link capabilities");
+    expect_reg(port, 12'h050, 32'h2045_0000, "link status");
+    expect_reg(port, 12'h064, 32'h0011_0000, "device capabilities 2");
+    expect_reg(port, 12'h068, 32'h0, "device control 2");
+    expect_reg(port, 12'h06C, 32'h0000_003E, "link capabilities 2");
+    expect_reg(port, 12'h070, 32'h0000_0005, "link control 2");
+    expect_reg(port, 12'h07C, 32'h0, "after PCIe capability");
+    expect_reg(port, 12'h100, 32'h1401_0002, "VC header");
+    expect_reg(port, 12'h104, 32'h0000_0011, "port VC capability 1");
+    expect_reg(port, 12'h108, 32'h0000_0001, "port VC capability 2");
+    expect_reg(port, 12'h114, 32'h8000_00FF, "VC0 control");
+    expect_reg(port, 12'h120, 32'h0100_0000, "VC1 control");
+    expect_reg(port, 12'h140, 32'h0001_000B, "VSEC header");
+    expect_reg(port, 12'h144, 32'h04C1_0001, "VSEC vendor header");
+    expect_reg(port, 12'h148, 32'h0, "port control");
+    expect_reg(port, 12'h150, 32'h0, "error status");
+    expect_reg(port, 12'h15C, 32'h0, "contained");
+    expect_reg(port, 12'h174, 32'h0, "counters");
+    expect_reg(port, 12'h18C, 32'h0, "after VSEC");
+    expect_reg(port, 12'hFFC, 32'h0, "last dword");
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    inj_t tlp;
+    string name;
+    logic [7:0] line[NUM_PORTS];
+
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    backpressure_pct = 30;
+    if ($value$plusargs("backpressure=%d", backpressure_pct)) begin
+    end
+    rst_n = 1'b0;
+    req_valid = 1'b0;
+    req_data = '0;
+    rx_err_valid = '0;
+    tx_err_valid = '0;
+    rx_err = '0;
+    tx_err = '0;
+    link_up = '0;
+    for (int p = 0; p < NUM_PORTS; p++) link_up[p] = (p != 4);
+    up_bus  = 8'h00;
+    up_dev  = 5'h00;
+    sec_bus = 8'h00;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Capture bus and device at the upstream port
+    $display("step: bus capture");
+    up_bus = 8'h05;
+    up_dev = 5'h03;
+    write_reg(0, 12'h018, 4'hF, 32'h0009_0705);
+    sec_bus = 8'h07;
+    check("o_func_id[0]", 64'(func_id[0]), 64'(16'h0518));
+    check("o_func_id[3]", 64'(func_id[3]), 64'(16'h0710));
+    check("o_cfg[0].sec_bus", 64'(cfg[0].sec_bus), 8'h07);
+    check("o_cfg[0].sub_bus", 64'(cfg[0].sub_bus), 8'h09);
+    expect_reg(0, 12'h018, 32'h0009_0705, "bus numbers");
+
+    // Reset values at both ends of the port range
+    $display("step: reset values");
+    test_reset_values(0);
+    test_reset_values(NUM_PORTS - 1);
+    expect_reg(4, 12'h050, 32'h0045_0000, "link down status");
+
+    // Unsupported requests
+    $display("step: unsupported configuration requests");
+    cfg_access(0, 0, up_bus, up_dev, 3'd1, 12'h000, 4'hF, 0, port_id(0), CPL_UR, value);
+    cfg_access(0, 1, sec_bus, 5'(NUM_PORTS - 1), 0, 12'h000, 4'hF, 0, port_id(0), CPL_UR, value);
+    cfg_access(1, 1, sec_bus, 5'd0, 3'd2, 12'h018, 4'hF, 32'h1234, port_id(0), CPL_UR, value);
+    cfg_access(0, 1, 8'h08, 5'd0, 0, 12'h000, 4'hF, 0, port_id(0), CPL_UR, value);
+    expect_reg(1, 12'h018, 32'h0, "bus numbers after UR write");
+
+    // Byte enables and read-only fields
+    $display("step: byte enables");
+    write_reg(2, 12'h018, 4'b0010, 32'hAABB_CCDD);
+    expect_reg(2, 12'h018, 32'h0000_CC00, "byte enable 1");
+    write_reg(2, 12'h000, 4'hF, 32'h1111_2222);
+    expect_reg(2, 12'h000, 32'h0032_FFFE, "read-only ID");
+    write_reg(2, 12'h020, 4'hF, 32'h2340_1230);
+    expect_reg(2, 12'h020, 32'h2340_1230, "memory window");
+    check("o_cfg[2].mem_base", 64'(cfg[2].mem_base), 12'h123);
+    check("o_cfg[2].mem_limit", 64'(cfg[2].mem_limit), 12'h234);
+    write_reg(2, 12'h024, 4'hF, 32'hFFFF_FFFF);
+    write_reg(2, 12'h028, 4'hF, 32'h0000_0012);
+    write_reg(2, 12'h02C, 4'b1100, 32'h0034_0000);
+    expect_reg(2, 12'h024, 32'hFFF1_FFF1, "prefetchable window");
+    expect_reg(2, 12'h02C, 32'h0034_0000, "prefetchable limit upper");
+    check("o_cfg[2].pf_base", 64'(cfg[2].pf_base), 44'h000_0001_2FFF);
+    check("o_cfg[2].pf_limit", 64'(cfg[2].pf_limit), 44'h003_4000_0FFF);
+
+    // Command and device control fields
+    $display("step: command and device control");
+    write_reg(3, 12'h004, 4'hF, 32'hFFFF_FFFF);
+    expect_reg(3, 12'h004, 32'h0010_0146, "command");
+    check("o_cfg[3].mem_en", 64'(cfg[3].mem_en), 1);
+    check("o_cfg[3].bus_master", 64'(cfg[3].bus_master), 1);
+    write_reg(3, 12'h048, 4'b0001, 32'h0000_0040);
+    check("o_cfg[3].mps 512", 64'(cfg[3].mps), 64'(MPS_512));
+    check("o_cfg[3].ro_en cleared", 64'(cfg[3].ro_en), 0);
+    write_reg(3, 12'h048, 4'b0001, 32'h0000_0070);
+    check("o_cfg[3].mps unchanged", 64'(cfg[3].mps), 64'(MPS_512));
+    expect_reg(3, 12'h048, 32'h0000_2850, "device control after bad MPS");
+    write_reg(3, 12'h068, 4'hF, 32'hFFFF_FFFF);
+    expect_reg(3, 12'h068, 32'h0000_0300, "device control 2");
+    check("o_cfg[3].ido_req_en", 64'(cfg[3].ido_req_en), 1);
+    check("o_cfg[3].ido_cpl_en", 64'(cfg[3].ido_cpl_en), 1);
+
+    // Virtual channels and weights
+    $display("step: VC map and weights");
+    write_reg(3, 12'h120, 4'h1, 32'h0000_00F1);
+    expect_reg(3, 12'h114, 32'h8000_00FF, "VC0 map, VC1 disabled");
+    check("o_cfg[3].vc1_tc_map disabled", 64'(cfg[3].vc1_tc_map), 0);
+    write_reg(3, 12'h120, 4'h8, 32'h8000_0000);
+    expect_reg(3, 12'h120, 32'h8100_00F0, "VC1 control");
+    expect_reg(3, 12'h114, 32'h8000_000F, "VC0 map, VC1 enabled");
+    check("o_cfg[3].vc1_tc_map", 64'(cfg[3].vc1_tc_map), 8'hF0);
+    check("o_cfg[3].vc1_en", 64'(cfg[3].vc1_en), 1);
+    write_reg(3, 12'h14C, 4'hF, 32'hFFFF_F7F5);
+    expect_reg(3, 12'h14C, 32'h0000_0705, "VC weights");
+    check("o_cfg[3].vc0_weight", 64'(cfg[3].vc0_weight), 5);
+    check("o_cfg[3].vc1_weight", 64'(cfg[3].vc1_weight), 7);
+
+    // Downstream-only controls
+    $display("step: port control");
+    write_reg(0, 12'h148, 4'hF, 32'h7);
+    expect_reg(0, 12'h148, 32'h0, "port control at port 0");
+    write_reg(3, 12'h148, 4'hF, 32'hF);
+    expect_reg(3, 12'h148, 32'h7, "port control");
+    check("o_cfg[3].p2p_req_redirect", 64'(cfg[3].p2p_req_redirect), 1);
+    check("o_cfg[3].p2p_cpl_redirect", 64'(cfg[3].p2p_cpl_redirect), 1);
+    check("o_cfg[3].src_valid_en", 64'(cfg[3].src_valid_en), 1);
+
+    // UR completion for a request received at a downstream port
+    $display("step: UR completion synthesis");
+    error_event(0, 3, EV_UR_NP, mrd_header(16'h0900, 10'h2A5, 3'd6, 2'b01), 3);
+    expect_ur_cpl(3, 3, 16'h0900, 10'h2A5, 3'd6, 2'b01, port_id(3), 1'b1);
+    check("UR credit returned", 64'(ur_done_count[3]), 1);
+    expect_reg(3, 12'h150, 32'h2, "status after UR");
+    expect_reg(3, 12'h160, 32'h11, "log status");
+    expect_reg(3, 12'h164, mrd_header(16'h0900, 10'h2A5, 3'd6, 2'b01) >> 0, "log DW0");
+    expect_reg(3, 12'h168, 32'(mrd_header(16'h0900, 10'h2A5, 3'd6, 2'b01) >> 32), "log DW1");
+    expect_reg(3, 12'h16C, 32'hC000_0000, "log DW2");
+
+    // Source validation: a write sets status only, a read is also completed
+    error_event(0, 5, EV_SRC_VALID, mwr_header(16'h0A00), 5);
+    expect_no_inj(5, 20, "no completion for a posted source-validation failure");
+    error_event(0, 5, EV_SRC_VALID, mrd_header(16'h0A00, 10'h011, 3'd0, 2'b00), 5);
+    expect_ur_cpl(5, 5, 16'h0A00, 10'h011, 3'd0, 2'b00, port_id(5), 1'b0);
+    expect_reg(5, 12'h150, 32'h20, "status after source validation");
+    expect_reg(5, 12'h164, 32'(mwr_header(16'h0A00)), "first header kept");
+
+    // Queue depth: a burst of UR events against a stalled injection port
+    $display("step: UR burst");
+    backpressure_pct = 100;
+    @(negedge clk);
+    for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+      rx_err_valid[6/PPL][6%PPL] = 1'b1;
+      rx_err[6/PPL][6%PPL] = '{
+          kind: EV_UR_NP,
+          src_port: PORT_W'(6),
+          hdr: mrd_header(16'h0B00, 10'(n), 3'd0, 2'b00)
+      };
+      @(negedge clk);
+    end
+    rx_err_valid[6/PPL][6%PPL] = 1'b0;
+    repeat (20) @(posedge clk);
+    backpressure_pct = 30;
+    for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+      expect_ur_cpl(6, 6, 16'h0B00, 10'(n), 3'd0, 2'b00, port_id(6), 1'b0);
+    end
+    check("UR credits returned", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
+
+    // Counters and clear
+    $display("step: counters");
+    error_event(0, 1, EV_POISONED, mwr_header(16'h0C00), 1);
+    error_event(0, 1, EV_POISONED, mwr_header(16'h0C00), 1);
+    error_event(0, 1, EV_MALFORMED, mwr_header(16'h0C00), 1);
+    expect_reg(1, 12'h174, 32'h0002_0003, "counters");
+    write_reg(1, 12'h174, 4'b0011, 32'h0);
+    expect_reg(1, 12'h174, 32'h0002_0000, "event count cleared");
+    expect_reg(1, 12'h150, 32'h09, "status poisoned and malformed");
+    write_reg(1, 12'h150, 4'hF, 32'h08);
+    expect_reg(1, 12'h150, 32'h01, "status after RW1C");
+    write_reg(1, 12'h160, 4'hF, 32'h1);
+    expect_reg(1, 12'h160, 32'h30, "log rearmed, kind kept");
+    error_event(1, 1, EV_EGRESS_MPS, mwr_header(16'h0D00), 1);
+    expect_reg(1, 12'h160, 32'h41, "log of transmit event");
+    expect_reg(1, 12'h168, 32'h0D00_00FF, "log DW1 of transmit event");
+
+    // Containment by software, drain completions and release
+    $display("step: containment");
+    write_reg(2, 12'h158, 4'h8, 32'h8000_0000);
+    expect_reg(2, 12'h15C, 32'h1, "contained");
+    check("o_cfg[2].contained", 64'(cfg[2].contained), 1);
+    error_event(1, 2, EV_CONTAIN_NP, mrd_header(16'h0E00, 10'h3FF, 3'd4, 2'b10), 7);
+    expect_ur_cpl(2, 7, 16'h0E00, 10'h3FF, 3'd4, 2'b10, port_id(2), 1'b0);
+    expect_reg(2, 12'h150, 32'h40, "status after drain");
+    write_reg(2, 12'h15C, 4'hF, 32'h1);
+    expect_reg(2, 12'h15C, 32'h0, "released");
+    check("o_cfg[2].contained released", 64'(cfg[2].contained), 0);
+
+    // Containment by an enabled event kind, never at port 0
+    write_reg(4, 12'h158, 4'hF, 32'h0000_0001);
+    error_event(0, 4, EV_UNROUTED_P, mwr_header(16'h0F00), 4);
+    expect_reg(4, 12'h15C, 32'h0, "not contained by a disabled kind");
+    error_event(0, 4, EV_MALFORMED, mwr_header(16'h0F00), 4);
+    expect_reg(4, 12'h15C, 32'h1, "contained by an enabled kind");
+    write_reg(4, 12'h15C, 4'hF, 32'h1);
+    write_reg(0, 12'h158, 4'hF, 32'h8000_003F);
+    expect_reg(0, 12'h15C, 32'h0, "port 0 not contained");
+    expect_reg(0, 12'h158, 32'h0, "port 0 trigger enables");
+
+    // MSI on the rise of the interrupt condition
+    $display("step: MSI");
+    for (int p = 0; p < NUM_PORTS; p++) write_reg(p, 12'h150, 4'hF, 32'h7F);
+    expect_reg(0, 12'h188, 32'h0, "interrupt status clear");
+    write_reg(0, 12'h17C, 4'hF, 32'hFEE0_0003);
+    write_reg(0, 12'h184, 4'hF, 32'h0000_4321);
+    write_reg(0, 12'h178, 4'hF, 32'h1);
+    expect_reg(0, 12'h17C, 32'hFEE0_0000, "MSI address low");
+    expect_reg(3, 12'h178, 32'h0, "MSI control at port 3");
+    error_event(0, 7, EV_MALFORMED, mwr_header(16'h1000), 7);
+    expect_no_msi(20, "no MSI without bus master");
+    write_reg(0, 12'h004, 4'h1, 32'h4);
+    wait_msi(tlp);
+    check("MSI class", 64'(tlp.cls), 64'(CLS_P));
+    check("MSI dw_cnt", 64'(tlp.dw_cnt), 5);
+    check("MSI DW0", 64'(tlp.data[31:0]), 64'(32'h4000_0001));
+    check("MSI DW1", 64'(tlp.data[63:32]), 64'({port_id(0), 16'h000F}));
+    check("MSI DW2", 64'(tlp.data[95:64]), 64'(32'hFEE0_0000));
+    check("MSI data", 64'(tlp.data[159:128]), 64'(32'h0000_4321));
+    expect_reg(0, 12'h188, 32'h80, "interrupt status port 7");
+    error_event(0, 6, EV_MALFORMED, mwr_header(16'h1000), 6);
+    expect_no_msi(20, "no MSI while the condition stays true");
+    write_reg(0, 12'h154, 4'hF, 32'h7F);
+    write_reg(6, 12'h150, 4'hF, 32'h7F);
+    write_reg(7, 12'h150, 4'hF, 32'h7F);
+    expect_reg(0, 12'h188, 32'h0, "interrupt status after clear");
+    write_reg(0, 12'h180, 4'hF, 32'h0000_0001);
+    error_event(1, 5, EV_EGRESS_MPS, mwr_header(16'h1000), 5);
+    wait_msi(tlp);
+    check("MSI 64-bit DW0", 64'(tlp.data[31:0]), 64'(32'h6000_0001));
+    check("MSI 64-bit DW2", 64'(tlp.data[95:64]), 64'(32'h0000_0001));
+    check("MSI 64-bit DW3", 64'(tlp.data[127:96]), 64'(32'hFEE0_0000));
+    write_reg(5, 12'h150, 4'hF, 32'h7F);
+    error_event(0, 0, EV_MALFORMED, mwr_header(16'h1000), 0);
+    expect_no_msi(20, "no MSI for a masked status bit");
+    expect_reg(0, 12'h188, 32'h0, "interrupt status with port 0 masked");
+    write_reg(0, 12'h154, 4'hF, 32'h7E);
+    wait_msi(tlp);
+    check("MSI on unmask", 64'(tlp.data[159:128]), 64'(32'h0000_4321));
+    expect_reg(0, 12'h188, 32'h1, "interrupt status port 0");
+
+    // Back-to-back requests under heavy backpressure keep their order
+    $display("step: request stream");
+    backpressure_pct = 80;
+    for (int p = 0; p < NUM_PORTS; p++) line[p] = '0;
+    for (int n = 0; n < 16; n++) begin
+      write_reg(1 + n % (NUM_PORTS - 1), 12'h03C, 4'h1, 32'(n));
+      line[1+n%(NUM_PORTS-1)] = 8'(n);
+    end
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      name = $sformatf("interrupt line %0d", p);
+      expect_reg(p, 12'h03C, 32'(line[p]), name);
+    end
+    backpressure_pct = 30;
+
+    // Reset with completions queued and a request in flight
+    $display("step: reset in traffic");
+    repeat (20) @(posedge clk);
+    write_reg(5, 12'h158, 4'h8, 32'h8000_0000);
+    write_reg(3, 12'h020, 4'hF, 32'h5550_4440);
+    backpressure_pct = 100;
+    @(negedge clk);
+    rx_err_valid[6/PPL][6%PPL] = 1'b1;
+    rx_err[6/PPL][6%PPL] = '{
+        kind: EV_UR_NP,
+        src_port: PORT_W'(6),
+        hdr: mrd_header(16'h0B00, 10'h155, 3'd0, 2'b00)
+    };
+    @(negedge clk);
+    rx_err_valid[6/PPL][6%PPL] = 1'b0;
+    @(posedge clk);
+    req_valid <= 1'b1;
+    req_data  <= cfg_request(1, 1, sec_bus, 5'd2, 0, 12'h148, 4'hF, 32'h7, 10'h001);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    req_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) seen[p].delete();
+    seen_msi.delete();
+    up_bus = 8'h00;
+    up_dev = 5'h00;
+    sec_bus = 8'h00;
+    backpressure_pct = 30;
+
+    // Present a request in the first cycle after reset
+    rst_n <= 1'b1;
+    req_valid <= 1'b1;
+    req_data <= cfg_request(0, 0, 8'h00, 5'h00, 0, 12'h018, 4'hF, 32'h0, 10'h2C3);
+    do @(posedge clk); while (!req_ready);
+    req_valid <= 1'b0;
+    wait_inj(0, tlp);
+    check("first request after reset DW1", 64'(tlp.data[63:32]), 64'({16'h0000, CPL_SC, 1'b0, 12'd4
+          }));
+    check("first request after reset data", 64'(tlp.data[159:128]), 0);
+    check("o_cfg[5].contained after reset", 64'(cfg[5].contained), 0);
+    check("o_cfg[3].mem_base after reset", 64'(cfg[3].mem_base), 12'hFFF);
+    expect_reg(5, 12'h15C, 32'h0, "contained after reset");
+    expect_reg(3, 12'h020, 32'h0000_FFF0, "memory window after reset");
+    expect_reg(3, 12'h148, 32'h0, "port control after reset");
+    expect_reg(3, 12'h14C, 32'h0, "weights after reset");
+    expect_reg(6, 12'h150, 32'h0, "status after reset");
+    expect_reg(1, 12'h174, 32'h0, "counters after reset");
+    expect_reg(0, 12'h178, 32'h0, "MSI control after reset");
+    expect_reg(0, 12'h004, 32'h0010_0000, "command after reset");
+    expect_no_inj(6, 50, "queued UR completion dropped by reset");
+    check("UR credit not returned after reset", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
+
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check($sformatf("no stray TLP at port %0d", p), 64'(seen[p].size()), 0);
+    end
+    check("no stray MSI", 64'(seen_msi.size()), 0);
+    $finish;
+  end
+
+  // Print the summary after the simulator's own finish message
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule
