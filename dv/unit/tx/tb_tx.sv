@@ -1,0 +1,852 @@
+// Egress port testbench
+
+module tb_tx;
+  import bpsw_pkg::*;
+
+  localparam int PORT_ID = 5;
+  localparam int MAX_CYCLES = 400_000;
+  localparam int STALL_LIMIT = 20_000;
+
+  // One generated TLP
+  class Tlp;
+    int id;
+    int vc;
+    cls_e cls;
+    bit has_data;
+    bit ro;
+    bit is_read;
+    bit [15:0] req_id;
+    bit [7:0] tag;
+    int payload_dw;
+    int data_credits;
+    bit cfg_t0;
+    bit ack_req;
+    ack_tag_t ack_tag;
+    bit [PLANE_W-1:0] plane;
+    bit [PORT_W-1:0] src_port;
+    bit nullify;
+    bit mps_bad;
+    logic [CELL_W-1:0] cells[$];
+    logic [CELL_W-1:0] expect_cells[$];
+    int end_dws;
+    longint arrival;
+    longint sent;
+    bit arrived;
+    bit delivered;
+    bit dropped;
+    bit maybe_dropped;
+    bit reset_lost;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  port_cfg_t cfg;
+  logic [TX_LANES-1:0] lane_valid;
+  cell_t [TX_LANES-1:0] lane_cell;
+  logic [TX_LANES-1:0][NUM_IVCS-1:0] crd;
+  logic ack_valid;
+  ack_t ack;
+  logic [NUM_IVCS-1:0] cong;
+  logic tx_valid;
+  logic tx_sop;
+  logic tx_eop;
+  logic tx_nullify;
+  logic [CELL_W-1:0] tx_data;
+  logic [DW_CNT_W-1:0] tx_dw_cnt;
+  logic tx_ready;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][FC_HDR_W-1:0] pc_hdr;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][FC_DATA_W-1:0] pc_data;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] pc_hdr_inf;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] pc_data_inf;
+  logic link_up;
+  logic err_valid;
+  err_ev_t err;
+
+  bpsw_tx #(
+      .PORT_ID       (PORT_ID),
+      .PORTS_PER_LEAF(8)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_valid      (lane_valid),
+      .i_cell       (lane_cell),
+      .o_crd        (crd),
+      .o_ack_valid  (ack_valid),
+      .o_ack        (ack),
+      .o_cong       (cong),
+      .o_tx_valid   (tx_valid),
+      .o_tx_sop     (tx_sop),
+      .o_tx_eop     (tx_eop),
+      .o_tx_nullify (tx_nullify),
+      .o_tx_data    (tx_data),
+      .o_tx_dw_cnt  (tx_dw_cnt),
+      .i_tx_ready   (tx_ready),
+      .i_pc_hdr     (pc_hdr),
+      .i_pc_data    (pc_data),
+      .i_pc_hdr_inf (pc_hdr_inf),
+      .i_pc_data_inf(pc_data_inf),
+      .i_link_up    (link_up),
+      .o_err_valid  (err_valid),
+      .o_err        (err)
+  );
+
+  always #1 clk = ~clk;
+
+  // Test state
+  string test_name;
+  int seed;
+  int num_tlps;
+  longint cycle;
+  longint last_progress;
+  int passed;
+  int failed;
+  Tlp tlps[$];
+  int pending[NUM_IVCS][$];
+  int lane_tlp[TX_LANES][NUM_IVCS];
+  int lane_pos[TX_LANES][NUM_IVCS];
+  int lane_crd[TX_LANES][NUM_IVCS];
+  int arrived_order[NUM_VCS][$];
+  Tlp ack_expect[$];
+  int idle_pct;
+  int fixed_len;
+  int driven_now;
+  int both_lanes[NUM_IVCS];
+  longint ready_cycles;
+  longint beats;
+
+  // Partner model
+  typedef enum {
+    FC_NORMAL,
+    FC_HOLD,
+    FC_INF
+  } fc_mode_e;
+  fc_mode_e fc_mode[NUM_IVCS];
+  int win_hdr[NUM_IVCS];
+  int win_data[NUM_IVCS];
+  int limit_hdr[NUM_IVCS];
+  int limit_data[NUM_IVCS];
+  int used_hdr[NUM_IVCS];
+  int used_data[NUM_IVCS];
+  int ret_ivc[$];
+  int ret_data[$];
+  longint ret_time[$];
+  int ready_pct;
+
+  // Receiver
+  Tlp rx_tlp;
+  int rx_pos;
+  int delivered_count;
+  int dropped_count;
+  bit draining;
+  bit contained;
+  int staged[NUM_IVCS];
+  int cong_high[NUM_IVCS];
+  int cong_low[NUM_IVCS];
+  longint drain_start;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int ivc_of(int vc, cls_e cls);
+    return vc * NUM_CLASSES + int'(cls);
+  endfunction
+
+  // Build the cells of a TLP from its header and payload
+  function automatic void pack_tlp(Tlp t, logic [31:0] hdr[4], int truncate_to);
+    logic [31:0] stream[$];
+    int total;
+    int ncells;
+    for (int i = 0; i < 4; i++) stream.push_back(hdr[i]);
+    for (int i = 0; i < t.payload_dw; i++) stream.push_back($urandom);
+    if (hdr[0][15]) stream.push_back($urandom);
+    total = stream.size();
+    ncells = (total + CELL_DWS - 1) / CELL_DWS;
+    t.end_dws = total - (ncells - 1) * CELL_DWS;
+    for (int c = 0; c < ncells; c++) begin
+      logic [CELL_W-1:0] word;
+      word = '0;
+      for (int d = 0; d < CELL_DWS; d++) begin
+        if (c * CELL_DWS + d < total) word[32*d+:32] = stream[c*CELL_DWS+d];
+      end
+      t.cells.push_back(word);
+    end
+    if (truncate_to > 0 && truncate_to < ncells) begin
+      while (t.cells.size() > truncate_to) void'(t.cells.pop_back());
+      t.nullify = 1'b1;
+    end
+    foreach (t.cells[i]) t.expect_cells.push_back(t.cells[i]);
+    if (t.cfg_t0 && hdr[0][28:24] == TYP_CFG1) t.expect_cells[0][24] = 1'b0;
+  endfunction
+
+  // Make one TLP of a class
+  function automatic Tlp make_tlp(int vc, cls_e cls, int max_dw);
+    Tlp t;
+    logic [31:0] hdr[4];
+    int kind;
+    int len;
+    bit td;
+    t = new();
+    t.id = tlps.size();
+    t.vc = vc;
+    t.cls = cls;
+    t.ro = ($urandom % 4) == 0;
+    td = ($urandom % 8) == 0;
+    t.req_id = 16'($urandom % 4);
+    t.tag = 8'($urandom % 4);
+    t.src_port = PORT_W'($urandom);
+    t.plane = PLANE_W'($urandom);
+    t.ack_req = ($urandom % 4) != 0;
+    t.ack_tag = ack_tag_t'($urandom);
+    hdr = '{default: '0};
+    len = 0;
+    case (cls)
+      CLS_P: begin
+        len = 1 + int'($urandom % max_dw);
+        if ($urandom % 3 == 0) len = max_dw;
+        if (fixed_len != 0) len = fixed_len;
+        hdr[0] = {FMT_4DW_DATA, TYP_MEM, 24'h0};
+        t.has_data = 1'b1;
+      end
+      CLS_NP: begin
+        kind = int'($urandom % 4);
+        if (kind == 0) begin
+          hdr[0] = {FMT_3DW, TYP_CFG1, 24'h0};
+          t.cfg_t0 = $urandom % 2;
+          t.is_read = 1'b1;
+          len = 1;
+        end else if (kind == 1) begin
+          hdr[0] = {FMT_3DW_DATA, TYP_CFG1, 24'h0};
+          t.cfg_t0 = $urandom % 2;
+          t.has_data = 1'b1;
+          len = 1;
+        end else if (kind == 2) begin
+          hdr[0] = {FMT_4DW_DATA, TYP_FETCH_ADD, 24'h0};
+          t.has_data = 1'b1;
+          len = 1 + int'($urandom % 2);
+        end else begin
+          hdr[0] = {FMT_4DW, TYP_MEM, 24'h0};
+          t.is_read = 1'b1;
+          len = 1 + int'($urandom % 1024);
+        end
+      end
+      default: begin
+        if ($urandom % 3 == 0) begin
+          hdr[0] = {FMT_3DW, TYP_CPL, 24'h0};
+          len = 1;
+        end else begin
+          hdr[0] = {FMT_3DW_DATA, TYP_CPL, 24'h0};
+          len = 1 + int'($urandom % max_dw);
+          t.has_data = 1'b1;
+        end
+      end
+    endcase
+    hdr[0][9:0] = 10'(len);
+    hdr[0][13] = t.ro;
+    hdr[0][15] = td;
+    hdr[1] = {t.req_id, t.tag, 8'hff};
+    hdr[2] = $urandom;
+    if (cls == CLS_CPL) hdr[2] = {t.req_id, t.tag, 8'h00};
+    // The request address, or the unused fourth DW, carries the TLP number
+    hdr[3] = {t.id[29:0], 2'b00};
+    t.payload_dw = t.has_data ? len : 0;
+    t.data_credits = (t.payload_dw + 3) / 4;
+    pack_tlp(t, hdr, ($urandom % 40 == 0 && fixed_len == 0) ? 1 + int'($urandom % 3) : 0);
+    if ($urandom % 40 == 0 && fixed_len == 0) t.nullify = 1'b1;
+    t.mps_bad = t.payload_dw > (32 << (cfg.mps > 2 ? 2 : cfg.mps));
+    tlps.push_back(t);
+    return t;
+  endfunction
+
+  function automatic int mod_gap(int limit, int used, int need, int width);
+    return (limit - used - need) & ((1 << width) - 1);
+  endfunction
+
+  // Drive both lanes as the leaf would
+  task automatic drive_lanes();
+    driven_now = 0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      int choices[$];
+      lane_valid[l] <= 1'b0;
+      if ($urandom % 100 < idle_pct) continue;
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (lane_crd[l][c] == 0) continue;
+        if (lane_tlp[l][c] >= 0) choices.push_back(c);
+        else if (pending[c].size() != 0) choices.push_back(c);
+      end
+      if (choices.size() != 0) begin
+        int c;
+        Tlp t;
+        cell_t lane_word;
+        c = choices[$urandom%choices.size()];
+        if (lane_tlp[l][c] < 0) begin
+          lane_tlp[l][c] = pending[c].pop_front();
+          lane_pos[l][c] = 0;
+        end
+        t = tlps[lane_tlp[l][c]];
+        lane_word = '0;
+        lane_word.sop = lane_pos[l][c] == 0;
+        lane_word.eop = lane_pos[l][c] == t.cells.size() - 1;
+        lane_word.ivc.vc = 1'(t.vc);
+        lane_word.ivc.cls = t.cls;
+        lane_word.dw_cnt = lane_word.eop ? DW_CNT_W'(t.end_dws) : DW_CNT_W'(CELL_DWS);
+        lane_word.nullify = lane_word.eop && t.nullify;
+        lane_word.data = t.cells[lane_pos[l][c]];
+        if (lane_word.sop) begin
+          lane_word.sb.dst_port = PORT_W'(PORT_ID);
+          lane_word.sb.src_port = t.src_port;
+          lane_word.sb.plane = t.plane;
+          lane_word.sb.cfg_t0 = t.cfg_t0;
+          lane_word.sb.ack_req = t.ack_req;
+          lane_word.sb.tag = t.ack_tag;
+          t.arrival = cycle * 2 + l;
+          t.arrived = 1'b1;
+          arrived_order[t.vc].push_back(t.id);
+          if (t.ack_req) ack_expect.push_back(t);
+          if (draining) t.maybe_dropped = 1'b1;
+        end
+        lane_valid[l] <= 1'b1;
+        driven_now++;
+        staged[c]++;
+        lane_cell[l] <= lane_word;
+        lane_crd[l][c]--;
+        if (lane_tlp[1-l][c] >= 0) both_lanes[c]++;
+        lane_pos[l][c]++;
+        if (lane_word.eop) lane_tlp[l][c] = -1;
+      end
+    end
+  endtask
+
+  // Check every older TLP of the VC that the new one passes
+  function automatic void check_order(Tlp t);
+    string rule;
+    rule = "";
+    foreach (arrived_order[t.vc][i]) begin
+      Tlp e;
+      e = tlps[arrived_order[t.vc][i]];
+      if (e.id == t.id) break;
+      if (e.delivered || e.mps_bad || e.maybe_dropped || e.reset_lost) continue;
+      if (e.cls == CLS_P && t.cls == CLS_P) rule = "A2a (P passed P)";
+      else if (e.cls == CLS_P && t.cls == CLS_NP && !t.has_data) rule = "B2a (read passed P)";
+      else if (e.cls == CLS_P && t.cls == CLS_NP && !t.ro) rule = "C2a (NP with data passed P)";
+      else if (e.cls == CLS_P && t.cls == CLS_CPL && !t.ro) rule = "D2a (Cpl passed P)";
+      else if (e.cls == CLS_CPL && t.cls == CLS_CPL && e.req_id == t.req_id && e.tag == t.tag)
+        rule = "D5b (Cpl passed Cpl of its transaction)";
+      if (rule != "") begin
+        check(1'b0, $sformatf("TLP %0d passed TLP %0d: %s", t.id, e.id, rule));
+        return;
+      end
+    end
+    check(1'b1, "order");
+  endfunction
+
+  // Receive beats from the link
+  task automatic receive();
+    if (tx_ready) ready_cycles++;
+    if (!(tx_valid && tx_ready)) return;
+    beats++;
+    last_progress = cycle;
+    if (tx_sop) begin
+      int id;
+      check(rx_tlp == null, "start beat inside a TLP");
+      id = int'(tx_data[127:98]);
+      if (id >= tlps.size()) begin
+        check(1'b0, $sformatf("unknown TLP number %0d", id));
+        return;
+      end
+      rx_tlp = tlps[id];
+      rx_tlp.sent = cycle;
+      rx_pos = 0;
+      check(rx_tlp.arrived && !rx_tlp.delivered && !rx_tlp.reset_lost, $sformatf(
+            "TLP %0d sent once, after arrival and not before a reset", id));
+      check(!rx_tlp.mps_bad, $sformatf("TLP %0d over MPS was sent", id));
+      if (contained && cycle - drain_start > 16)
+        check(1'b0, $sformatf("TLP %0d started while contained", id));
+      check_order(rx_tlp);
+      // Partner credit check
+      if (fc_mode[ivc_of(rx_tlp.vc, rx_tlp.cls)] != FC_INF) begin
+        int c;
+        c = ivc_of(rx_tlp.vc, rx_tlp.cls);
+        check(mod_gap(limit_hdr[c], used_hdr[c], 1, FC_HDR_W) <= 128 && mod_gap(
+              limit_data[c], used_data[c], rx_tlp.data_credits, FC_DATA_W) <= 2048, $sformatf(
+              "TLP %0d sent within partner credits", id));
+      end
+      used_hdr[ivc_of(rx_tlp.vc, rx_tlp.cls)] += 1;
+      used_data[ivc_of(rx_tlp.vc, rx_tlp.cls)] += rx_tlp.data_credits;
+    end
+    if (rx_tlp == null) begin
+      check(1'b0, "beat outside a TLP");
+      return;
+    end
+    staged[ivc_of(rx_tlp.vc, rx_tlp.cls)]--;
+    check(rx_pos < rx_tlp.expect_cells.size() && tx_data == rx_tlp.expect_cells[rx_pos], $sformatf(
+          "TLP %0d beat %0d data", rx_tlp.id, rx_pos));
+    check(tx_eop == (rx_pos == rx_tlp.expect_cells.size() - 1), $sformatf(
+          "TLP %0d beat %0d end flag", rx_tlp.id, rx_pos));
+    rx_pos++;
+    if (tx_eop) begin
+      int c;
+      c = ivc_of(rx_tlp.vc, rx_tlp.cls);
+      check(tx_nullify == rx_tlp.nullify, $sformatf("TLP %0d nullify", rx_tlp.id));
+      if (!rx_tlp.nullify)
+        check(int'(tx_dw_cnt) == rx_tlp.end_dws, $sformatf("TLP %0d end DW count", rx_tlp.id));
+      rx_tlp.delivered = 1'b1;
+      delivered_count++;
+      if (tx_nullify) begin
+        // The partner discards it and keeps its credits
+        used_hdr[c] -= 1;
+        used_data[c] -= rx_tlp.data_credits;
+      end else begin
+        ret_ivc.push_back(c);
+        ret_data.push_back(rx_tlp.data_credits);
+        ret_time.push_back(cycle + 5 + $urandom % 60);
+      end
+      rx_tlp = null;
+    end else begin
+      check(!tx_nullify, "nullify only with the end beat");
+    end
+  endtask
+
+  // Return partner credits
+  task automatic return_credits();
+    for (int i = 0; i < ret_ivc.size(); i++) begin
+      int c;
+      c = ret_ivc[i];
+      if (ret_time[i] <= cycle && fc_mode[c] != FC_HOLD) begin
+        limit_hdr[c] += 1;
+        limit_data[c] += ret_data[i];
+        ret_ivc.delete(i);
+        ret_data.delete(i);
+        ret_time.delete(i);
+        break;
+      end
+    end
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      pc_hdr[c/NUM_CLASSES][c%NUM_CLASSES] <= FC_HDR_W'(limit_hdr[c]);
+      pc_data[c/NUM_CLASSES][c%NUM_CLASSES] <= FC_DATA_W'(limit_data[c]);
+      pc_hdr_inf[c/NUM_CLASSES][c%NUM_CLASSES] <= fc_mode[c] == FC_INF;
+      pc_data_inf[c/NUM_CLASSES][c%NUM_CLASSES] <= fc_mode[c] == FC_INF;
+    end
+  endtask
+
+  // Check acks and error events
+  task automatic check_side();
+    if (ack_valid) begin
+      Tlp t;
+      if (ack_expect.size() == 0) check(1'b0, "ack without a start cell");
+      else begin
+        t = ack_expect.pop_front();
+        check(
+            ack.src_port == t.src_port && ack.dst_port == PORT_W'(PORT_ID) &&
+              ack.vc == 1'(t.vc) && ack.cls == t.cls && ack.plane == t.plane &&
+              ack.tag == t.ack_tag,
+            $sformatf("ack of TLP %0d", t.id));
+      end
+    end
+    if (err_valid) begin
+      int id;
+      id = int'(err.hdr[127:98]);
+      if (id >= tlps.size()) check(1'b0, "error event for an unknown TLP");
+      else begin
+        Tlp t;
+        t = tlps[id];
+        check(!t.dropped && !t.delivered, $sformatf("TLP %0d dropped once", id));
+        check(err.hdr == t.expect_cells[0][127:0], $sformatf("TLP %0d event header", id));
+        if (err.kind == EV_EGRESS_MPS) check(t.mps_bad, $sformatf("TLP %0d MPS drop", id));
+        else if (err.kind == EV_CONTAIN_NP)
+          check(t.cls == CLS_NP && t.maybe_dropped, $sformatf("TLP %0d contained NP", id));
+        else check(1'b0, "unexpected event kind");
+        // An NP cut off by link-down is answered like any other
+        if (rx_tlp == t) rx_tlp = null;
+        t.dropped = 1'b1;
+        dropped_count++;
+        last_progress = cycle;
+      end
+    end
+  endtask
+
+  // Compare congestion hints with the cells held, allowing for the cells in flight
+  task automatic check_cong();
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      cong_high[c] = staged[c] >= 40 ? cong_high[c] + 1 : 0;
+      cong_low[c]  = staged[c] <= 10 ? cong_low[c] + 1 : 0;
+      if (cong_high[c] > 8) check(cong[c], $sformatf("class %0d congested", c));
+      if (cong_low[c] > 8) check(!cong[c], $sformatf("class %0d not congested", c));
+    end
+  endtask
+
+  // Reset the partner at link-up
+  task automatic partner_restart();
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      limit_hdr[c]  = win_hdr[c];
+      limit_data[c] = win_data[c];
+      used_hdr[c]   = 0;
+      used_data[c]  = 0;
+    end
+    ret_ivc.delete();
+    ret_data.delete();
+    ret_time.delete();
+  endtask
+
+  // One clock of every model
+  task automatic step();
+    @(posedge clk);
+    cycle++;
+    for (int l = 0; l < TX_LANES; l++) begin
+      for (int c = 0; c < NUM_IVCS; c++) if (crd[l][c]) lane_crd[l][c]++;
+    end
+    receive();
+    check_side();
+    if (test_name == "random") check_cong();
+    drive_lanes();
+    return_credits();
+    tx_ready <= ($urandom % 100) < ready_pct;
+    if (cycle > MAX_CYCLES) $fatal(1, "cycle limit reached");
+    if (cycle - last_progress > STALL_LIMIT && all_done()) last_progress = cycle;
+    if (cycle - last_progress > STALL_LIMIT) begin
+      $display("stalled: %0d delivered, %0d dropped of %0d", delivered_count, dropped_count,
+               tlps.size());
+      foreach (tlps[i]) begin
+        if (!tlps[i].delivered && !tlps[i].dropped && !tlps[i].reset_lost && tlps[i].arrived)
+          $display(
+              "  TLP %0d class %0d vc %0d cells %0d maybe_dropped %0d nullify %0d",
+              i,
+              tlps[i].cls,
+              tlps[i].vc,
+              tlps[i].cells.size(),
+              tlps[i].maybe_dropped,
+              tlps[i].nullify
+          );
+      end
+      for (int c = 0; c < NUM_IVCS; c++)
+      $display(
+          "  class %0d: pending %0d lane credits %0d %0d lane TLPs %0d %0d limit %0d/%0d used %0d/%0d",
+          c,
+          pending[c].size(),
+          lane_crd[0][c],
+          lane_crd[1][c],
+          lane_tlp[0][c],
+          lane_tlp[1][c],
+          limit_hdr[c],
+          limit_data[c],
+          used_hdr[c],
+          used_data[c]
+      );
+      $fatal(1, "watchdog: no progress for %0d cycles", STALL_LIMIT);
+    end
+  endtask
+
+  function automatic bit all_done();
+    foreach (tlps[i]) begin
+      Tlp t;
+      t = tlps[i];
+      if (!t.delivered && !t.dropped && !t.reset_lost &&
+          !(t.maybe_dropped && t.cls != CLS_NP && t.arrived))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Queue TLPs of random classes
+  task automatic make_random(int count, int max_dw);
+    for (int i = 0; i < count; i++) begin
+      int   vc;
+      cls_e cls;
+      Tlp   t;
+      vc  = int'($urandom % NUM_VCS);
+      cls = cls_e'($urandom % NUM_CLASSES);
+      t   = make_tlp(vc, cls, max_dw);
+      pending[ivc_of(vc, cls)].push_back(t.id);
+    end
+  endtask
+
+  task automatic wait_done(int limit);
+    int n;
+    n = 0;
+    while (!all_done() && n < limit) begin
+      step();
+      n++;
+      if (n % 20000 == 0)
+        $display(
+            "[%0d] %0d delivered, %0d dropped of %0d",
+            cycle,
+            delivered_count,
+            dropped_count,
+            tlps.size()
+        );
+    end
+  endtask
+
+  // Final accounting
+  task automatic finish_checks();
+    int lost;
+    lost = 0;
+    foreach (tlps[i]) begin
+      Tlp t;
+      t = tlps[i];
+      if (t.reset_lost) continue;
+      else if (t.mps_bad) check(t.dropped, $sformatf("TLP %0d over MPS reported", t.id));
+      else if (t.maybe_dropped && t.cls != CLS_NP) continue;
+      else if (t.maybe_dropped) check(t.delivered || t.dropped, $sformatf("NP %0d answered", t.id));
+      else if (!t.delivered) begin
+        lost++;
+        check(1'b0, $sformatf("TLP %0d lost (class %0d vc %0d)", t.id, t.cls, t.vc));
+      end
+    end
+    check(ack_expect.size() == 0, "every ack returned");
+    $display("%0d TLPs: %0d delivered, %0d dropped, %0d lost, %0d cycles", tlps.size(),
+             delivered_count, dropped_count, lost, cycle);
+  endtask
+
+  task automatic set_window(int c, fc_mode_e mode, int h, int d);
+    fc_mode[c]  = mode;
+    win_hdr[c]  = h;
+    win_data[c] = d;
+  endtask
+
+  // Random classes with throttled, held and infinite partner credits
+  task automatic run_random();
+    for (int c = 0; c < NUM_IVCS; c++)
+      set_window(c, FC_NORMAL, 1 + int'($urandom % 24), 32 + int'($urandom % 200));
+    set_window(int'($urandom % NUM_IVCS), FC_INF, 0, 0);
+    if ($test$plusargs("inf")) for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    make_random(num_tlps, 128);
+    for (int phase = 0; phase < 6; phase++) begin
+      int c;
+      int hold;
+      c = int'($urandom % NUM_IVCS);
+      ready_cycles = 0;
+      beats = 0;
+      for (int n = 0; n < 3000; n++) step();
+      $display("[%0d] %0d beats in %0d cycles with ready", cycle, beats, ready_cycles);
+      if (fc_mode[c] == FC_NORMAL) begin
+        $display("[%0d] partner holds class %0d at zero", cycle, c);
+        fc_mode[c] = FC_HOLD;
+        hold = 2000 + int'($urandom % 3000);
+        for (int n = 0; n < hold; n++) step();
+        fc_mode[c] = FC_NORMAL;
+      end
+      $display("[%0d] phase %0d: %0d delivered, %0d dropped", cycle, phase, delivered_count,
+               dropped_count);
+    end
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // Two 17-cell writes meet in staging while every other class is stalled on link credits
+  task automatic run_case2();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_HOLD, 0, 0);
+    set_window(ivc_of(0, CLS_P), FC_NORMAL, 4, 256);
+    partner_restart();
+    for (int round = 0; round < 20; round++) begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (c == ivc_of(0, CLS_P)) continue;
+        for (int k = 0; k < 4; k++) begin
+          Tlp t;
+          t = make_tlp(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 64);
+          pending[c].push_back(t.id);
+        end
+      end
+      for (int n = 0; n < 200; n++) step();
+      for (int k = 0; k < 2; k++) begin
+        Tlp t;
+        t = make_tlp(0, CLS_P, 128);
+        // Keep both writes at 17 cells and clean
+        while (t.cells.size() != MAX_TLP_CELLS || t.nullify || t.mps_bad) begin
+          tlps.pop_back();
+          t = make_tlp(0, CLS_P, 128);
+        end
+        pending[ivc_of(0, CLS_P)].push_back(t.id);
+      end
+      while (pending[ivc_of(0, CLS_P)].size() != 0 || !p_done()) step();
+      $display("[%0d] round %0d: both writes sent past stalled classes", cycle, round);
+    end
+    $display("VC0 P on both lanes at once in %0d cycles", both_lanes[ivc_of(0, CLS_P)]);
+    check(both_lanes[ivc_of(0, CLS_P)] > 0, "two VC0 writes arrived at once");
+    for (int c = 0; c < NUM_IVCS; c++) if (fc_mode[c] == FC_HOLD) fc_mode[c] = FC_NORMAL;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      limit_hdr[c] += 64;
+      limit_data[c] += 2000;
+    end
+    wait_done(MAX_CYCLES);
+  endtask
+
+  function automatic bit p_done();
+    foreach (tlps[i]) if (tlps[i].vc == 0 && tlps[i].cls == CLS_P && !tlps[i].delivered) return 0;
+    return 1;
+  endfunction
+
+  // Containment and link down with traffic
+  task automatic run_drain();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    partner_restart();
+    make_random(num_tlps, 128);
+    for (int phase = 0; phase < 4; phase++) begin
+      for (int n = 0; n < 2000; n++) step();
+      $display("[%0d] port contained", cycle);
+      draining = 1'b1;
+      drain_start = cycle;
+      foreach (tlps[i]) if (tlps[i].arrived && !tlps[i].delivered) tlps[i].maybe_dropped = 1'b1;
+      cfg.contained <= 1'b1;
+      contained = 1'b1;
+      for (int n = 0; n < 600; n++) step();
+      cfg.contained <= 1'b0;
+      contained = 1'b0;
+      for (int n = 0; n < 4; n++) step();
+      draining = 1'b0;
+      for (int n = 0; n < 1500; n++) step();
+      $display("[%0d] link down", cycle);
+      draining = 1'b1;
+      drain_start = cycle;
+      foreach (tlps[i]) if (tlps[i].arrived && !tlps[i].delivered) tlps[i].maybe_dropped = 1'b1;
+      link_up <= 1'b0;
+      step();
+      if (rx_tlp != null) rx_tlp = null;
+      for (int n = 0; n < 400; n++) begin
+        step();
+        check(!tx_valid, "no beat while the link is down");
+      end
+      partner_restart();
+      return_credits();
+      link_up <= 1'b1;
+      for (int n = 0; n < 4; n++) step();
+      draining = 1'b0;
+      $display("[%0d] link up, %0d delivered, %0d dropped", cycle, delivered_count, dropped_count);
+    end
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // Sustained rate of 256-byte writes against a link that takes 82 beats in 100 cycles
+  task automatic run_rate();
+    real share;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    idle_pct  = 0;
+    fixed_len = 64;
+    for (int k = 0; k < 2000; k++) begin
+      Tlp t;
+      t = make_tlp(0, CLS_P, 64);
+      pending[ivc_of(0, CLS_P)].push_back(t.id);
+    end
+    for (int n = 0; n < 2000; n++) step();
+    ready_cycles = 0;
+    beats = 0;
+    for (int n = 0; n < 10000; n++) step();
+    share = real'(beats) / real'(ready_cycles);
+    $display("%0d beats in %0d cycles with ready, %0.3f of the link", beats, ready_cycles, share);
+    check(share >= 0.98, "tx keeps the link busy");
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // Reset in mid-traffic, then a cell in the first cycle out of reset
+  task automatic run_reset();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    partner_restart();
+    for (int round = 0; round < 3; round++) begin
+      make_random(num_tlps, 128);
+      for (int n = 0; n < 1500 + int'($urandom % 500); n++) step();
+      $display("[%0d] reset with %0d delivered", cycle, delivered_count);
+      rst_n <= 1'b0;
+      lane_valid <= '0;
+      foreach (tlps[i]) if (!tlps[i].delivered && !tlps[i].dropped) tlps[i].reset_lost = 1'b1;
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        pending[c].delete();
+        staged[c] = 0;
+        lane_tlp[0][c] = -1;
+        lane_tlp[1][c] = -1;
+      end
+      ack_expect.delete();
+      rx_tlp = null;
+      repeat (3) @(posedge clk);
+      cycle += 3;
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        lane_crd[0][c] = TX_LANE_CRD_INIT;
+        lane_crd[1][c] = TX_LANE1_CRD_INIT;
+      end
+      partner_restart();
+      make_random(num_tlps, 128);
+      rst_n <= 1'b1;
+      idle_pct = 0;
+      drive_lanes();
+      check(driven_now != 0, "cell driven in the first cycle out of reset");
+      idle_pct = 20;
+      last_progress = cycle;
+      wait_done(MAX_CYCLES);
+      $display("[%0d] round %0d after reset: %0d delivered", cycle, round, delivered_count);
+    end
+  endtask
+
+  // Zero-load latency, lane input to the first beat on the link
+  task automatic run_latency();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ready_pct = 100;
+    idle_pct  = 0;
+    for (int n = 0; n < 50; n++) step();
+    for (int k = 0; k < 24; k++) begin
+      Tlp t;
+      int c;
+      c = k % NUM_IVCS;
+      t = make_tlp(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 8);
+      pending[c].push_back(t.id);
+      while (!t.delivered) step();
+      for (int n = 0; n < 20; n++) step();
+      // The lane cell is driven in the cycle after t.arrival / 2 was counted
+      $display("TLP %0d class %0d: %0d cycles", t.id, c, t.sent - t.arrival / 2 - 1);
+      check(t.sent - t.arrival / 2 - 1 <= 4, $sformatf("TLP %0d zero-load latency", t.id));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 82;
+    if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 20;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+    cycle = 0;
+    last_progress = 0;
+    cfg = '0;
+    cfg.mps = MPS_512;
+    if (test_name == "mps") cfg.mps = $urandom % 2 ? MPS_128 : MPS_256;
+    cfg.vc0_weight = 4'($urandom % 4);
+    cfg.vc1_weight = 4'($urandom % 4);
+    cfg.link_up = 1'b1;
+    link_up = 1'b1;
+    lane_valid = '0;
+    lane_cell = '0;
+    tx_ready = 1'b0;
+    pc_hdr = '0;
+    pc_data = '0;
+    pc_hdr_inf = '0;
+    pc_data_inf = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      lane_tlp[0][c] = -1;
+      lane_tlp[1][c] = -1;
+      lane_crd[0][c] = TX_LANE_CRD_INIT;
+      lane_crd[1][c] = TX_LANE1_CRD_INIT;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    if (test_name == "random" || test_name == "mps") run_random();
+    else if (test_name == "case2") run_case2();
+    else if (test_name == "drain") run_drain();
+    else if (test_name == "latency") run_latency();
+    else if (test_name == "rate") run_rate();
+    else if (test_name == "reset") run_reset();
+    else check(1'b0, $sformatf("unknown test %s", test_name));
+    for (int n = 0; n < 200; n++) step();
+    finish_checks();
+    $finish;
+  end
+
+  // Print the summary after the simulator's own finish message
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule

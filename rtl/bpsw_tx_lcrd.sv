@@ -1,0 +1,253 @@
+// Tx lane credit return
+
+module bpsw_tx_lcrd
+  import bpsw_pkg::*;
+(
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic  [                TX_LANES-1:0]               i_valid,
+    input  cell_t [                TX_LANES-1:0]               i_cell,
+    input  logic  [$clog2(TX_FRONT_CELLS+1)-1:0]               i_front_count,
+    input  logic                                               i_free_valid,
+    input  logic  [                   IVC_W-1:0]               i_free_ivc,
+    output logic  [                TX_LANES-1:0][NUM_IVCS-1:0] o_crd
+);
+
+  // Staging split: per class OWN cells and one guard cell, the rest shared
+  localparam int OWN = 3;
+  localparam int SHARED = STG_CELLS - NUM_IVCS * (OWN + 1);
+  localparam int CNT_W = $clog2(STG_CELLS + 1);
+  localparam int LANE_W = $clog2(NUM_IVCS * STG_CELLS + 1);
+
+  // Outstanding targets
+  localparam int TARGET_IDLE = 2;
+  localparam int TARGET_OPEN = 8;
+  localparam int TARGET_AUX = 2;
+  localparam int AUX_LIMIT = TX_FRONT_CELLS - 1;
+  localparam int INIT_PER_CLASS = TX_LANE_CRD_INIT + TX_LANE1_CRD_INIT;
+  localparam int INIT_OWN = INIT_PER_CLASS < OWN ? INIT_PER_CLASS : OWN;
+  localparam int INIT_SHARED = INIT_PER_CLASS - INIT_OWN;
+  localparam int NUM_CANDS = TX_LANES * NUM_IVCS;
+  localparam int CAND_W = $clog2(NUM_CANDS);
+
+  logic [TX_LANES-1:0][NUM_IVCS-1:0][CNT_W-1:0] out_r;
+  logic [TX_LANES-1:0][NUM_IVCS-1:0][CNT_W-1:0] out_nxt;
+  logic [TX_LANES-1:0][NUM_IVCS-1:0] open_r;
+  logic [TX_LANES-1:0][NUM_IVCS-1:0] open_nxt;
+  logic [NUM_IVCS-1:0] older_r;
+  logic [NUM_IVCS-1:0] older_nxt;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] own_r;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] own_nxt;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] shr_r;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] shr_nxt;
+  logic [CNT_W-1:0] shr_total_r;
+  logic [CNT_W-1:0] shr_total_nxt;
+  logic [NUM_IVCS-1:0] guard_r;
+  logic [NUM_IVCS-1:0] guard_nxt;
+  logic [CAND_W-1:0] rr_r;
+  logic [CAND_W-1:0] rr_nxt;
+  logic [TX_LANES-1:0][NUM_IVCS-1:0] crd_nxt;
+
+  logic [NUM_IVCS-1:0] oldest_lane;
+  logic [NUM_IVCS-1:0] has_open;
+  logic [NUM_IVCS-1:0] room;
+  logic [NUM_IVCS-1:0] guard_want;
+  logic [NUM_CANDS-1:0] normal_want;
+  logic [LANE_W-1:0] aux_total;
+  logic [LANE_W-1:0] aux_parked;
+  logic aux_ok;
+  logic grant_valid;
+  logic grant_lane;
+  logic [IVC_W-1:0] grant_ivc;
+  logic grant_guard;
+
+  // Oldest open packet per class
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      has_open[c] = open_r[0][c] | open_r[1][c];
+      oldest_lane[c] = (open_r[0][c] & open_r[1][c]) ? older_r[c] : open_r[1][c];
+      room[c] = own_r[c] < CNT_W'(OWN) || shr_total_r < CNT_W'(SHARED);
+    end
+  end
+
+  // Sum the auxiliary lane credits
+  always_comb begin
+    aux_total  = '0;
+    aux_parked = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      aux_total = aux_total + LANE_W'(out_r[1][c]);
+      if (!open_r[1][c]) aux_parked = aux_parked + LANE_W'(out_r[1][c]);
+    end
+  end
+
+  // Bound lane 1 credits and front cells so two lanes at once cannot overflow the front buffer
+  always_comb begin
+    logic [LANE_W:0] load;
+    load = (LANE_W + 1)'(aux_total) + (LANE_W + 1)'(i_front_count) + (LANE_W + 1)'(i_valid[0]);
+    if (i_front_count != '0) load = load - (LANE_W + 1)'(1);
+    aux_ok = load <= (LANE_W + 1)'(AUX_LIMIT - 1);
+  end
+
+  // Find classes whose oldest open packet needs the guard cell
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      guard_want[c] = has_open[c] && !room[c] && !guard_r[c] &&
+          out_r[oldest_lane[c]][c] == '0 && (!oldest_lane[c] || aux_ok);
+    end
+  end
+
+  // Find lanes below their outstanding target
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      normal_want[c] = room[c] && out_r[0][c] < CNT_W'(open_r[0][c] ? TARGET_OPEN : TARGET_IDLE);
+      normal_want[NUM_IVCS+c] = room[c] && aux_ok &&
+          (open_r[1][c] ? out_r[1][c] < CNT_W'(TARGET_AUX) : aux_parked == '0);
+    end
+  end
+
+  // Pick one grant a cycle, guard first
+  always_comb begin
+    int idx;
+    idx         = 0;
+    grant_valid = 1'b0;
+    grant_lane  = 1'b0;
+    grant_ivc   = '0;
+    grant_guard = 1'b0;
+    rr_nxt      = rr_r;
+    for (int c = NUM_IVCS - 1; c >= 0; c--) begin
+      if (guard_want[c]) begin
+        grant_valid = 1'b1;
+        grant_guard = 1'b1;
+        grant_lane  = oldest_lane[c];
+        grant_ivc   = IVC_W'(c);
+      end
+    end
+    if (!grant_valid) begin
+      for (int k = NUM_CANDS - 1; k >= 0; k--) begin
+        idx = int'(rr_r) + k;
+        if (idx >= NUM_CANDS) idx = idx - NUM_CANDS;
+        if (normal_want[idx]) begin
+          grant_valid = 1'b1;
+          grant_lane  = idx >= NUM_IVCS;
+          grant_ivc   = IVC_W'(idx >= NUM_IVCS ? idx - NUM_IVCS : idx);
+          rr_nxt      = idx == NUM_CANDS - 1 ? '0 : CAND_W'(idx + 1);
+        end
+      end
+    end
+  end
+
+  // Track open packets and outstanding credits
+  always_comb begin
+    logic [IVC_W-1:0] ivc;
+    ivc = '0;
+    out_nxt = out_r;
+    open_nxt = open_r;
+    older_nxt = older_r;
+    crd_nxt = '0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (i_valid[l]) begin
+        ivc = ivc_index(i_cell[l].ivc);
+        out_nxt[l][ivc] = out_nxt[l][ivc] - CNT_W'(1);
+        if (i_cell[l].sop && !i_cell[l].eop) begin
+          open_nxt[l][ivc] = 1'b1;
+          if (open_r[1-l][ivc]) older_nxt[ivc] = 1'(1 - l);
+          else if (l == 1 && open_nxt[0][ivc]) older_nxt[ivc] = 1'b0;
+          else older_nxt[ivc] = 1'(l);
+        end
+        if (i_cell[l].eop) open_nxt[l][ivc] = 1'b0;
+      end
+    end
+    if (grant_valid) begin
+      out_nxt[grant_lane][grant_ivc] = out_nxt[grant_lane][grant_ivc] + CNT_W'(1);
+      crd_nxt[grant_lane][grant_ivc] = 1'b1;
+    end
+  end
+
+  // Account cells per class, release the guard first
+  always_comb begin
+    own_nxt = own_r;
+    shr_nxt = shr_r;
+    shr_total_nxt = shr_total_r;
+    guard_nxt = guard_r;
+    if (grant_valid) begin
+      if (grant_guard) guard_nxt[grant_ivc] = 1'b1;
+      else if (own_r[grant_ivc] < CNT_W'(OWN)) own_nxt[grant_ivc] = own_r[grant_ivc] + CNT_W'(1);
+      else begin
+        shr_nxt[grant_ivc] = shr_r[grant_ivc] + CNT_W'(1);
+        shr_total_nxt = shr_total_nxt + CNT_W'(1);
+      end
+    end
+    if (i_free_valid) begin
+      if (guard_nxt[i_free_ivc]) guard_nxt[i_free_ivc] = 1'b0;
+      else if (shr_nxt[i_free_ivc] != '0) begin
+        shr_nxt[i_free_ivc] = shr_nxt[i_free_ivc] - CNT_W'(1);
+        shr_total_nxt = shr_total_nxt - CNT_W'(1);
+      end else own_nxt[i_free_ivc] = own_nxt[i_free_ivc] - CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r[0]    <= {NUM_IVCS{CNT_W'(TX_LANE_CRD_INIT)}};
+      out_r[1]    <= {NUM_IVCS{CNT_W'(TX_LANE1_CRD_INIT)}};
+      open_r      <= '0;
+      older_r     <= '0;
+      own_r       <= {NUM_IVCS{CNT_W'(INIT_OWN)}};
+      shr_r       <= {NUM_IVCS{CNT_W'(INIT_SHARED)}};
+      shr_total_r <= CNT_W'(NUM_IVCS * INIT_SHARED);
+      guard_r     <= '0;
+      rr_r        <= '0;
+      o_crd       <= '0;
+    end else begin
+      out_r       <= out_nxt;
+      open_r      <= open_nxt;
+      older_r     <= older_nxt;
+      own_r       <= own_nxt;
+      shr_r       <= shr_nxt;
+      shr_total_r <= shr_total_nxt;
+      guard_r     <= guard_nxt;
+      rr_r        <= rr_nxt;
+      o_crd       <= crd_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [CNT_W+3:0] used_total;
+  always_comb begin
+    used_total = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      used_total = used_total + (CNT_W + 4)'(own_r[c]) + (CNT_W + 4)'(shr_r[c]) +
+          (CNT_W + 4)'(guard_r[c]);
+    end
+  end
+
+  for (genvar l = 0; l < TX_LANES; l++) begin : g_lane_chk
+    // A cell arrives only against a credit
+    a_credit_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[l] |-> out_r[l][ivc_index(
+        i_cell[l].ivc
+    )] != '0);
+  end
+
+  for (genvar c = 0; c < NUM_IVCS; c++) begin : g_class_chk
+    a_own_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) own_r[c] <= CNT_W'(OWN));
+    // A class never frees more cells than it was granted
+    a_free_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_free_valid && i_free_ivc == IVC_W'(c) |->
+        own_r[c] != '0 || shr_r[c] != '0 || guard_r[c]);
+  end
+
+  a_shared_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shr_total_r <= CNT_W'(SHARED));
+  a_staging_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total <= (CNT_W + 4)'(STG_CELLS));
+  a_aux_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      LANE_W'(aux_total) + LANE_W'(i_front_count) <= LANE_W'(TX_FRONT_CELLS));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_crd));
+`endif
+
+endmodule
