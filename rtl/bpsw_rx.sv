@@ -43,6 +43,7 @@ module bpsw_rx
     output desc_t                                                        o_enq_desc,
     input  logic                                                         i_rel_valid,
     input  rel_t                                                         i_rel,
+    input  logic                                                         i_ur_done,
     output logic                                                         o_err_valid,
     output err_ev_t                                                      o_err
 );
@@ -448,6 +449,14 @@ module bpsw_rx
     o_err.hdr <= enq_event ? enq.hdr : cur_hdr_r;
   end
 
+  // Hold the header credit of an NP answered with UR
+  logic np_enq;
+  logic ur_hold;
+
+  assign np_enq = o_enq_valid && !enq.inj && enq.cls == CLS_NP;
+  assign ur_hold = enq_event &&
+      (enq_kind == EV_UR_NP || (enq_kind == EV_SRC_VALID && enq.cls == CLS_NP));
+
   // Advertise credits
   bpsw_rx_credit u_credit (
       .i_clk      (i_clk),
@@ -462,6 +471,9 @@ module bpsw_rx
       .i_rel_valid(i_rel_valid && !i_rel.inj),
       .i_rel_ivc  ('{vc: i_rel.vc, cls: i_rel.cls}),
       .i_rel_cells(i_rel.cells),
+      .i_np_enq   (np_enq),
+      .i_ur_hold  (ur_hold),
+      .i_ur_done  (i_ur_done),
       .o_fc_hdr   (o_fc_hdr),
       .o_fc_data  (o_fc_data)
   );
@@ -527,6 +539,13 @@ module bpsw_rx
   a_inj_single_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(s1_valid_r && s1_inj_r && (cur_open_r || synthetic)));
+
+  // Every stored link TLP was charged, and only an NP is answered with UR
+  a_stored_charged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_stored && !s1_inj_r |-> charge);
+  a_ur_only_np :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enq_event && enq_kind == EV_UR_NP |-> np_enq);
 
   // Error events never collide
   a_event_single :

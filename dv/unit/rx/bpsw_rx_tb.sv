@@ -35,6 +35,7 @@ module bpsw_rx_tb;
   rel_t [PPL-1:0] rel;
   logic [PPL-1:0] err_valid;
   err_ev_t [PPL-1:0] err;
+  logic [PPL-1:0] ur_done;
 
   for (genvar p = 0; p < PPL; p++) begin : g_rx
     bpsw_rx #(
@@ -71,6 +72,7 @@ module bpsw_rx_tb;
         .o_enq_desc     (enq_desc[p]),
         .i_rel_valid    (rel_valid[p]),
         .i_rel          (rel[p]),
+        .i_ur_done      (ur_done[p]),
         .o_err_valid    (err_valid[p]),
         .o_err          (err[p])
     );
@@ -155,15 +157,63 @@ module bpsw_rx_tb;
     end
   end
 
-  // Release stored TLPs a while after their enqueue
+  // Release stored TLPs a while after their enqueue, skipping held classes
+  bit [NUM_CLASSES-1:0] hold_cls = '0;
+
   always @(posedge clk) begin
     for (int p = 0; p < PPL; p++) begin
+      int k;
+      k = -1;
       if (rel_wait[p].size() > 0 && rel_wait[p][0] <= cycle && !hold_release) begin
+        for (int i = 0; i < rel_pending[p].size() && k < 0; i++) begin
+          if (!hold_cls[rel_pending[p][i].cls]) k = i;
+        end
+      end
+      if (k >= 0) begin
         void'(rel_wait[p].pop_front());
         rel_valid[p] <= 1'b1;
-        rel[p] <= rel_pending[p].pop_front();
+        rel[p] <= rel_pending[p][k];
+        rel_pending[p].delete(k);
       end else begin
         rel_valid[p] <= 1'b0;
+      end
+    end
+  end
+
+  // Error unit model: one UR completion per NP answered with UR, in order
+  localparam int UR_DELAY = 20;
+  int ur_due[PPL][$];
+  int ur_held[PPL];
+  int ur_done_count[PPL];
+  bit hold_ur = 0;
+  int ur_allow = 0;
+
+  function automatic bit hdr_np(logic [127:0] hdr);
+    tlp_dw0_t d0;
+    d0 = hdr[31:0];
+    case (d0.typ)
+      TYP_MEM, TYP_MEM_LK: return !d0.fmt[1];
+      TYP_IO, TYP_CFG0, TYP_CFG1, TYP_FETCH_ADD, TYP_SWAP, TYP_CAS: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      ur_done[p] <= 1'b0;
+      if (rst_n && err_valid[p] && (err[p].kind == EV_UR_NP ||
+                                    (err[p].kind == EV_SRC_VALID && hdr_np(
+              err[p].hdr
+          )))) begin
+        ur_due[p].push_back(cycle + UR_DELAY);
+        ur_held[p]++;
+      end
+      if (ur_due[p].size() > 0 && ur_due[p][0] <= cycle && (!hold_ur || ur_allow > 0)) begin
+        if (hold_ur) ur_allow--;
+        void'(ur_due[p].pop_front());
+        ur_done[p] <= 1'b1;
+        ur_held[p]--;
+        ur_done_count[p]++;
       end
     end
   end
@@ -321,40 +371,122 @@ module bpsw_rx_tb;
   int cons_hdr [PPL][NUM_VCS][NUM_CLASSES];
   int cons_data[PPL][NUM_VCS][NUM_CLASSES];
 
+  // Count a TLP as sent once the advertisement covers it
   task automatic consume(int p, int vc, cls_e cls, int data_dws);
+    int waited;
+    waited = 0;
+    while (!can_send(
+        p, vc, cls, data_dws
+    ) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) check(0, $sformatf("port %0d vc %0d class %0d has credit", p, vc, cls));
     cons_hdr[p][vc][cls] += 1;
     cons_data[p][vc][cls] += (data_dws + 3) / 4;
   endtask
 
-  function automatic int init_hdr(int vc, int cls);
-    return (vc == 0 && cls == 0) ? 48 : 1;
+  // Minimum and ceiling of each class, from the credit policy
+  function automatic int min_hdr(int cls);
+    return 1;
   endfunction
 
-  function automatic int init_data(int vc, int cls);
-    if (vc == 0 && cls == 0) return 752;
-    return (cls == 1) ? 2 : 32;
+  function automatic int min_data(int cls);
+    return (cls == CLS_NP) ? 2 : 32;
   endfunction
 
-  // Outstanding credits are back at the initial advertisement once all is released
-  task automatic expect_credits(int p, string name, bit vc1);
+  function automatic int ceil_hdr(int cls);
+    return (cls == CLS_NP) ? 8 : 48;
+  endfunction
+
+  function automatic int ceil_data(int cls);
+    return (cls == CLS_NP) ? 16 : 752;
+  endfunction
+
+  function automatic int out_hdr(int p, int vc, int cls);
+    return int'(8'(fc_hdr[p][vc][cls] - 8'(cons_hdr[p][vc][cls])));
+  endfunction
+
+  function automatic int out_data(int p, int vc, int cls);
+    return int'(12'(fc_data[p][vc][cls] - 12'(cons_data[p][vc][cls])));
+  endfunction
+
+  // Outstanding credits of every class lie between its minimum and its ceiling
+  // once all is released, or equal the minimum where exact is set
+  task automatic expect_credits(int p, string name, bit vc1, bit exact = 0);
     bit ok;
     ok = 1;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        int want_h, want_d, got_h, got_d;
-        want_h = (vc == 0 || vc1) ? init_hdr(vc, cls) : 0;
-        want_d = (vc == 0 || vc1) ? init_data(vc, cls) : 0;
-        got_h  = int'(8'(fc_hdr[p][vc][cls] - 8'(cons_hdr[p][vc][cls])));
-        got_d  = int'(12'(fc_data[p][vc][cls] - 12'(cons_data[p][vc][cls])));
-        if (got_h != want_h || got_d != want_d) begin
+        int lo_h, lo_d, hi_h, hi_d, got_h, got_d;
+        bit on;
+        on = vc == 0 || vc1;
+        lo_h = on ? min_hdr(cls) : 0;
+        lo_d = on ? min_data(cls) : 0;
+        hi_h = !on ? 0 : exact ? lo_h : ceil_hdr(cls);
+        hi_d = !on ? 0 : exact ? lo_d : ceil_data(cls);
+        got_h = out_hdr(p, vc, cls);
+        got_d = out_data(p, vc, cls);
+        if (got_h < lo_h || got_h > hi_h || got_d < lo_d || got_d > hi_d) begin
           ok = 0;
-          $display("  vc %0d cls %0d outstanding %0d/%0d, want %0d/%0d", vc, cls, got_h, got_d,
-                   want_h, want_d);
+          $display("  vc %0d cls %0d outstanding %0d/%0d, want %0d/%0d to %0d/%0d", vc, cls, got_h,
+                   got_d, lo_h, lo_d, hi_h, hi_d);
         end
       end
     end
     check(ok, name);
   endtask
+
+  // Reservation monitor: outstanding credits and stored TLPs within 509 cells
+  // and 66 descriptors, and NP headers with held URs within the UR queue
+  int stored_cells_tb[PPL];
+  int stored_descs_tb[PPL];
+  int monitor_cycles = 0;
+  int monitor_bad = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      if (rst_n && enq_valid[p] && !enq_desc[p].inj) begin
+        stored_cells_tb[p] += int'(enq_desc[p].cells);
+        stored_descs_tb[p]++;
+      end
+      if (rel_valid[p] && !rel[p].inj) begin
+        stored_cells_tb[p] -= int'(rel[p].cells);
+        stored_descs_tb[p]--;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      if (rst_n && link_up[p]) begin
+        int halves, descs, np;
+        bit bad;
+        halves = 2 * stored_cells_tb[p];
+        descs = stored_descs_tb[p];
+        np = ur_held[p];
+        bad = 0;
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            int h, d;
+            h = out_hdr(p, vc, cls);
+            d = out_data(p, vc, cls);
+            halves += 3 * h + d;
+            descs += h;
+            if (cls == CLS_NP) np += h;
+            if (h > ceil_hdr(cls) || d > ceil_data(cls)) bad = 1;
+          end
+        end
+        if (halves > 2 * 509 || descs > 66 || np > 8) bad = 1;
+        if (bad && monitor_bad < 5) begin
+          $display("  cycle %0d port %0d: %0d half cells, %0d descriptors, %0d NP with UR held",
+                   cycle, p, halves, descs, np);
+        end
+        monitor_bad += int'(bad);
+        monitor_cycles++;
+      end
+    end
+  end
 
   // Port map: downstream port d has memory window d*16..d*16+15 MiB and buses 4d..4d+3
   initial begin
@@ -393,190 +525,190 @@ module bpsw_rx_tb;
   // Directed checks of decode, routing, faults and credits
   task automatic run_directed();
     // Initial advertisement
-    expect_credits(0, "initial advertisement port 0", 0);
-    expect_credits(1, "initial advertisement port 1", 0);
+    expect_credits(0, "initial advertisement port 0", 0, 1);
+    expect_credits(1, "initial advertisement port 1", 0, 1);
 
     // Peer write from port 1 to port 3, 256 bytes
-    send(1, mem_hdr(1, 64'h0300_0040, 64, 16'h0400), 64);
     consume(1, 0, CLS_P, 64);
+    send(1, mem_hdr(1, 64'h0300_0040, 64, 16'h0400), 64);
     settle();
     expect_tlp(1, "peer write to port 3", 9, 0, DISP_FWD, 3, 0);
 
     // TC3 maps to VC1 at port 3 only
-    send(1, mem_hdr(1, 64'h0300_0040, 1, 16'h0400, 3), 1);
     consume(1, 0, CLS_P, 1);
+    send(1, mem_hdr(1, 64'h0300_0040, 1, 16'h0400, 3), 1);
     settle();
     expect_tlp(1, "egress VC from the egress map", 1, 0, DISP_FWD, 3, 1);
 
     // Read outside port 0's window goes upstream
-    send(1, mem_hdr(0, 64'h2000_0000, 1, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h2000_0000, 1, 16'h0400), 0);
     settle();
     expect_tlp(1, "read outside port 0 window goes upstream", 1, 0, DISP_FWD, 0);
 
     // Read inside port 0's window but no downstream window
-    send(1, mem_hdr(0, 64'h0800_0000, 1, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h0800_0000, 1, 16'h0400), 0);
     settle();
     expect_tlp(1, "read in port 0 window only is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
 
     // Read into the own window
-    send(1, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0);
     settle();
     expect_tlp(1, "read to own window is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
 
     // 64-bit prefetchable window of port 5 from port 0
-    send(0, mem_hdr(1, 64'h1_0000_0000 + 64'h0040_0000, 8, 16'h0100), 8);
     consume(0, 0, CLS_P, 8);
+    send(0, mem_hdr(1, 64'h1_0000_0000 + 64'h0040_0000, 8, 16'h0100), 8);
     settle();
     expect_tlp(0, "64-bit write to prefetchable window", 2, 0, DISP_FWD, 5);
 
     // Unroutable write and read from port 0
-    send(0, mem_hdr(1, 64'h7000_0000, 1, 16'h0100), 1);
     consume(0, 0, CLS_P, 1);
+    send(0, mem_hdr(1, 64'h7000_0000, 1, 16'h0100), 1);
     settle();
     expect_tlp(0, "unroutable write from port 0", 1, 0, DISP_DISCARD, -1, -1, EV_UNROUTED_P);
-    send(0, mem_hdr(0, 64'h7000_0000, 1, 16'h0100), 0);
     consume(0, 0, CLS_NP, 0);
+    send(0, mem_hdr(0, 64'h7000_0000, 1, 16'h0100), 0);
     settle();
     expect_tlp(0, "unroutable read from port 0", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
 
     // Poisoned write is forwarded and reported
-    send(0, mem_hdr(1, 64'h0200_0000, 4, 16'h0100, 0, 1), 4);
     consume(0, 0, CLS_P, 4);
+    send(0, mem_hdr(1, 64'h0200_0000, 4, 16'h0100, 0, 1), 4);
     settle();
     expect_tlp(0, "poisoned write forwarded", 1, 0, DISP_FWD, 2, 0, EV_POISONED);
 
     // Configuration requests
-    send(0, cfg_hdr(1, 0, 8, 0, 16'h0100), 0);
     consume(0, 0, CLS_NP, 0);
+    send(0, cfg_hdr(1, 0, 8, 0, 16'h0100), 0);
     settle();
     expect_tlp(0, "type 1 to port 2 secondary bus", 1, 0, DISP_FWD, 2, 0, -1, 1);
-    send(0, cfg_hdr(1, 0, 9, 3, 16'h0100), 0);
     consume(0, 0, CLS_NP, 0);
+    send(0, cfg_hdr(1, 0, 9, 3, 16'h0100), 0);
     settle();
     expect_tlp(0, "type 1 below port 2", 1, 0, DISP_FWD, 2, 0, -1, 0);
-    send(0, cfg_hdr(1, 1, 8, 1, 16'h0100), 1);
     consume(0, 0, CLS_NP, 1);
+    send(0, cfg_hdr(1, 1, 8, 1, 16'h0100), 1);
     settle();
     expect_tlp(0, "type 1 to device 1 on a secondary bus is UR", 1, 0, DISP_DISCARD, -1, -1,
                EV_UR_NP);
-    send(0, cfg_hdr(1, 0, 1, 2, 16'h0100), 0);
     consume(0, 0, CLS_NP, 0);
+    send(0, cfg_hdr(1, 0, 1, 2, 16'h0100), 0);
     settle();
     expect_tlp(0, "type 1 to the internal bus", 1, 0, DISP_CFG);
-    send(0, cfg_hdr(0, 0, 0, 0, 16'h0100), 0);
     consume(0, 0, CLS_NP, 0);
+    send(0, cfg_hdr(0, 0, 0, 0, 16'h0100), 0);
     settle();
     expect_tlp(0, "type 0 at port 0", 1, 0, DISP_CFG);
-    send(1, cfg_hdr(0, 0, 0, 0, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, cfg_hdr(0, 0, 0, 0, 16'h0400), 0);
     settle();
     expect_tlp(1, "configuration at a downstream port is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
 
     // Completions by requester bus
-    send(1, cpl_hdr(4, 16'h0400, 16'h1E00), 4);
     consume(1, 0, CLS_CPL, 4);
+    send(1, cpl_hdr(4, 16'h0400, 16'h1E00), 4);
     settle();
     expect_tlp(1, "completion to port 7", 1, 0, DISP_FWD, 7);
-    send(1, cpl_hdr(0, 16'h0400, 16'h6400), 0);
     consume(1, 0, CLS_CPL, 0);
+    send(1, cpl_hdr(0, 16'h0400, 16'h6400), 0);
     settle();
     expect_tlp(1, "completion above port 0 range goes up", 1, 0, DISP_FWD, 0);
-    send(0, cpl_hdr(0, 16'h0100, 16'h6400), 0);
     consume(0, 0, CLS_CPL, 0);
+    send(0, cpl_hdr(0, 16'h0100, 16'h6400), 0);
     settle();
     expect_tlp(0, "unroutable completion dropped silently", 1, 0, DISP_DISCARD);
 
     // Messages
-    send(1, msg_hdr(MRT_LOCAL, 8'h20, 16'h0400), 0);
     consume(1, 0, CLS_P, 0);
+    send(1, msg_hdr(MRT_LOCAL, 8'h20, 16'h0400), 0);
     settle();
     expect_tlp(1, "INTx goes upstream", 1, 0, DISP_FWD, 0);
-    send(0, msg_hdr(MRT_BCAST, 8'h19, 16'h0100), 0);
     consume(0, 0, CLS_P, 0);
+    send(0, msg_hdr(MRT_BCAST, 8'h19, 16'h0100), 0);
     settle();
     expect_tlp(0, "PME_Turn_Off broadcast", 1, 0, DISP_BCAST);
-    send(1, msg_hdr(MRT_BCAST, 8'h19, 16'h0400), 0);
     consume(1, 0, CLS_P, 0);
+    send(1, msg_hdr(MRT_BCAST, 8'h19, 16'h0400), 0);
     settle();
     expect_dropped(1, "broadcast at a downstream port is malformed", EV_MALFORMED);
-    send(1, msg_hdr(MRT_TO_RC, 8'h30, 16'h0400), 0);
     consume(1, 0, CLS_P, 0);
+    send(1, msg_hdr(MRT_TO_RC, 8'h30, 16'h0400), 0);
     settle();
     expect_tlp(1, "ERR_COR to the root", 1, 0, DISP_FWD, 0);
-    send(1, msg_hdr(MRT_LOCAL, 8'h30, 16'h0400), 0);
     consume(1, 0, CLS_P, 0);
+    send(1, msg_hdr(MRT_LOCAL, 8'h30, 16'h0400), 0);
     settle();
     expect_dropped(1, "ERR_COR with local routing is malformed", EV_MALFORMED);
-    send(1, msg_hdr(MRT_LOCAL, 8'h7F, 16'h0400), 0);
     consume(1, 0, CLS_P, 0);
+    send(1, msg_hdr(MRT_LOCAL, 8'h7F, 16'h0400), 0);
     settle();
     expect_tlp(1, "local vendor message terminated", 1, 0, DISP_DISCARD);
 
     // Header faults
-    send(1, mem_hdr(1, 64'h0300_0000, 256, 16'h0400), 256);
     consume(1, 0, CLS_P, 256);
+    send(1, mem_hdr(1, 64'h0300_0000, 256, 16'h0400), 256);
     settle();
     expect_dropped(1, "write above Max Payload Size", EV_MALFORMED);
-    send(1, mem_hdr(0, 64'h0300_0F00, 128, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h0300_0F00, 128, 16'h0400), 0);
     settle();
     expect_dropped(1, "read crossing 4 KiB", EV_MALFORMED);
     // The prefixed TLP is a read, and the partner counts it as one
-    send(1, {96'h0, dw0(3'b100, 5'b00000, 1)}, 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, {96'h0, dw0(3'b100, 5'b00000, 1)}, 0);
     settle();
     expect_dropped(1, "TLP prefix", EV_MALFORMED);
+    consume(1, 0, CLS_P, 1);
     send(1, {mem_hdr(1, 64'h0300_0000, 1, 16'h0400)} | 128'h0000_0000_0000_0000_0000_00F0_0000_0000,
          1);
-    consume(1, 0, CLS_P, 1);
     settle();
     expect_dropped(1, "one-DW write with last byte enables", EV_MALFORMED);
 
     // Length faults
-    send(1, mem_hdr(1, 64'h0300_0000, 16, 16'h0400), 16, 2);
     consume(1, 0, CLS_P, 16);
+    send(1, mem_hdr(1, 64'h0300_0000, 16, 16'h0400), 16, 2);
     settle();
     expect_tlp(1, "early end beat", 2, 1, DISP_DISCARD, -1, -1, EV_MALFORMED);
-    send(1, mem_hdr(1, 64'h0300_0000, 4, 16'h0400), 4, 3);
     consume(1, 0, CLS_P, 4);
+    send(1, mem_hdr(1, 64'h0300_0000, 4, 16'h0400), 4, 3);
     settle();
     expect_tlp(1, "missing end beat", 1, 1, DISP_DISCARD, -1, -1, EV_MALFORMED);
-    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, 3);
     consume(1, 0, CLS_P, 128);
+    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, 3);
     settle();
     expect_tlp(1, "late DW count fault after cut-through", 17, 1, DISP_FWD, 3, 0, EV_MALFORMED);
-    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, 20);
     consume(1, 0, CLS_P, 128);
+    send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, 20);
     settle();
     expect_tlp(1, "beats beyond the header", 17, 1, DISP_FWD, 3, 0, EV_MALFORMED);
 
     // Source validation
     cfg[1].src_valid_en = 1'b1;
-    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h3200), 1);
     consume(1, 0, CLS_P, 1);
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h3200), 1);
     settle();
     expect_tlp(1, "source validation failure", 1, 0, DISP_DISCARD, -1, -1, EV_SRC_VALID);
-    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0500), 1);
     consume(1, 0, CLS_P, 1);
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0500), 1);
     settle();
     expect_tlp(1, "source validation pass", 1, 0, DISP_FWD, 3);
     cfg[1].src_valid_en = 1'b0;
 
     // P2P redirect
     cfg[1].p2p_req_redirect = 1'b1;
-    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0400), 1);
     consume(1, 0, CLS_P, 1);
+    send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0400), 1);
     settle();
     expect_tlp(1, "P2P request redirect", 1, 0, DISP_FWD, 0);
     cfg[1].p2p_req_redirect = 1'b0;
 
     // Contained egress
     cfg[3].contained = 1'b1;
-    send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400), 0);
     consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400), 0);
     settle();
     expect_tlp(1, "read to a contained port is UR", 1, 0, DISP_DISCARD, -1, -1, EV_UR_NP);
     cfg[3].contained = 1'b0;
@@ -584,9 +716,9 @@ module bpsw_rx_tb;
     // Relaxation flags follow the ingress enables
     cfg[1].ro_en = 1'b1;
     cfg[1].ido_req_en = 1'b1;
+    consume(1, 0, CLS_P, 1);
     send(1, mem_hdr(1, 64'h0300_0000, 1, 16'h0400) | 128'h0000_0000_0000_0000_0000_0000_0004_2000,
          1);
-    consume(1, 0, CLS_P, 1);
     settle();
     check(
         enq_q[1].size() == 1 && enq_q[1][0].desc.ro && enq_q[1][0].desc.ido &&
@@ -594,8 +726,8 @@ module bpsw_rx_tb;
           flow_hash(
         5'd1, 5'd3, 1'b0, 16'h0400, 8'h00), "RO and IDO write flags");
     flush();
-    send(1, cpl_hdr(1, 16'h0400, 16'h1E00) | 128'h0000_0000_0000_0000_0000_0000_0004_2000, 1);
     consume(1, 0, CLS_CPL, 1);
+    send(1, cpl_hdr(1, 16'h0400, 16'h1E00) | 128'h0000_0000_0000_0000_0000_0000_0004_2000, 1);
     settle();
     check(
         enq_q[1].size() == 1 && enq_q[1][0].desc.ro && !enq_q[1][0].desc.ido &&
@@ -604,9 +736,9 @@ module bpsw_rx_tb;
         5'd1, 5'd7, 1'b0, 16'h1E00, 8'h33), "RO completion flags and flow");
     flush();
     cfg[1].ro_en = 1'b0;
+    consume(1, 0, CLS_NP, 0);
     send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400) | 128'h0000_0000_0000_0000_0000_0000_0004_2000,
          0);
-    consume(1, 0, CLS_NP, 0);
     settle();
     check(
         enq_q[1].size() == 1 && !enq_q[1][0].desc.ro && !enq_q[1][0].desc.ido &&
@@ -636,6 +768,7 @@ module bpsw_rx_tb;
     expect_credits(1, "credits returned port 1", 0);
 
     // Link down in the middle of a 512-byte write
+    consume(1, 0, CLS_P, 128);
     send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, -1, 5);
     settle(5);
     check(fc_hdr[1][0][0] == '0 && fc_data[1][0][0] == '0, "limits at zero while down");
@@ -649,56 +782,19 @@ module bpsw_rx_tb;
     settle();
     expect_tlp(1, "link down closes the open TLP", 6, 1, DISP_FWD, 3);
     settle(60);
-    expect_credits(1, "credits after link-up", 0);
+    expect_credits(1, "credits after link-up", 0, 1);
 
-    // Limits stay at zero after a link-up until held TLPs leave room
-    hold_release = 1;
-    for (int i = 0; i < 3; i++) begin
-      send(1, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, -1, -1, -1, 1);
-      consume(1, 0, CLS_P, 128);
-    end
-    idle(1);
-    settle();
-    link_up[1] <= 1'b0;
-    settle(10);
-    for (int vc = 0; vc < NUM_VCS; vc++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        cons_hdr[1][vc][cls]  = 0;
-        cons_data[1][vc][cls] = 0;
-      end
-    end
-    link_up[1] <= 1'b1;
-    settle(40);
-    check(fc_hdr[1] == '0 && fc_data[1] == '0, "limits held at zero while TLPs are held");
-    hold_release = 0;
-    begin
-      int waited;
-      logic [FC_DATA_W-1:0] last_data;
-      waited = 0;
-      while (fc_data[1][0][0] == '0 && waited < 200) begin
-        @(posedge clk);
-        waited++;
-      end
-      last_data = fc_data[1][0][0];
-      check(
-          fc_hdr[1][0][0] == 8'd48 && last_data == 12'd752 && fc_hdr[1][0][1] == 8'd1 &&
-            fc_data[1][0][1] == 12'd2 && fc_hdr[1][0][2] == 8'd1 && fc_data[1][0][2] == 12'd32,
-          "limits step to the initial values in one cycle");
-    end
-    flush();
-    settle(60);
-    expect_credits(1, "credits after the held link-up", 0);
 
     // VC1 advertises only while enabled
     cfg[1].vc1_en = 1'b1;
     settle(20);
-    expect_credits(1, "VC1 advertised once enabled", 1);
-    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 0), 32);
+    expect_credits(1, "VC1 advertised once enabled", 1, 1);
     consume(1, 0, CLS_P, 32);
+    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 0), 32);
     @(posedge clk);
     cfg[1].vc1_tc_map = 8'b0000_0100;
-    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 2), 32);
     consume(1, 1, CLS_P, 32);
+    send(1, mem_hdr(1, 64'h0300_0000, 32, 16'h0400, 2), 32);
     settle(60);
     check(enq_q[1].size() == 2 && enq_q[1][0].vc == 1'b0 && enq_q[1][1].vc == 1'b1,
           "ingress VC from the ingress map");
@@ -713,6 +809,239 @@ module bpsw_rx_tb;
     settle(20);
     expect_credits(1, "VC1 limits read zero once disabled", 0);
 
+  endtask
+
+
+  // Reset the ports and every record of the testbench
+  task automatic reset_dut();
+    for (int p = 0; p < PPL; p++) idle(p);
+    rst_n   <= 1'b0;
+    link_up <= '1;
+    repeat (4) @(posedge clk);
+    flush();
+    hold_release = 0;
+    hold_cls = '0;
+    hold_ur = 0;
+    ur_allow = 0;
+    for (int p = 0; p < PPL; p++) begin
+      head_q[p].delete();
+      rel_wait[p].delete();
+      rel_pending[p].delete();
+      ur_due[p].delete();
+      ur_held[p] = 0;
+      stored_cells_tb[p] = 0;
+      stored_descs_tb[p] = 0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cons_hdr[p][vc][cls]  = 0;
+          cons_data[p][vc][cls] = 0;
+        end
+      end
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Send copies of one TLP while the advertisement allows, until it has been
+  // refused for idle_limit cycles or max_cycles have passed
+  task automatic stream(int p, int vc, cls_e cls, logic [127:0] hdr, int data_dws, int idle_limit,
+                        int max_cycles, output int sent);
+    int waited, start;
+    sent   = 0;
+    waited = 0;
+    start  = cycle;
+    while (waited < idle_limit && cycle - start < max_cycles) begin
+      if (can_send(p, vc, cls, data_dws)) begin
+        consume(p, vc, cls, data_dws);
+        send(p, hdr, data_dws, -1, -1, -1, 1);
+        sent++;
+        waited = 0;
+      end else begin
+        idle(p);
+        @(posedge clk);
+        waited++;
+      end
+    end
+    idle(p);
+  endtask
+
+  task automatic restart_link(int p);
+    link_up[p] <= 1'b0;
+    settle(10);
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        cons_hdr[p][vc][cls]  = 0;
+        cons_data[p][vc][cls] = 0;
+      end
+    end
+    link_up[p] <= 1'b1;
+  endtask
+
+  // Directed checks of the credit policy: UR hold, top-up, minimums, restart
+  // Half cells a stored TLP holds: three for its header and 2c - 3 for its
+  // other cells, summed over the stored TLPs of one class of VC0
+  function automatic int held_halves(int p, cls_e cls);
+    int sum;
+    sum = 0;
+    foreach (rel_pending[p][i]) begin
+      if (!rel_pending[p][i].inj && !rel_pending[p][i].vc && rel_pending[p][i].cls == cls) begin
+        sum += 3 + ((rel_pending[p][i].cells > 1) ? 2 * int'(rel_pending[p][i].cells) - 3 : 0);
+      end
+    end
+    return sum;
+  endfunction
+
+  task automatic run_credit();
+    int sent, np_seen, held_free;
+    bit frozen;
+
+    // Minimum advertisement after reset
+    expect_credits(0, "port 0 starts at the minimum", 0, 1);
+    expect_credits(1, "port 1 starts at the minimum", 0, 1);
+
+    // UR answers hold their NP header until the error unit is done
+    hold_ur = 1;
+    stream(1, 0, CLS_NP, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0, 300, 5000, sent);
+    check(sent == UR_QUEUE_DEPTH, $sformatf(
+          "%0d UR reads accepted with no UR done, want %0d", sent, UR_QUEUE_DEPTH));
+    check(ur_held[1] == UR_QUEUE_DEPTH, $sformatf("%0d UR events reported", ur_held[1]));
+    frozen = 1;
+    repeat (1000) begin
+      @(posedge clk);
+      if (out_hdr(1, 0, CLS_NP) != 0) frozen = 0;
+    end
+    check(frozen, "NP headers stay taken for 1000 cycles while eight URs are held");
+    ur_allow = 1;
+    settle(100);
+    check(out_hdr(1, 0, CLS_NP) == 1, $sformatf(
+          "one UR done returns exactly one NP header (%0d)", out_hdr(1, 0, CLS_NP)));
+    hold_ur = 0;
+    settle(300);
+    check(ur_held[1] == 0 && out_hdr(1, 0, CLS_NP) == 1, $sformatf(
+          "the idle NP class gets back its minimum header once all URs are done (%0d)",
+          out_hdr(
+              1, 0, CLS_NP
+          )
+          ));
+
+    // Forwarded reads return their header without a UR done
+    flush();
+    hold_ur = 1;
+    stream(1, 0, CLS_NP, mem_hdr(0, 64'h0300_0000, 1, 16'h0400), 0, 300, 400, sent);
+    settle();
+    np_seen = 0;
+    foreach (enq_q[1][i]) if (enq_q[1][i].desc.cls == CLS_NP) np_seen++;
+    check(sent > 2 * UR_QUEUE_DEPTH && np_seen == sent, $sformatf(
+          "%0d forwarded reads flow while UR done is held", sent));
+    settle(100);
+    check(out_hdr(1, 0, CLS_NP) == ceil_hdr(CLS_NP), "forwarded reads return their NP headers");
+    hold_ur = 0;
+    flush();
+
+    // A posted stream tops up its class to the ceiling and leaves the others alone
+    reset_dut();
+    stream(0, 0, CLS_P, mem_hdr(1, 64'h0300_0000, 64, 16'h0100), 64, 300, 3000, sent);
+    check(sent >= 320, $sformatf("%0d of 333 back-to-back 256-byte writes sent in 3000 cycles", sent
+          ));
+    settle(100);
+    check(out_hdr(0, 0, CLS_P) == ceil_hdr(CLS_P) && out_data(0, 0, CLS_P) == ceil_data(CLS_P),
+          $sformatf(
+          "%0d posted writes top up VC0 P to 48/752 (%0d/%0d)",
+          sent,
+          out_hdr(
+              0, 0, CLS_P
+          ),
+          out_data(
+              0, 0, CLS_P
+          )
+          ));
+    check(out_hdr(0, 0, CLS_NP) == 1 && out_data(0, 0, CLS_NP) == 2 && out_hdr(0, 0, CLS_CPL
+          ) == 1 && out_data(0, 0, CLS_CPL) == 32, "idle classes stay at their minimum");
+    flush();
+
+    // A completion stream does the same for Cpl
+    stream(1, 0, CLS_CPL, cpl_hdr(64, 16'h0400, 16'h1E00), 64, 300, 3000, sent);
+    settle(100);
+    check(out_hdr(1, 0, CLS_CPL) == ceil_hdr(CLS_CPL) && out_data(1, 0, CLS_CPL) == ceil_data(
+          CLS_CPL), $sformatf(
+          "%0d completions top up VC0 Cpl to 48/752 (%0d/%0d)",
+          sent,
+          out_hdr(
+              1, 0, CLS_CPL
+          ),
+          out_data(
+              1, 0, CLS_CPL
+          )
+          ));
+
+    // Posted writes still flow on their minimum beside a full Cpl class
+    stream(1, 0, CLS_P, mem_hdr(1, 64'h0300_0000, 128, 16'h0400), 128, 300, 1000, sent);
+    check(sent > 10, $sformatf("%0d posted writes flow on the minimum", sent));
+    settle(100);
+    expect_credits(1, "port 1 classes within minimum and ceiling", 0);
+    flush();
+
+    // Posted writes held in the buffer fill the reservation
+    reset_dut();
+    hold_cls[CLS_P] = 1'b1;
+    stream(0, 0, CLS_P, mem_hdr(1, 64'h0300_0000, 128, 16'h0100), 128, 300, 5000, sent);
+    stream(0, 0, CLS_P, mem_hdr(1, 64'h0300_0000, 1, 16'h0100), 1, 300, 5000, np_seen);
+    held_free = 2 * 509 - 115 - held_halves(0, CLS_P);
+    check(held_free >= 0 && held_free < 35, $sformatf(
+          "%0d + %0d held writes leave %0d half cells, less than the posted minimum",
+          sent,
+          np_seen,
+          held_free
+          ));
+
+    // Other classes keep their minimum while the reservation is full
+    consume(0, 0, CLS_CPL, 128);
+    send(0, cpl_hdr(128, 16'h0100, 16'h1000), 128);
+    consume(0, 0, CLS_NP, 0);
+    send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
+    settle(100);
+    begin
+      bit ok;
+      ok = out_hdr(0, 0, CLS_CPL) >= 1 && out_data(0, 0, CLS_CPL) >= 32 &&
+          out_hdr(0, 0, CLS_NP) >= 1 && out_data(0, 0, CLS_NP) >= 2;
+      check(ok, $sformatf(
+            "Cpl %0d/%0d and NP %0d/%0d keep their minimum beside the held writes",
+            out_hdr(
+                0, 0, CLS_CPL
+            ),
+            out_data(
+                0, 0, CLS_CPL
+            ),
+            out_hdr(
+                0, 0, CLS_NP
+            ),
+            out_data(
+                0, 0, CLS_NP
+            )
+            ));
+    end
+    check(!can_send(0, 0, CLS_P, 1), "posted class stays blocked");
+
+    // A restart waits until the minimum fits beside the held writes
+    restart_link(0);
+    settle(60);
+    check(fc_hdr[0] == '0 && fc_data[0] == '0,
+          "limits held at zero while the held writes fill the reservation");
+    hold_cls = '0;
+    begin
+      int waited;
+      waited = 0;
+      while (fc_data[0][0][0] == '0 && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(out_hdr(0, 0, CLS_P) == 1 && out_data(0, 0, CLS_P) == 32 && out_hdr(0, 0, CLS_NP
+            ) == 1 && out_data(0, 0, CLS_NP) == 2 && out_hdr(0, 0, CLS_CPL) == 1 && out_data(
+            0, 0, CLS_CPL) == 32, "limits step to the minimum in one cycle once the writes leave");
+    end
+    flush();
+    settle(100);
+    expect_credits(0, "credits after the held restart", 0, 1);
   endtask
 
 
@@ -944,6 +1273,8 @@ module bpsw_rx_tb;
         down_at = $urandom_range(1, beats - 1);
         outcome = EXP_UNKNOWN;
       end
+      // An oversized write fits only a class that has grown past its minimum
+      if (fault == 0 && !can_send(p, 0, cls, data_dws)) continue;
       if (!can_send(p, 0, cls, data_dws)) begin
         idle(p);
         while (!can_send(p, 0, cls, data_dws)) @(posedge clk);
@@ -974,7 +1305,8 @@ module bpsw_rx_tb;
       repeat ($urandom_range(500, 2000)) @(posedge clk);
       wait (!rx_valid[0] || (rx_valid[0] && rx_eop[0]));
       @(negedge clk);
-      if (!rx_valid[0]) begin
+      // Leave port 0 released at the end, because the routing check reads its state then
+      if (!rx_valid[0] && cycle < random_cycles) begin
         cfg[0].contained = 1'b1;
         repeat ($urandom_range(50, 300)) @(posedge clk);
         @(negedge clk);
@@ -1153,9 +1485,12 @@ module bpsw_rx_tb;
     $display("running test %s", test);
     if (test == "directed") run_directed();
     else if (test == "random") run_random();
+    else if (test == "credit") run_credit();
     else $fatal(1, "unknown test %s", test);
 
     settle();
+    check(monitor_bad == 0 && monitor_cycles > 0, $sformatf(
+          "reservation and UR limits held on %0d port cycles", monitor_cycles));
     $finish;
   end
 
