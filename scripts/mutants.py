@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into dv/mutants.tsv and run them against their tests."""
 import argparse
+import concurrent.futures as cf
 import os
 import re
 import shutil
@@ -105,48 +106,57 @@ def draw(count, tests):
     print(f"table has {len(rows)} mutants")
 
 
-def run(out, only_units):
+def run_one(r, out):
+    """Apply one mutant to a copy of the tree and run its test; return (killed, message)."""
+    work = os.path.join(out, r["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for d in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, d), os.path.join(work, d))
+    path = os.path.join(work, r["file"])
+    lines = open(path).read().split("\n")
+    num = int(r["line"]) - 1
+    if num >= len(lines) or lines[num].strip() != r["old"]:
+        return False, f"line {r['file']}:{r['line']} no longer matches its old text"
+    indent = lines[num][: len(lines[num]) - len(lines[num].lstrip())]
+    lines[num] = indent + r["new"]
+    open(path, "w").write("\n".join(lines))
+    res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", f"^{r['test']}$",
+                          "--jobs", "1", "--out", os.path.join(work, "sim")],
+                         cwd=work, capture_output=True, text=True)
+    text = res.stdout + res.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    if re.search(r"build \S+ failed", text):
+        return False, "mutant does not build, which is no kill"
+    if "wall-clock time-out" in text:
+        return False, "wall-clock time-out, which is no kill"
+    if res.returncode != 0 and re.search(r"^FAIL ", text, re.M):
+        return True, "killed"
+    return False, "SURVIVED"
+
+
+def run(out, only_units, jobs):
     rows = read_table()
     if not rows:
         sys.exit("no mutants in the table")
-    killed = survived = 0
+    todo = []
     for r in rows:
         if only_units and r["unit"] not in only_units:
             continue
         if r["note"].startswith("waived"):
             print(f"{r['id']} waived: {r['note']}")
             continue
-        work = os.path.join(out, r["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for d in ("rtl", "dv", "scripts"):
-            shutil.copytree(os.path.join(ROOT, d), os.path.join(work, d))
-        path = os.path.join(work, r["file"])
-        lines = open(path).read().split("\n")
-        num = int(r["line"]) - 1
-        if num >= len(lines) or lines[num].strip() != r["old"]:
-            print(f"{r['id']} FAIL: line {r['file']}:{r['line']} no longer matches its old text")
-            survived += 1
-            continue
-        indent = lines[num][: len(lines[num]) - len(lines[num].lstrip())]
-        lines[num] = indent + r["new"]
-        open(path, "w").write("\n".join(lines))
-        print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}", flush=True)
-        res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", f"^{r['test']}$",
-                              "--out", os.path.join(work, "sim")], cwd=work, capture_output=True, text=True)
-        text = res.stdout + res.stderr
-        if re.search(r"build \S+ failed", text):
-            print(f"  FAIL: mutant does not build, which is no kill")
-            survived += 1
-        elif "wall-clock time-out" in text:
-            print(f"  FAIL: wall-clock time-out, which is no kill")
-            survived += 1
-        elif res.returncode != 0 and re.search(r"^FAIL ", text, re.M):
-            print("  killed")
-            killed += 1
-        else:
-            print("  SURVIVED")
-            survived += 1
-        shutil.rmtree(work, ignore_errors=True)
+        todo.append(r)
+    killed = survived = 0
+    with cf.ThreadPoolExecutor(jobs) as pool:
+        futures = {pool.submit(run_one, r, out): r for r in todo}
+        for fut in cf.as_completed(futures):
+            r = futures[fut]
+            ok, msg = fut.result()
+            print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
+            if ok:
+                killed += 1
+            else:
+                survived += 1
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 
@@ -160,11 +170,12 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--unit", action="append", default=[])
+    r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     opts = ap.parse_args()
     if opts.cmd == "draw":
         draw(opts.count, dict(t.split("=", 1) for t in opts.test))
     else:
-        run(opts.out, set(opts.unit))
+        run(opts.out, set(opts.unit), opts.jobs)
 
 
 if __name__ == "__main__":

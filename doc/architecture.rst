@@ -1,0 +1,728 @@
+Architecture
+============
+
+Baffin-PSW is a folded Clos switch. Its 32 x4 ports are grouped eight to a
+leaf, and the four leaves are joined by eight planes. Every leaf keeps the
+TLPs that its own ports receive in its packet buffer. From there a TLP
+goes through the leaf switch either directly to a tx port on the same leaf,
+or up one plane to the leaf of its egress port. Inside the switch everything
+moves as 32-byte cells on 256-bit paths, on one core clock (``i_clk``, 600
+MHz) with one synchronous active-low reset (``i_rst_n``).
+
+Port p sits on leaf ``p / PORTS_PER_LEAF`` at local index
+``p % PORTS_PER_LEAF``. ``PORTS_PER_LEAF`` (8) and ``NUM_PLANES`` (8) can
+both be set to 2 for short regressions. There are always four leaves, and
+the field widths of the shared types stay at full size in every build.
+
+Units
+-----
+
+``bpsw_top`` contains only the units below and their connections. RAMs are
+placed behind the ``bpsw_ram_1p`` and ``bpsw_ram_1r1w`` wrappers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Unit
+     - Instances
+     - Function
+   * - ``bpsw_rx``
+     - 32
+     - DLL receive interface, header decode and checks, credit
+       advertisement, injection of switch-generated TLPs
+   * - ``bpsw_route``
+     - 4
+     - Memory-window, bus-number and implicit routing, TC-to-VC lookup,
+       peer-to-peer redirect and source validation, one lookup lane per
+       port of its leaf
+   * - ``bpsw_buf``
+     - 4
+     - 128 KiB packet buffer in per-port bank groups with free lists and
+       cell links, eight write ports and eight read ports
+   * - ``bpsw_ordq``
+     - 32
+     - Per-port P, NP and Cpl queues per VC, pass and bypass choice, read
+       port control
+   * - ``bpsw_plsel``
+     - 4
+     - Stream and flow tables, dispatch and ack counts, plane choice
+   * - ``bpsw_leaf``
+     - 4
+     - 16-input cell switch with six internal VCs and two lanes into each
+       tx port
+   * - ``bpsw_spine``
+     - 8
+     - 4 x 4 plane with an input buffer per leaf
+   * - ``bpsw_tx``
+     - 32
+     - 2 KiB staging, egress ordering, link credit gating, VC arbitration,
+       acks, containment drain
+   * - ``bpsw_cfg``
+     - 1
+     - Configuration space of all 32 port functions and service of
+       configuration requests
+   * - ``bpsw_err``
+     - 4
+     - Error collection, completion synthesis, containment, logs. The
+       instance on leaf 0 also sends MSI writes.
+
+Cells and sidebands
+-------------------
+
+A TLP's first cell carries the header, padded to four DW, in bits
+``[127:0]`` and the first 16 payload bytes in bits ``[255:128]``. Every
+further cell carries 32 payload bytes. A TLP with L payload bytes takes
+``ceil((16 + L) / 32)`` cells: one for a read, nine for a 256-byte write and
+17 for a 512-byte write. The DLL interfaces at the top level use the same
+layout, which the Interface document gives bit by bit.
+
+Every internal link carries a ``cell_t``. The types are defined once in the
+package ``bpsw_pkg``, and the tables below give their fields from the most
+significant down.
+
+.. list-table:: ``cell_t`` (293 bits)
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sop``
+     - 1
+     - Start cell of a TLP
+   * - ``eop``
+     - 1
+     - End cell of a TLP
+   * - ``ivc``
+     - 3
+     - Internal VC: egress VC (1 bit) and class (2 bits, P = 0, NP = 1,
+       Cpl = 2)
+   * - ``dw_cnt``
+     - 4
+     - Valid DW of an end cell, 1 to 8
+   * - ``nullify``
+     - 1
+     - The TLP ending with this cell is nullified
+   * - ``sb``
+     - 27
+     - Routing sideband (``cell_sb_t``), meaningful on a start cell
+   * - ``data``
+     - 256
+     - Cell data
+
+.. list-table:: ``cell_sb_t`` (27 bits)
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dst_port``
+     - 5
+     - Egress port
+   * - ``src_port``
+     - 5
+     - Ingress port
+   * - ``plane``
+     - 3
+     - Plane chosen by ``bpsw_plsel``
+   * - ``rsvd``
+     - 1
+     - The TLP uses leaf output credit reserved for it (NP only)
+   * - ``cfg_t0``
+     - 1
+     - Convert the Type 1 configuration request to Type 0 at the egress
+   * - ``ack_req``
+     - 1
+     - The destination tx must return an ack
+   * - ``tag``
+     - 11
+     - ``ack_tag_t``: ``on_bound``, ``off_ro``, ``off_ido`` (which count the
+       ack decrements), ``flow_vld`` and the 7-bit ``flow_idx``
+
+.. list-table:: ``ack_t`` (27 bits), tx to plsel
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``src_port``
+     - 5
+     - Ingress port of the acknowledged TLP, selects the plsel of its leaf
+   * - ``dst_port``
+     - 5
+     - Egress port, together with ``src_port`` and ``vc`` the stream
+   * - ``vc``
+     - 1
+     - Egress VC
+   * - ``cls``
+     - 2
+     - Class
+   * - ``plane``
+     - 3
+     - Plane that carried the TLP
+   * - ``tag``
+     - 11
+     - The ``ack_tag_t`` copied from the start cell
+
+.. list-table:: ``desc_t`` (39 bits), one per stored TLP
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``head``
+     - 12
+     - Address of the start cell (bank and row)
+   * - ``cells``
+     - 5
+     - Length in cells, 1 to 17
+   * - ``dst_port``
+     - 5
+     - Egress port
+   * - ``dst_vc``
+     - 1
+     - Egress VC
+   * - ``cls``
+     - 2
+     - Class
+   * - ``ro``
+     - 1
+     - RO set and enabled on the ingress port
+   * - ``ido``
+     - 1
+     - IDO set and enabled on the ingress port
+   * - ``pass_p``
+     - 1
+     - The TLP may pass posted requests (RO honored on an NP with data or a
+       Cpl)
+   * - ``flow_idx``
+     - 7
+     - Flow table index for IDO writes and completions
+   * - ``disp``
+     - 2
+     - Forward, discard, broadcast or configuration
+   * - ``inj``
+     - 1
+     - Generated by the switch, uses the injection reserve
+   * - ``cfg_t0``
+     - 1
+     - Type 1 to Type 0 conversion at the egress
+
+.. list-table:: ``inj_t`` (268 bits), injected TLP, always one cell
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dst_port``
+     - 5
+     - Egress port, given by the generator
+   * - ``dst_vc``
+     - 1
+     - Egress VC
+   * - ``cls``
+     - 2
+     - Class
+   * - ``dw_cnt``
+     - 4
+     - Valid DW of the cell
+   * - ``data``
+     - 256
+     - Header and payload in cell layout
+
+Internal VCs
+------------
+
+An internal VC is the egress VC (0 or 1) combined with the class, six in
+all (index ``vc * 3 + cls``). Every leaf output, spine input and spine
+output has all six. Cells of different internal VCs interleave cycle by
+cycle on a link. Within one internal VC an output lane is held by one packet
+from its start cell to its end cell, and packets of the same internal VC
+never interleave on a lane. Every internal hop is flow controlled with cell
+credits per internal VC.
+
+Ingress
+-------
+
+``bpsw_rx`` takes one beat a cycle from the DLL. The beats of a TLP arrive
+on consecutive cycles and are written into the packet buffer as they come,
+while the header is decoded and checked. Rx sends the decoded header to its
+lane of ``bpsw_route``, which answers exactly three cycles later
+(``ROUTE_LAT``) with the disposition, egress port, egress VC and Type 0
+conversion. Rx then enqueues a descriptor in its port's ``bpsw_ordq``. The
+enqueue has no ready, because every descriptor is backed by an advertised
+credit or by the injection reserve.
+
+A header fault marks the TLP for discard before it is queued. A length
+fault shows only at the end beat and is carried as ``nullify`` on the end
+cell, so a TLP already forwarded by cut-through leaves nullified. If the
+link goes down or the port is contained while a TLP is open, rx closes it at
+once with a synthetic end cell that carries ``nullify``. No reader, fabric
+path or tx is then left waiting for cells that will never arrive.
+
+Rx computes the credit advertisement (see the Interface document). It raises
+the limits as ``bpsw_ordq`` releases the cells and descriptors of stored
+TLPs. At a link-down the advertisement restarts, and after the next link-up
+rx holds the limits at zero until the port's free cells and descriptors,
+counting those still held by earlier TLPs, can back the initial
+advertisement.
+
+Rx also takes TLPs that the switch generates (``inj_t``) from
+``bpsw_err``. An injected TLP is one cell, enters in a cycle with no link
+beat, carries its egress port and skips routing. It uses an injection
+reserve of two cells and two descriptors per port that lies outside the
+advertised credits. Configuration completions and MSI writes enter at port
+0, UR completions at the port that received the request, and containment
+drain completions at the contained port.
+
+Packet buffer
+-------------
+
+Each leaf's ``bpsw_buf`` holds 128 KiB as 32 banks of 128 rows of 256 bits,
+4096 cells in all. Each bank is two ``fakeram7_64x256`` macros stacked, 64
+macros per leaf, and does one access a cycle. The banks are divided evenly
+among the leaf's ports. Each port owns a group of
+``NUM_BANKS / PORTS_PER_LEAF`` banks (four banks and 512 cells in the full
+build), which holds its reservation of 509 cells, its injection reserve of
+two cells and the one cell that its writer keeps allocated ahead. A group
+has one writer, the port's rx, and one reader, the port's ordq.
+
+The writer always holds the cell for its next write, so the link from each
+cell to the next is known when the cell is written and is stored with it. It
+takes that next cell from the following bank of the group when the bank has
+a free row, and from any bank of the group with a free row otherwise. A TLP
+admitted against credits therefore always finds space, however the free
+rows are spread. An end cell links to itself. Each bank keeps its free rows
+in a list threaded through its link array, together with a pointer to the
+rows not used since reset, so the link array needs no reset.
+
+Each link holds the next cell's bank within the group and its row, 9 bits in
+the full build (see the storage table).
+
+A reader may follow the writer of the same TLP (cut-through), but it never
+reads the writer's pending cell before it is written. A read on the bank
+that the writer uses in that cycle waits a cycle, while writes never stall.
+A cell is freed after its last read, and a discarded TLP is freed by a walk
+over its links that reads no data. The start-cell address reaches rx one
+cycle after the start beat is written (``BUF_HEAD_LAT``), and read data
+returns one cycle after a read is accepted (``BUF_RD_LAT``).
+
+The port's advertised credits never exceed what its reservation can back.
+The eight reservations (4072 cells) and the injection reserves (16 cells)
+fit in the 4096 cells of a leaf.
+
+Ordering queues
+---------------
+
+Each ``bpsw_ordq`` keeps P, NP and Cpl queues per ingress VC for its port,
+68 descriptors in all (66 plus the injection reserve). Every entry is
+tagged with the port's arrival sequence number. Ordering is kept per stream,
+where a stream is (ingress port, egress port, egress VC). This is at least as
+strong as ordering per traffic class.
+
+Sequence numbers are free running and wrap while an entry can wait without
+limit. They are therefore used only to choose among eligible entries and
+never to decide a pass. Ordering between queues is kept by counts instead. A
+P queue keeps its entries in arrival order. An NP or Cpl entry records at
+enqueue how many P entries of its VC are ahead of it and how many of those
+belong to its own stream. Both counts fall as those P entries leave, and the
+entry may not pass queued P while its own-stream count is above zero. A P
+entry in the scheduling window compares streams with the P entries ahead of
+it.
+
+The scheduler looks at the oldest eight entries of each queue
+(``SCHED_WINDOW``) in parallel and picks the oldest eligible one. An entry
+is eligible when the ordering table lets it pass every older entry of its
+stream that is still queued, when ``bpsw_plsel`` grants it a path, when its
+leaf output has credit, and when the tx class it goes to is not congested.
+Entries of other streams pass freely, which removes head-of-line blocking.
+
+RO is honored only when the ingress port enables it (Device Control bit
+4). IDO is honored only between posted requests and only when the ingress
+port sets IDO Request Enable (Device Control 2 bit 8). Otherwise the TLP is
+ordered as if the attribute were clear. Attributes are forwarded unchanged.
+
+Broadcast messages arrive only on port 0. Its ordq keeps one broadcast in
+progress in a side register with the mask of ports still to serve, sends one
+copy per downstream port as a P of that stream, and frees the cells after
+the last copy has been read.
+
+Each ordq drives one read port of the buffer and one input of the leaf
+switch. A read port keeps one open packet per internal VC. Up to six
+packets can be in progress, and their cells interleave on the leaf input. P
+and Cpl take leaf credits cell by cell. A P stalled in the middle of a TLP,
+because the writer is behind or the output has no credit, holds only its
+own internal VC. An NP takes the credits of the whole TLP (at most two
+cells) when ``bpsw_plsel`` picks its path, and gives them back if it is not
+started. An NP never sits in a read port without credit.
+
+A local egress port is reached through the leaf switch only. Start cells of
+one read port enter the leaf in dispatch order, and the leaf has no storage
+toward tx, so local TLPs reach tx in dispatch order and need no acks.
+
+Plane selection
+---------------
+
+For a remote egress port, ``bpsw_plsel`` decides which planes a TLP may take.
+A TLP is acknowledged by its destination tx when its start cell is written
+into staging, because from then on tx keeps its order. The table below
+summarizes the rules, and the Transaction ordering document gives their
+exact conditions and the pipeline bypasses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - TLP
+     - Path
+   * - P with RO
+     - Any plane, or the bound plane while an entry of its stream waits
+   * - P without RO or IDO
+     - The stream's bound plane, once every older P of the stream sent off
+       the bound plane has been acknowledged
+   * - P with IDO, without RO
+     - Its flow's plane while the flow has TLPs in flight, otherwise any
+       plane (the flow key adds the requester ID). It waits until no RO P
+       of the stream is off the bound plane and, when it goes off the bound
+       plane, until every older P on the bound plane has been acknowledged.
+   * - NP, or Cpl, without ``pass_p``
+     - Waits until every older P of the stream has been acknowledged. Then
+       an NP takes any plane, and a Cpl its flow's plane while the flow has
+       TLPs in flight, otherwise any plane (the flow key adds the
+       transaction ID).
+   * - NP with data and RO, Cpl with RO (``pass_p``)
+     - No wait. The plane is chosen as in the row above.
+
+NP and Cpl cannot simply follow the bound plane of earlier P, because they
+travel in other internal VCs and can overtake P inside a plane. A Cpl with
+RO still follows its transaction's flow, because completions with one
+transaction ID keep their order whatever their attributes.
+
+Acks of one plane and one internal VC return in dispatch order, while acks
+of different planes do not. The stream table therefore keeps per stream the
+bound plane, a dispatch count and an ack count for P on the bound plane, and
+in-flight counts for RO and IDO P off the bound plane. A waiting entry takes
+a snapshot of the bound-plane dispatch count and is released when the ack
+count reaches it and the off-bound counts it depends on are zero. While an
+entry of a stream waits, no new P of that stream leaves the bound plane, so
+the off-bound counts can only fall and no wait starves. The bound plane
+changes only when nothing of the stream is in flight on it and nothing
+waits.
+
+The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),
+indexed by ``flow_hash`` of the IDO or completion flow key, each entry with a
+plane and an in-flight count. Flows that share an entry share a plane, which
+only adds ordering. Binds to one entry are serialized. Only one dispatch
+may touch an entry per cycle, and a pending update is forwarded to a later
+read.
+
+Among the allowed planes the choice prefers one with uplink credit for the
+internal VC and the smallest depth estimate. The estimate is kept per plane
+and destination leaf as cells sent and not yet returned as credits. Ties
+rotate from the local port index, which spreads eight flows that bind at
+once over eight planes.
+
+Acks travel on a dedicated network. Every tx offers at most one ``ack_t``
+a cycle to every plsel, and each plsel keeps those whose ``src_port`` is on
+its leaf and applies at least two a cycle. Applying an ack never waits, so
+queued acks only delay waiting entries.
+
+Fabric
+------
+
+``bpsw_leaf`` has 16 inputs, the eight read ports and eight downlinks from
+the planes, and 24 output lanes, two into each tx port and one into each
+uplink. Read ports reach every output, while downlinks reach only tx
+outputs. Routing is therefore up and down only, and no dependency cycle can
+form. Each downlink has a 10-cell input buffer shared by the six internal
+VCs, with one cell reserved per VC and at most five cells held by any VC. A
+separable allocator matches inputs to output lanes every cycle.
+
+The two lanes into each tx port let a tx take two cells a cycle from
+different inputs, which keeps the downlinks, first-in first-out within a VC,
+clear of head-of-line blocking at the load of the uniform target.
+
+``bpsw_spine`` uses the same scheme at 4 x 4, with a 10-cell buffer on each
+input, and routes by the destination leaf (``dst_port / PORTS_PER_LEAF``).
+The credit loop of every hop, from the allocator taking a credit to seeing
+it returned, is at most five cycles, so one internal VC can run at one cell
+a cycle.
+
+Each tx publishes per internal VC whether its staging queue is above its
+threshold. The 192 congestion bits reach every ordq within a few cycles,
+and an ordq holds back TLPs for a congested tx class. NP stalled at one
+egress therefore cannot fill the NP buffers of the planes.
+
+Egress
+------
+
+``bpsw_tx`` stages cells in 2 KiB (64 cells in four ``fakeregfile_64x64``
+macros side by side, used as one 1R1W 64 x 256 array) behind a four-cell
+front buffer that takes up to two cells a cycle from its lanes and drains
+one a cycle. Staged cells are linked into per-class queues. Each internal
+VC owns three cells and one guard cell, and the other 40 cells are shared.
+A TLP of each lane is linked as its own chain, and up to two TLPs of one
+class can be arriving at once.
+
+The guard cell of a class is usable only by the oldest incomplete TLP of
+that class. Tx returns cell credits to the leaf per lane and per internal
+VC, one grant a cycle, and it gives the guard cell's credit to the lane
+that carries the oldest incomplete TLP. Two TLPs of one class on the two
+lanes therefore cannot fill the class with partial TLPs that wait on each
+other. Credits of the second lane are limited so that both lanes at once
+cannot overflow the front buffer. A class counts as congested while it
+holds more than 16 staged cells.
+
+Tx sends the ack when a start cell with ``ack_req`` is written. Within a VC
+it applies the ordering table across its P, NP and Cpl queues. P is never
+held by NP or Cpl, NP and Cpl pass an older P only where a relaxation allows
+it, and Cpl keeps arrival order. As in ordq, an NP or Cpl records at arrival
+the number of P ahead of it.
+
+A TLP is started only when the partner's header and data credits for its
+class cover it, and it is sent by cut-through once its start cell is
+staged. When a TLP ends with ``nullify``, tx gives back the link credits it
+counted for it. A weighted round robin with the port's weights chooses
+between the VCs, and every leaf and spine output arbitrates round robin
+among inputs. Tx drops and logs a TLP above the egress port's Max Payload
+Size, and it handles TLPs for a contained or down port (P and Cpl dropped,
+NP reported to ``bpsw_err`` for a UR completion).
+
+Configuration and errors
+------------------------
+
+``bpsw_cfg`` holds the configuration space of every port function: the
+Type 1 header with bus numbers, the 32-bit memory window and the 64-bit
+prefetchable window (there is no I/O window), the PCI Express capability,
+the Virtual Channel capability with the TC-to-VC map, and the routing and
+arbitration registers of the vendor-specific capability. Configuration
+requests reach it from port 0's ordq, and its completions enter the switch
+through leaf 0's ``bpsw_err`` and port 0's rx. The routing and control
+fields of all ports go to every unit as ``port_cfg_t``.
+
+``bpsw_route`` applies peer-to-peer redirect and source validation. Each
+``bpsw_err`` holds the error status, header log, counters and containment
+state of its leaf's ports, takes error events from their rx and tx, and
+synthesizes UR completions through the injection input of the port that
+must send them. The instance on leaf 0 also holds the MSI registers and
+sends the MSI write through port 0. The register map is in the
+Configuration registers document.
+
+Pipelines and latency
+---------------------
+
+At the slow ASAP7 corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
+every wide compare, adder or priority encoder gets a register stage of its
+own. The budget for zero-load cut-through across leaves is below. The
+latency has not yet been measured. ``make test`` measures it against the
+limit of 36 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage
+     - Cycles
+   * - Rx input register and decode
+     - 2
+   * - Route lookup (64-bit window compares, port encode)
+     - 3
+   * - Ordq enqueue and select
+     - 3
+   * - Plane choice
+     - 2
+   * - Buffer read (bank request, SRAM, register)
+     - 3
+   * - Leaf allocation and crossbar
+     - 3
+   * - Uplink and spine
+     - 4
+   * - Downlink and leaf
+     - 4
+   * - Tx staging, arbitration and output
+     - 4
+   * - Total
+     - 28
+
+Throughput rests on the fabric speedup of 32 to 26.25 bytes a cycle, which
+is 1.15 for 256-byte writes (nine cells for 272 bytes), on the eight-entry
+window, the two lanes into each tx and plane balance. With uniform random
+destinations each uplink and downlink carries about 0.62 cells a cycle at
+the 92 percent target. With every port sending to the next leaf, each
+uplink carries 0.74 cells a cycle at the 85 percent target, provided the
+eight flows of a leaf hold eight different planes.
+
+Storage
+-------
+
+Storage counts SRAM macro bits and flop arrays over 64 bits against the
+5 Mbit (5,242,880 bits) limit. Each row is a cap that the unit must not
+exceed, and ``make synth`` reports the figures per unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Array
+     - Cap (bits)
+     - Note
+   * - Leaf buffers, 4 x 128 KiB
+     - 4,194,304
+     -
+   * - Tx staging, 32 x 2 KiB
+     - 524,288
+     -
+   * - Tx front buffers, 32 x 4 cells
+     - 32,768
+     -
+   * - Fabric input buffers, 64 x 10 cells
+     - 163,840
+     -
+   * - Buffer links and free lists, 4 x 4096 x (7 + 1)
+     - 131,072
+     - Being resized for links that jump banks
+   * - Ordq descriptors, 32 x 68 x 48
+     - 104,448
+     -
+   * - Plsel tables, 4 x 12,288
+     - 49,152
+     -
+   * - Other arrays (tx links, logs)
+     - 20,480
+     -
+   * - Total
+     - 5,220,352
+     -
+
+The margin is 22,528 bits. Every array is sized from this table and not
+rounded up.
+
+Unit connections
+----------------
+
+Unit ports are defined in the RTL. The table lists the connections between
+units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - From
+     - To
+     - Content
+   * - ``bpsw_rx``
+     - ``bpsw_route``
+     - Route request (``route_req_t``), answered with ``route_rsp_t``
+       exactly ``ROUTE_LAT`` (3) cycles later, one lookup a cycle per lane
+   * - ``bpsw_rx``
+     - ``bpsw_buf``
+     - Write port: valid, sop, eop, nullify and data. The start-cell
+       address returns ``BUF_HEAD_LAT`` (1) cycle after the start beat.
+   * - ``bpsw_buf``
+     - ``bpsw_rx``
+     - Cells held per port (``o_occ``)
+   * - ``bpsw_rx``
+     - ``bpsw_ordq``
+     - Enqueue: valid, ingress VC and ``desc_t``, without ready
+   * - ``bpsw_ordq``
+     - ``bpsw_rx``
+     - Release (``rel_t``) of a stored TLP's cells and descriptor
+   * - ``bpsw_ordq``
+     - ``bpsw_buf``
+     - Read port: address, free and skip, with ready. Data, next-cell
+       address, eop and nullify return ``BUF_RD_LAT`` (1) cycle later.
+   * - ``bpsw_ordq``
+     - ``bpsw_plsel``
+     - Path request and grant, and dispatch
+   * - ``bpsw_ordq``
+     - ``bpsw_leaf``
+     - Cells (``cell_t``) with ready
+   * - ``bpsw_ordq`` (port 0)
+     - ``bpsw_cfg``
+     - Configuration requests, start cell with ready
+   * - ``bpsw_plsel``
+     - ``bpsw_leaf``
+     - NP credit reservation (output, internal VC, cells), granted in the
+       same cycle, and its release when unused
+   * - ``bpsw_leaf``
+     - ``bpsw_plsel``
+     - Unreserved credit per tx port, uplink and internal VC
+   * - ``bpsw_leaf``
+     - ``bpsw_spine``
+     - Uplink cells, and credit pulses per internal VC in return
+   * - ``bpsw_spine``
+     - ``bpsw_leaf``
+     - Downlink cells, and credit pulses per internal VC in return
+   * - ``bpsw_leaf``
+     - ``bpsw_tx``
+     - Two lanes of cells, and credit pulses per lane and internal VC in
+       return
+   * - ``bpsw_tx``
+     - every ``bpsw_plsel``
+     - Acks (``ack_t``), at most one a cycle per tx
+   * - ``bpsw_tx``
+     - every ``bpsw_ordq``
+     - Congestion bit per internal VC
+   * - ``bpsw_rx``, ``bpsw_tx``
+     - ``bpsw_err``
+     - Error events (``err_ev_t``)
+   * - ``bpsw_err``
+     - ``bpsw_rx``
+     - Injected TLPs (``inj_t``) with ready
+   * - ``bpsw_cfg``
+     - ``bpsw_err`` (leaf 0)
+     - Configuration completions and MSI writes (``inj_t``) with ready
+   * - ``bpsw_cfg``
+     - every unit
+     - ``port_cfg_t`` of every port
+   * - ``bpsw_cfg``
+     - ``bpsw_err``
+     - Error status, logs, containment control and MSI
+
+Changes after review
+--------------------
+
+The design differs from the reviewed plan in the points below. The review
+rows are in the Design review document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 45 10
+
+   * - Change
+     - Reason
+     - Row
+   * - Each port owns a group of banks with free lists, and a link may
+       jump to any bank of the group with a free row.
+     - With strictly consecutive banks, a TLP admitted against credits
+       could find no place when the free rows sit in a few banks. The
+       reservations already divide the leaf's cells among its ports, so a
+       private group costs no capacity and removes bank conflicts between
+       ports.
+     - S1
+   * - One staging cell per class is kept for the oldest incomplete TLP,
+       given out through per-lane credits.
+     - Two TLPs of one class on the two lanes could fill the class with
+       partial TLPs that wait on each other.
+     - S2
+   * - Tx gives back the link credits of a TLP that it ends nullified.
+     - Every nullified TLP would otherwise lose link credits for good.
+     - S3
+   * - A read port keeps one open packet per internal VC, and only NP
+       reserve the credits of the whole TLP.
+     - A VC0 write stalled in the middle of a TLP stopped VC1 and every
+       other class of its ingress port.
+     - S4
+   * - Both credit directions restart at a link-down, and the advertisement
+       is held after link-up until the port's free cells and descriptors
+       can back it.
+     - Counters and stored TLPs were not handled when a link came back.
+     - S5
+   * - NP keeps one header and two data credits in every enabled VC.
+     - One data credit cannot admit a 128-bit CAS.
+     - S6

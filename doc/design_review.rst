@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan of the switch was reviewed before design work began. The reviewers
+had not worked on it, and they reported only faults that they could show
+with a concrete case: operations meeting on the same state, full queues, and
+errors or resets in mid-operation, together with a recount of the budgets.
+The plan was then fixed. A second review covered the design as it was
+refined for the RTL, and its findings are rows S1 to S6.
+
+Severity is critical for a fault that loses, duplicates or misorders a TLP,
+hangs the switch or misses a stated target, and major for one that would
+have failed a requirement under narrower conditions. The last column names
+the test or run that must cover the row. The Verification document gives the
+result of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Acks counted per stream do not tell which P was acknowledged. An RO
+       write W1 is sprayed to a busy plane, a non-RO write W2 waits for one
+       ack, and a younger RO write W3 on an idle plane is acknowledged
+       first. W2 is released and leaves ahead of W1. A read can pass a write
+       the same way.
+     - critical
+     - Dispatch and ack counts per stream are kept for the bound plane only,
+       where acks return in order, and RO and IDO P off the bound plane have
+       in-flight counts that must reach zero. While an entry of the stream
+       waits, no new P of the stream leaves the bound plane.
+     - Murphi message model (``make model``), ``top_ord_ro_burst``,
+       ``top_random``
+   * - R2
+     - Arrival sequence numbers wrap. A write held by zero egress P credits
+       stays queued while more than 128 TLPs to other ports pass, and a
+       later read to the same egress then compares as older and leaves
+       first.
+     - critical
+     - Sequence numbers only choose among eligible entries. Order between
+       queues is kept by per-entry counts of P ahead, all and of the entry's
+       own stream, which fall as those P leave. Tx keeps order the same way.
+     - ``top_seq_wrap``
+   * - R3
+     - A link-down or containment in the middle of a cut-through write
+       leaves the reader, a plane path and the egress tx waiting for cells
+       that never come. TLPs discarded while contained never return their
+       credits.
+     - critical
+     - Rx closes the open TLP at once with a synthetic end cell carrying
+       nullify. A contained rx discards what it receives and still returns
+       the credits.
+     - ``top_link_down_mid_tlp``, ``top_contain_mid_tlp``
+   * - R4
+     - A broadcast message's cells are freed after the first copy and
+       reused, and later copies carry another TLP's data.
+     - critical
+     - Port 0 keeps one broadcast in progress in a side register and frees
+       its cells after the last copy.
+     - ``top_bcast``
+   * - R5
+     - Switch-generated TLPs had no descriptors or cells of their own and
+       were routed as if received from a link. A completion to the host was
+       then taken for an unexpected completion.
+     - critical
+     - An injection reserve of two descriptors and two cells per port lies
+       outside the advertised credits. Injected TLPs carry their egress
+       port and skip routing.
+     - ``top_cfg_cpl_starved``, ``top_ur_msi_under_load``
+   * - R6
+     - Two ports bind one shared flow-table entry in the same cycle, both
+       read an in-flight count of zero and choose different planes, and
+       completions with one transaction ID are reordered.
+     - major
+     - One dispatch may touch a flow entry per cycle, and a pending update
+       is forwarded to later reads.
+     - Pinning proof at two planes and two flows (``make formal``),
+       ``top_flow_hash_collision``
+   * - R7
+     - Credit was checked at selection but taken at the leaf several cycles
+       later. A read port holds a read without credit, and posted traffic
+       behind it waits for thousands of cycles.
+     - major
+     - The whole TLP's credits are taken from the chosen output when the
+       path is picked and returned if the TLP is not started. After S4 this
+       applies to NP only.
+     - ``top_np_credit_zero``
+   * - R8
+     - Downlink buffers are first-in first-out within a VC. Eight of them
+       feeding eight tx ports saturate near 0.62 cells a cycle, which is the
+       load of the uniform target.
+     - critical
+     - Two lanes into each tx port with a four-cell front buffer, and a depth
+       estimate per plane and destination leaf.
+     - ``top_perf_uniform`` (``make test``)
+   * - R9
+     - With cells in random banks, reader bank conflicts cap reads near 0.78
+       cells a cycle, below the 0.8 that the uniform target needs.
+     - critical
+     - The cells of a TLP take consecutive banks where they can, and the
+       receive interface delivers a TLP on consecutive cycles. As built,
+       each port owns a group of banks (row S1), and a reader can meet only
+       its own port's writer.
+     - ``buf_linerate_ppl8``, ``top_perf_uniform``
+   * - R10
+     - The credit loop of each internal hop was six cycles or more. A VC
+       limited to five cells of a 10-cell buffer runs below line rate.
+     - major
+     - The credit loop of every hop is at most five cycles. A longer loop
+       would be documented with its single-flow limit.
+     - ``leaf_rate_p8``, ``spine_rate_p8``
+   * - R11
+     - The per-port reservation could not back every advertised credit. The
+       800 ns loop for 256-byte writes plus the credits of the other classes
+       exceeded 128 KiB in two-cell units.
+     - major
+     - Storage is allocated by cell, and 509 cells per port back all six
+       classes at 1.5 H + D/2 cells. The Interface document gives the sum.
+     - ``top_fill_credits``
+   * - R12
+     - The leaf switch and the buffer are each over 85,000 cells, far more
+       than the layout flow routes in its time and memory.
+     - major
+     - ``make pnr`` lays them out at reduced data width from the same
+       configuration, and the README states the sizes.
+     - ``make pnr``
+   * - S1
+     - With cells in strictly consecutive banks, a credited TLP can find no
+       place when the free rows sit in a few banks, and it is lost.
+     - critical
+     - A buffer link may jump to any bank with a free row.
+     - ``buf_frag_ppl8``, ``buf_frag_ppl2``
+   * - S2
+     - Two TLPs of one class arrive on the two tx lanes. Their partial cells
+       fill the class's staging share, and each waits for a cell that the
+       other holds.
+     - critical
+     - One staging cell per class is usable only by the oldest incomplete
+       TLP of the class, given out through per-lane credits.
+     - ``tx_case2``
+   * - S3
+     - Every TLP that leaves nullified keeps the link credits it consumed,
+       so the egress loses them for good and eventually stops.
+     - critical
+     - Tx gives the credits back on the nullified end beat. The Interface
+       document states that a nullified TLP consumes no credits.
+     - ``top_nullify_credits``
+   * - S4
+     - A VC0 write stalled in the middle of a TLP holds its read port, so
+       VC1 and every other class of the same ingress port stop behind it.
+     - major
+     - A read port keeps one open packet per internal VC. Only NP reserve
+       the credits of the whole TLP.
+     - ``top_vc0_stall_vc1_flow``
+   * - S5
+     - When a link comes back up, the credit counters of both directions
+       and the TLPs still stored from before the link-down are not
+       accounted for, so the partner can be granted space that is in use.
+     - critical
+     - Both credit directions restart at the link-down. After the link-up
+       the advertisement is held until the port's free cells and
+       descriptors, counting stored TLPs, can back it.
+     - ``top_link_cycle``
+   * - S6
+     - The minimum NP advertisement of one data credit cannot admit a
+       128-bit CAS, which then never leaves its requester.
+     - critical
+     - NP keeps one header and two data credits in every enabled VC.
+     - ``top_cas128_first``

@@ -1,0 +1,643 @@
+Interface
+=========
+
+Baffin-PSW is seen from outside as ``bpsw_top``, a switch of ``NUM_PORTS``
+x4 ports on one core clock. Port 0 is the upstream port and every other port
+is a downstream port. Each port connects to a data link layer (DLL) model
+through a receive interface, a credit advertisement, a transmit interface,
+the partner's credits and a link-up input. This document gives what you see
+at those ports. The rules for the order in which TLPs leave are in the
+Transaction ordering document, and the configuration space and the
+vendor-specific capability are in the Configuration registers document.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PORTS_PER_LEAF``
+     - 8
+     - Ports on each of the four leaves. Set it to 2 for short regressions.
+   * - ``NUM_PLANES``
+     - 8
+     - Fabric planes. Set it to 2 for short regressions.
+
+``NUM_PORTS`` is ``4 * PORTS_PER_LEAF``. Port p sits on leaf
+``p / PORTS_PER_LEAF``. The parameters change only the number of ports and
+planes. Every rule in this document holds for every size.
+
+Signals
+-------
+
+Every port signal is a packed array indexed first by port number. Credit
+signals are further indexed by VC (0 or 1) and then by class, with P = 0,
+NP = 1 and Cpl = 2.
+
+.. list-table:: Clock, reset and link
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Core clock, 600 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_link_up``
+     - in
+     - ``[NUM_PORTS]``
+     - The port's link is up (data link layer up).
+
+.. list-table:: Receive interface, DLL to switch
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_rx_valid``
+     - in
+     - ``[NUM_PORTS]``
+     - A beat is present.
+   * - ``i_rx_sop``
+     - in
+     - ``[NUM_PORTS]``
+     - First beat of a TLP.
+   * - ``i_rx_eop``
+     - in
+     - ``[NUM_PORTS]``
+     - Last beat of a TLP.
+   * - ``i_rx_data``
+     - in
+     - ``[NUM_PORTS][255:0]``
+     - Beat data.
+   * - ``i_rx_dw_cnt``
+     - in
+     - ``[NUM_PORTS][3:0]``
+     - Valid DW in an end beat (1 to 8). It must be 8 on other beats.
+
+.. list-table:: Credit advertisement, switch to DLL
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_fc_hdr``
+     - out
+     - ``[NUM_PORTS][2][3][7:0]``
+     - Cumulative header credit limit per VC and class.
+   * - ``o_fc_data``
+     - out
+     - ``[NUM_PORTS][2][3][11:0]``
+     - Cumulative data credit limit per VC and class.
+
+.. list-table:: Transmit interface, switch to DLL
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_tx_valid``
+     - out
+     - ``[NUM_PORTS]``
+     - A beat is offered.
+   * - ``o_tx_sop``
+     - out
+     - ``[NUM_PORTS]``
+     - First beat of a TLP.
+   * - ``o_tx_eop``
+     - out
+     - ``[NUM_PORTS]``
+     - Last beat of a TLP.
+   * - ``o_tx_nullify``
+     - out
+     - ``[NUM_PORTS]``
+     - The TLP ending with this beat is nullified. Asserted only with
+       ``o_tx_eop``.
+   * - ``o_tx_data``
+     - out
+     - ``[NUM_PORTS][255:0]``
+     - Beat data.
+   * - ``o_tx_dw_cnt``
+     - out
+     - ``[NUM_PORTS][3:0]``
+     - Valid DW in an end beat (1 to 8), 8 on other beats.
+   * - ``i_tx_ready``
+     - in
+     - ``[NUM_PORTS]``
+     - The DLL takes the offered beat.
+
+.. list-table:: Partner credits, DLL to switch
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_pc_hdr``
+     - in
+     - ``[NUM_PORTS][2][3][7:0]``
+     - Partner's cumulative header credit limit per VC and class.
+   * - ``i_pc_data``
+     - in
+     - ``[NUM_PORTS][2][3][11:0]``
+     - Partner's cumulative data credit limit per VC and class.
+   * - ``i_pc_hdr_inf``
+     - in
+     - ``[NUM_PORTS][2][3]``
+     - The partner advertises infinite header credits for the class.
+   * - ``i_pc_data_inf``
+     - in
+     - ``[NUM_PORTS][2][3]``
+     - The partner advertises infinite data credits for the class.
+
+Beat layout
+-----------
+
+Both the receive and the transmit interface carry a TLP as a sequence of
+256-bit beats in the layout below, which is also the internal cell layout.
+The header always occupies four DW, and a 3-DW header is followed by one DW
+of zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Beat
+     - Bits
+     - Content
+   * - First
+     - ``[127:0]``
+     - Header DW0 to DW3. DWn is in bits ``[32n+31:32n]``, each DW in the
+       bit order of the header diagrams, so DW0 bits ``[31:29]`` are Fmt.
+   * - First
+     - ``[255:128]``
+     - Payload DW0 to DW3 (TLP DW4 to DW7).
+   * - Each further beat
+     - ``[255:0]``
+     - The next eight payload DW. Payload byte i of a beat is in bits
+       ``[8i+7:8i]``, counting from the first payload byte in that beat.
+
+The digest, when TD is set, is the DW after the last payload DW. A TLP of
+L payload DW and a digest of T DW (0 or 1) has ``4 + L + T`` DW and takes
+``ceil((4 + L + T) / 8)`` beats, from one beat for a read to 17 beats for a
+512-byte write with digest. The DW count on the end beat is
+``((4 + L + T - 1) mod 8) + 1``. A read has a DW count of 4 on its only
+beat.
+
+Receive interface
+-----------------
+
+The DLL presents a TLP only after it has checked the TLP's LCRC, so the
+interface has no ready and the switch never refuses a beat. The DLL must
+follow these rules:
+
+* The beats of one TLP arrive on consecutive cycles. ``i_rx_valid`` may be
+  low only between TLPs.
+* The first beat has ``i_rx_sop`` set and the last has ``i_rx_eop`` set.
+  A one-beat TLP has both.
+* A TLP is sent only against credits that the switch advertises (see
+  `Credit advertisement`_).
+* Nothing is sent while ``i_link_up`` of the port is low or while
+  ``i_rst_n`` is low. A beat presented then is discarded.
+
+A TLP whose beat count or end-beat DW count disagrees with its header is
+malformed (see `Errors`_).
+
+Credit advertisement
+--------------------
+
+The switch advertises flow-control credits per VC and class in the usual
+PCIe units (one header, 16 data bytes) as cumulative limits, 8 bits for
+headers and 12 bits for data. A limit counts modulo 256 or 4096 the credits
+granted since the last restart (see `Link down and link up`_). Between
+restarts the limits only grow. They grow as the cells and descriptors of
+received TLPs are freed, which happens once a TLP has been read out of the
+packet buffer or discarded.
+
+The DLL on the partner side must use the limits as a PCIe transmitter does:
+
+* A TLP needs one header credit and ``ceil(L / 4)`` data credits of its VC
+  and class, where L is its payload in DW. The digest needs no credit.
+* The partner keeps consumed counters (header and data, per VC and class)
+  that start at zero at every restart. It may start a TLP that needs n
+  credits only when ``(limit - (consumed + n)) mod 2^W`` is at most
+  ``2^(W-1)``, for both header and data, with W = 8 or 12.
+* The VC of a TLP is given by its TC through the port's TC-to-VC map
+  (the Virtual Channel capability in the Configuration registers document).
+  TC0 always maps to VC0, and both ends of the link must enable VC1 alike.
+* The partner counts a TLP at its first beat.
+
+The switch never advertises infinite credits. The outstanding credits
+(limit minus consumed) of all six classes of a port are always backed by its
+reservation of 509 buffer cells and 66 descriptors. H headers and D data
+credits can fill at most ``1.5 H + D/2`` cells, because a TLP with d data
+credits takes at most ``1 + ceil(d / 2)`` cells including its digest. A TLP
+sent within the advertised credits is therefore never lost for lack of
+space.
+
+.. list-table:: Initial advertisement (headers / data credits)
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - VC
+     - P
+     - NP
+     - Cpl
+     - Cells backed
+   * - 0
+     - 48 / 752
+     - 1 / 2
+     - 1 / 32
+     - 468
+   * - 1, when enabled
+     - 1 / 32
+     - 1 / 2
+     - 1 / 32
+     - 37.5
+
+The VC0 posted figures cover the 800 ns credit loop at line rate with
+256-byte writes. The NP data advertisement of two credits (32 bytes) admits
+the largest AtomicOp, a 128-bit CAS. The initial advertisement of both VCs
+needs 505.5 cells and 53 descriptors. While VC1 is not enabled on a port
+its limits read zero.
+
+Credits are returned to the class they were taken from. The outstanding
+credits of a class never exceed its initial advertisement. Once the port
+holds none of the TLPs it has received, the outstanding credits of every
+class of every enabled VC return to exactly the initial advertisement, and
+you can check this at the end of every test after the switch has drained.
+
+Transmit interface
+------------------
+
+The transmit interface is a valid and ready handshake per port. A beat is
+transferred in a cycle in which ``o_tx_valid`` and ``i_tx_ready`` are both
+high. The switch follows these rules:
+
+* Once ``o_tx_valid`` is high, the beat and its flags stay unchanged until
+  the beat is transferred.
+* ``o_tx_sop`` marks the first beat and ``o_tx_eop`` the last. The beats of
+  one TLP are never interleaved with another TLP's beats.
+* ``o_tx_valid`` may be low between beats of one TLP, because the switch
+  forwards by cut-through and cells can arrive late.
+* ``o_tx_dw_cnt`` follows the rule in `Beat layout`_.
+* ``o_tx_nullify`` is asserted only with ``o_tx_eop``. A nullified TLP
+  must be discarded by the DLL.
+
+``i_tx_ready`` may take any value in any cycle and need not wait for
+``o_tx_valid``.
+
+The switch starts a TLP only when the partner's credits of its egress VC and
+class cover the whole TLP, by the same rule that the partner applies to the
+switch's advertisement. A class whose infinite flag is set is not checked
+for that kind of credit, and its limit input is ignored. The switch's
+consumed counters start at zero at every restart. The partner must follow
+these rules:
+
+* Present the limits of the new link from the cycle in which ``i_link_up``
+  rises. The switch ignores the limits while ``i_link_up`` is low.
+* Between restarts, only raise the limits, and never more than
+  2\ :sup:`W-1` ahead of what the switch has consumed.
+* Keep the infinite flags constant while the link is up.
+
+The egress VC is given by the TLP's TC through the egress port's TC-to-VC
+map.
+
+Between the two VCs of a port a weighted round robin with the port's VC
+weights chooses. Among the ingress ports that feed one egress port each
+stage of the fabric arbitrates round robin. No order between TLPs of
+different ingress ports is promised.
+
+Ordering
+--------
+
+Within one ingress port, egress port and traffic class, TLPs leave in an
+order that the ordering table permits, as the Transaction ordering document
+applies it. Posted requests and completions never wait for a non-posted
+request, so they keep moving while non-posted requests are stalled on
+credits. RO is honored only when Enable Relaxed Ordering (Device Control
+bit 4) is set on the ingress port. IDO is honored only between posted
+requests, and only when IDO Request Enable (Device Control 2 bit 8) is set
+on the ingress port. Otherwise the TLP is ordered as if the attribute were
+clear, and it is still forwarded with its attributes unchanged. TLPs of
+different ingress ports, or of one ingress port to different egress ports,
+have no order between them.
+
+Nullified TLPs
+--------------
+
+A nullified TLP consumes no credits on either side. The switch counts the
+credits of a TLP when it starts sending it, and it gives them back on the
+end beat if that beat carries ``o_tx_nullify``. The partner's DLL discards
+the TLP and never returns credits for it. You can therefore check the
+credit exchange exactly, with nullified TLPs taking no part in it.
+
+The switch sends a TLP nullified in two cases:
+
+* Its ingress found a length fault at its end beat (see `Errors`_).
+* Its ingress closed it early because of containment or a link-down (see
+  `Containment`_ and `Link down and link up`_).
+
+In both cases it is free whether the TLP leaves nullified or is not sent at
+all, because that depends on how far it had travelled.
+
+Routing
+-------
+
+TLPs are routed as a PCI-to-PCI bridge hierarchy routes them, by the
+Type 1 headers of the port functions. A TLP is routed by the values in
+force when its header is looked up, and it keeps that egress afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - TLP
+     - Egress
+   * - Memory request from port 0
+     - The downstream port whose 32-bit memory window or 64-bit prefetchable
+       window holds the address, with Memory Space Enable set. If none does,
+       the request is unsupported.
+   * - Memory request from downstream port q
+     - Another downstream port whose window holds the address, or port 0
+       when the address is outside the windows of port 0. An address in
+       q's own windows, or in port 0's windows but in no downstream port's,
+       is unsupported, and so is a locked read. With P2P request redirect
+       set on q, a request that would go to another downstream port goes to
+       port 0.
+   * - Completion, or ID-routed request or message
+     - The downstream port whose secondary to subordinate bus range holds the
+       target bus. From a downstream port, a bus outside port 0's range goes
+       to port 0, while a bus in the ingress port's own range, or in port
+       0's range but no downstream port's, has no route. With P2P
+       completion redirect set on the ingress port, a completion that would
+       go to another downstream port goes to port 0.
+   * - Configuration request (port 0 only)
+     - Served by the switch or forwarded to a downstream port as the
+       section "Reaching a function" of the Configuration registers
+       document gives. A request forwarded to port p is converted to
+       Type 0 when its bus is p's secondary bus, and it is unsupported if
+       it then names a Device Number other than 0.
+   * - Message routed to the root complex, PME_TO_Ack (gather) and INTx
+       messages from a downstream port
+     - Port 0, each message as it arrives and unchanged. Such a message
+       received on port 0 has no route.
+   * - Broadcast message (port 0 only)
+     - A copy to every downstream port. A broadcast received on a downstream
+       port is malformed.
+   * - Other locally routed message
+     - Terminated at the ingress port.
+
+An unsupported non-posted request is answered with a UR completion
+(`Switch-generated TLPs`_). A posted request with no route is dropped and
+logged, and a completion with no route is dropped. I/O requests are
+unsupported, since no port has an I/O window. A configuration request
+received on a downstream port is unsupported. With
+source validation enabled on a downstream port, a request whose requester
+bus is outside that port's secondary to subordinate range is unsupported.
+Memory Space Enable and Bus Master Enable act as the Configuration
+registers document gives.
+
+TLPs are forwarded with their headers and payload unchanged, except for the
+Type 1 to Type 0 conversion. Reads of up to 4 KiB are forwarded unsplit.
+
+Configuration access
+--------------------
+
+Every port function has a Type 1 header, a PCI Express capability, a Virtual
+Channel capability and the vendor-specific extended capability of the
+Configuration registers document. You reach them with configuration
+requests on port 0 only. A configuration write is a
+non-posted request and takes effect when the switch executes it, which is
+before its completion leaves port 0. A request that arrives after that
+completion has left port 0 is routed by the new value.
+
+Switch-generated TLPs
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 18 30
+
+   * - TLP
+     - Cause
+     - Leaves
+     - Fields
+   * - Configuration completion
+     - Configuration request served by the switch
+     - Port 0
+     - Status SC, with one DW of data for a read. A request to no function
+       gets status UR.
+   * - UR completion
+     - Unsupported non-posted request, or a non-posted request for a down or
+       contained port
+     - Toward the requester, out of the port that received the request
+     - Status UR, no data.
+   * - MSI write
+     - A rise of the interrupt condition (Configuration registers
+       document, section MSI)
+     - Port 0
+     - One DW memory write to the MSI address with the MSI data.
+
+The header fields of every generated TLP are given in the sections
+"Completions from the switch" and "MSI" of the Configuration registers
+document, with the Completer ID of each case. Generated TLPs use a reserve
+of buffer space outside the advertised credits, so they never take credits
+from a link partner.
+
+Errors
+------
+
+The switch drops a malformed TLP and logs its header. These faults make a
+TLP malformed:
+
+* A reserved Fmt and Type combination, a format that the type does not
+  allow (for example a 4-DW header on an I/O, configuration or completion
+  TLP, or a message with a 3-DW header), or a TLP prefix.
+* A payload above the ingress port's Max Payload Size.
+* A beat count or end-beat DW count that disagrees with Length and TD.
+* A memory request or AtomicOp that crosses a 4 KiB boundary.
+* Byte enables that break the base specification's rules: a nonzero Last
+  DW BE on a one-DW request, a zero First or Last DW BE on a longer one,
+  non-contiguous byte enables on a request of three DW or more, or an I/O
+  or configuration request longer than one DW. Reads with TH set are not
+  checked.
+* An AtomicOp operand size other than one or two DW (FetchAdd, Swap) or
+  two, four or eight DW (CAS).
+* A message whose routing does not suit its code (for example an INTx
+  message that is not routed locally, or an error message that is not
+  routed to the root complex), or a broadcast message received on a
+  downstream port.
+
+Most faults are found on the first beat and the TLP is never forwarded. A
+length fault shows only at the end beat, and the TLP then either leaves
+nullified or is dropped, which is free.
+
+A poisoned TLP (EP set) is forwarded unchanged and counted. A TLP whose
+payload exceeds the egress port's Max Payload Size is dropped at the egress
+and logged. The error events, their status bits, the header log and the
+counters are given in the section "Error events" of the Configuration
+registers document.
+
+Containment
+-----------
+
+Only downstream ports can be contained. The causes, the Contain and
+Contained bits and the release are given in the section "Containment" of
+the Configuration registers document. While a port is contained:
+
+* Its link input is discarded, and the credits of what is discarded are
+  still returned.
+* A TLP it was receiving when containment began is closed at once and
+  leaves nullified or is not sent.
+* TLPs it received before containment that are still in the switch are
+  delivered or dropped, which is free.
+* TLPs for it are handled as follows: P dropped, NP answered with a UR
+  completion to the requester, Cpl dropped.
+* Its configuration space stays reachable.
+
+After the release the port takes TLPs from its link again, starting with
+the next TLP that begins after the release.
+
+Link down and link up
+---------------------
+
+A port whose ``i_link_up`` is low is handled as a contained port. Its
+input is discarded and TLPs for it are handled as listed in `Containment`_.
+
+A link-down restarts both credit directions of the port. The switch's
+consumed counters for the partner's credits go to zero, and the
+advertisement restarts from its initial values at the next link-up. TLPs
+that the port received before the link went down may still be held in the
+switch, and they are delivered or dropped, which is free.
+
+At a link-down the limits drop to zero, and they stay at zero while the
+link is down. After the link-up the switch holds them at zero until the
+port's free cells and descriptors, counting those still held, can back the
+initial advertisement. Then the limits step to the initial values in one
+cycle and grow from there. VC1 steps with VC0, or later when it is enabled,
+and its limits drop to zero when it is disabled.
+
+If a port's link goes down while it is receiving a TLP, the TLP is closed at
+once and leaves nullified or is not sent. If a port's link goes down while
+it is sending a TLP, ``o_tx_valid`` goes low from the cycle after
+``i_link_up`` falls, and the rest of that TLP is discarded inside the
+switch. TLPs queued for the port are then handled as for a contained port.
+The DLL must discard a TLP that was left open when its link went down.
+While the link is down the switch offers no beat and ignores
+``i_tx_ready``.
+
+A link-down at port 0 is handled in the same way, and it does not reset the
+switch.
+
+Reset
+-----
+
+``i_rst_n`` is sampled on the rising edge of ``i_clk``. Hold it low for at
+least one cycle. Reset clears all state of the switch: every stored TLP is
+lost, every queue and table is emptied, every configuration register takes
+its reset value and both credit directions restart.
+
+While ``i_rst_n`` is low, no port takes a transfer. Receive beats are
+discarded and ``o_tx_valid`` is low on every port. The limits show the
+initial advertisement during reset, with VC1 at zero, whatever the state of
+``i_link_up``, and they keep it after reset until the first link-down. In
+the first cycle after reset ends, every interface accepts a transfer. A
+receive beat sent against the initial advertisement is taken, and a
+configuration request on port 0 is served.
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two actions meet on one address,
+resource or TLP. Where it says that the order is free, the reference model
+must accept either outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A window or bus number is rewritten while requests that it covers are
+       in the switch
+     - Each TLP is routed by the values in force when its header is looked
+       up. TLPs already routed keep their egress.
+   * - A configuration write changes a value that routes a request arriving
+       at another port at the same time
+     - The write takes effect when the switch executes it. The request may
+       be routed by either value, and the order is free. A request that arrives
+       after the write's completion has left port 0 uses the new value.
+   * - A TC-to-VC map is changed while TLPs of the moved TCs are in the switch
+     - Each TLP keeps the ingress VC it took when its header was decoded and
+       the egress VC it took when it was routed. TLPs of one TC before and
+       after the change may leave in either order. You must change a port's
+       map only while neither side holds credits consumed by the moved TCs,
+       as the partner's credit accounting must agree with the switch's.
+   * - Containment begins while the contained port has reads outstanding
+     - Completions that return to the contained port are dropped. Reads from
+       the contained port still in the switch are delivered or dropped, which
+       is free. Reads that had already left toward the port's link get
+       no completion through the switch.
+   * - Containment begins, or a link goes down, in the middle of a received
+       TLP
+     - The TLP is closed at once. It leaves nullified or is not sent.
+   * - A link goes down in the middle of a transmitted TLP
+     - The rest of the TLP is not offered and the DLL discards the open
+       TLP. If it was a non-posted request it gets no completion.
+   * - A nullified TLP
+     - It consumes no credits at either side.
+   * - A TLP with a length fault is already being forwarded by cut-through
+     - It leaves nullified or is dropped, which is free.
+   * - A broadcast meets a down or contained downstream port
+     - That port's copy is dropped. The other copies are sent.
+   * - Two ingress ports send to one egress port
+     - Round robin. The order between them is free.
+
+Performance
+-----------
+
+The testbench link model takes 26.25 bytes a cycle per port. The targets
+below are measured by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Figure
+     - Target
+     - Measured
+   * - Egress utilization, uniform random destinations, 256-byte posted
+       writes, unlimited partner credits, 20,000 cycles after warm-up
+     - at least 92%
+     - not yet measured
+   * - Egress utilization, every port sending to the same index on the next
+       leaf, 20,000 cycles after warm-up
+     - at least 85%
+     - not yet measured
+   * - Zero-load cut-through latency across leaves, first header beat in to
+       first beat out
+     - at most 36 cycles
+     - not yet measured
+   * - Total storage, SRAM macros and flop arrays over 64 bits, reported by
+       ``make synth``
+     - at most 5 Mbit
+     - not yet measured
