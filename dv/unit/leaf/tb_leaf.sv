@@ -1,0 +1,753 @@
+// Leaf switch testbench
+
+module tb_leaf;
+  import bpsw_pkg::*;
+  import tb_fab_pkg::*;
+
+  parameter int LEAF_ID = 1;
+  parameter int PORTS_PER_LEAF = 8;
+  parameter int NUM_PLANES = 8;
+
+  localparam int PPL = PORTS_PER_LEAF;
+  localparam int NPL = NUM_PLANES;
+  localparam int NUM_LANES = PPL * TX_LANES;
+  localparam int NUM_OUT = NUM_LANES + NPL;
+  localparam int RING = 16;
+  localparam int RATE_WARMUP = 300;
+  localparam int RATE_WINDOW = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic [PPL-1:0] rp_valid;
+  cell_t [PPL-1:0] rp_cell;
+  logic [PPL-1:0] rp_ready;
+  logic [PPL-1:0] rsv_valid;
+  logic [PPL-1:0][LEAF_OUT_W-1:0] rsv_out;
+  ivc_t [PPL-1:0] rsv_ivc;
+  logic [PPL-1:0][1:0] rsv_cells;
+  logic [PPL-1:0] rsv_grant;
+  logic [PPL-1:0] rel_valid;
+  logic [PPL-1:0][LEAF_OUT_W-1:0] rel_out;
+  ivc_t [PPL-1:0] rel_ivc;
+  logic [PPL-1:0][1:0] rel_cells;
+  logic [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] tx_crd_avail;
+  logic [NPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] up_crd_avail;
+  logic [NPL-1:0] up_valid;
+  cell_t [NPL-1:0] up_cell;
+  logic [NPL-1:0][NUM_IVCS-1:0] up_crd;
+  logic [NPL-1:0] dn_valid;
+  cell_t [NPL-1:0] dn_cell;
+  logic [NPL-1:0][NUM_IVCS-1:0] dn_crd;
+  logic [PPL-1:0][TX_LANES-1:0] tx_valid;
+  cell_t [PPL-1:0][TX_LANES-1:0] tx_cell;
+  logic [PPL-1:0][TX_LANES-1:0][NUM_IVCS-1:0] tx_crd;
+
+  bpsw_leaf #(
+      .LEAF_ID       (LEAF_ID),
+      .PORTS_PER_LEAF(PORTS_PER_LEAF),
+      .NUM_PLANES    (NUM_PLANES)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rp_valid    (rp_valid),
+      .i_rp_cell     (rp_cell),
+      .o_rp_ready    (rp_ready),
+      .i_rsv_valid   (rsv_valid),
+      .i_rsv_out     (rsv_out),
+      .i_rsv_ivc     (rsv_ivc),
+      .i_rsv_cells   (rsv_cells),
+      .o_rsv_grant   (rsv_grant),
+      .i_rel_valid   (rel_valid),
+      .i_rel_out     (rel_out),
+      .i_rel_ivc     (rel_ivc),
+      .i_rel_cells   (rel_cells),
+      .o_tx_crd_avail(tx_crd_avail),
+      .o_up_crd_avail(up_crd_avail),
+      .o_up_valid    (up_valid),
+      .o_up_cell     (up_cell),
+      .i_up_crd      (up_crd),
+      .i_dn_valid    (dn_valid),
+      .i_dn_cell     (dn_cell),
+      .o_dn_crd      (dn_crd),
+      .o_tx_valid    (tx_valid),
+      .o_tx_cell     (tx_cell),
+      .i_tx_crd      (tx_crd)
+  );
+
+  // Options
+  int seed = 1;
+  bit rate_mode = 0;
+  bit race_mode = 0;
+  bit directed = 0;
+  bit tx_frozen = 0;
+  int gen_cycles = 20000;
+  int up_min = 1;
+  int tx_min = 0;
+  int dn_delay = 3;
+  int reset_at = -1;
+
+  // Scoreboard
+  int unsigned next_id = 1;
+  pkt_t pkts[int unsigned];
+  bit done[int unsigned];
+  int generated = 0;
+  int delivered = 0;
+  int passed = 0;
+  int errors = 0;
+  int cycle = 0;
+  bit gen_on = 1'b1;
+  bit drain = 1'b0;
+  int unsigned asm_id[NUM_OUT][NUM_IVCS];
+  int asm_idx[NUM_OUT][NUM_IVCS];
+  bit asm_open[NUM_OUT][NUM_IVCS];
+
+  // Read-port sources
+  int unsigned rp_id[PPL][NUM_IVCS];
+  int rp_idx[PPL][NUM_IVCS];
+  int rp_rsv[PPL][NUM_IVCS];  // 0 none, 1 waiting, 2 granted, 3 to release
+  bit rp_off_valid[PPL];
+  int rp_off_v[PPL];
+  int rp_load[PPL];
+
+  // Downlink sources acting as the spine
+  int unsigned dn_id[NPL][NUM_IVCS];
+  int dn_idx[NPL][NUM_IVCS];
+  int dn_occ[NPL][NUM_IVCS];
+  int dn_ret[NPL][NUM_IVCS][RING];
+  int dn_load[NPL];
+
+  // Receivers acting as spine input buffers and tx ports
+  typedef struct {
+    int avail;
+    int v;
+  } rx_ent_t;
+  rx_ent_t rx_q[NUM_OUT][$];
+  int rx_occ[NUM_OUT][NUM_IVCS];
+  bit rx_pulse[NUM_OUT][NUM_IVCS][RING];
+
+  // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
+  localparam int STAGE_CELLS = STG_CELLS;
+  int tx_out[NUM_LANES][NUM_IVCS];
+  int tx_cap[NUM_LANES];
+  int tx_staged[PPL];
+  bit quiesce = 1'b0;
+  int rx_hold[NUM_OUT];
+  int rx_rate[NUM_OUT];
+
+  // Rate measurement
+  int rate_cells[3];
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= 20) $fatal(1, "too many errors");
+  endtask
+
+  task automatic check(bit ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
+  endtask
+
+  // Create a packet record
+  function automatic int unsigned new_packet(int len, int v, int dst, int src, int plane, bit rsvd);
+    pkt_t p;
+    int unsigned id;
+    id = next_id++;
+    p.len = len;
+    p.ivc = ivc_t'({1'(v / NUM_CLASSES), 2'(v % NUM_CLASSES)});
+    p.sb = cell_sb_t'(mix32(id * 7 + 3));
+    p.sb.dst_port = PORT_W'(dst);
+    p.sb.src_port = PORT_W'(src);
+    p.sb.plane = PLANE_W'(plane);
+    p.sb.rsvd = rsvd;
+    p.dw_cnt = DW_CNT_W'(1 + $urandom_range(7));
+    p.nullify = ($urandom_range(15) == 0);
+    if (dst / PPL == LEAF_ID) begin
+      p.out_kind  = 0;
+      p.out_index = dst % PPL;
+    end else begin
+      p.out_kind  = 1;
+      p.out_index = plane;
+    end
+    pkts[id] = p;
+    generated++;
+    return id;
+  endfunction
+
+  function automatic int random_len(int v);
+    if (v % NUM_CLASSES == int'(CLS_NP)) return 1 + $urandom_range(1);
+    if ($urandom_range(3) == 0) return MAX_TLP_CELLS;
+    return 1 + $urandom_range(MAX_TLP_CELLS - 1);
+  endfunction
+
+  // Check one cell seen on an output
+  task automatic receive(int o, cell_t c);
+    int v;
+    int unsigned id;
+    int idx;
+    pkt_t p;
+    v   = int'(ivc_index(c.ivc));
+    id  = c.data[31:0];
+    idx = c.data[63:32];
+    if (!pkts.exists(id)) begin
+      fail($sformatf("output %0d: unknown packet %0d", o, id));
+      return;
+    end
+    if (done.exists(id)) begin
+      fail($sformatf("output %0d: packet %0d delivered twice", o, id));
+      return;
+    end
+    p = pkts[id];
+    if (c.sop) begin
+      if (asm_open[o][v])
+        fail($sformatf("output %0d VC %0d: packet %0d starts inside %0d", o, v, id, asm_id[o][v]));
+      if ((o < NUM_LANES) ? (p.out_kind != 0 || p.out_index != o / TX_LANES)
+                          : (p.out_kind != 1 || p.out_index != o - NUM_LANES)) begin
+        fail($sformatf("packet %0d on wrong output %0d", id, o));
+      end
+      asm_open[o][v] = 1'b1;
+      asm_id[o][v]   = id;
+      asm_idx[o][v]  = 0;
+    end else if (!asm_open[o][v] || asm_id[o][v] != id) begin
+      fail($sformatf(
+           "output %0d VC %0d: cell of packet %0d interleaved into %0d", o, v, id, asm_id[o][v]));
+      return;
+    end
+    if (idx != asm_idx[o][v]) fail($sformatf("packet %0d: cell %0d out of order", id, idx));
+    if (c != make_cell(id, idx, p)) fail($sformatf("packet %0d: cell %0d corrupted", id, idx));
+    asm_idx[o][v]++;
+    if (c.eop) begin
+      asm_open[o][v] = 1'b0;
+      done[id] = 1'b1;
+      delivered++;
+      check(idx == p.len - 1, $sformatf("packet %0d ends after %0d cells", id, idx + 1));
+    end
+  endtask
+
+  // Account for a cell arriving at a receiver
+  task automatic rx_arrive(int o, cell_t c);
+    int v;
+    rx_ent_t e;
+    v = int'(ivc_index(c.ivc));
+    rx_occ[o][v]++;
+    if (o < NUM_LANES) begin
+      if (tx_out[o][v] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
+      tx_out[o][v]--;
+      tx_staged[o/TX_LANES]++;
+    end else begin
+      if (rx_occ[o][v] > FAB_VC_MAX) fail($sformatf("uplink %0d VC %0d over five cells", o, v));
+      if (shared_used(rx_occ[o]) > FAB_BUF_CELLS - NUM_IVCS) begin
+        fail($sformatf("uplink %0d shared cells overrun", o));
+      end
+    end
+    e.avail = cycle + ((o < NUM_LANES) ? tx_min : up_min);
+    e.v = v;
+    rx_q[o].push_back(e);
+  endtask
+
+  // Drain receivers and schedule credit pulses
+  task automatic rx_drain();
+    for (int o = 0; o < NUM_OUT; o++) begin
+      int ready[$];
+      if (!drain && !directed) begin
+        if (rx_hold[o] > 0) rx_hold[o]--;
+        else if ($urandom_range(1999) == 0) rx_hold[o] = 20 + $urandom_range(400);
+      end else begin
+        rx_hold[o] = 0;
+      end
+      if (rx_hold[o] > 0 || (tx_frozen && o < NUM_LANES)) continue;
+      if (!drain && $urandom_range(99) >= rx_rate[o]) continue;
+      for (int k = 0; k < rx_q[o].size(); k++) begin
+        if (rx_q[o][k].avail <= cycle) ready.push_back(k);
+      end
+      if (ready.size() != 0) begin
+        int pick;
+        int v;
+        pick = ready[$urandom_range(ready.size()-1)];
+        v = rx_q[o][pick].v;
+        rx_q[o].delete(pick);
+        rx_occ[o][v]--;
+        if (o < NUM_LANES) tx_staged[o/TX_LANES]--;
+        else rx_pulse[o][v][(cycle+1)%RING] = 1'b1;
+      end
+    end
+  endtask
+
+  // Start the tx model from the credit the leaf starts with
+  task automatic tx_reset();
+    for (int o = 0; o < NUM_LANES; o++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
+      end
+    end
+    for (int p = 0; p < PPL; p++) tx_staged[p] = 0;
+  endtask
+
+  // Grant at most one tx lane credit per port a cycle
+  task automatic tx_grant();
+    for (int p = 0; p < PPL; p++) begin
+      int held;
+      int cand [$];
+      held = tx_staged[p];
+      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
+        for (int v = 0; v < NUM_IVCS; v++) begin
+          held += tx_out[o][v] + int'(rx_pulse[o][v][(cycle+1)%RING]);
+        end
+      end
+      if (quiesce || tx_frozen || held >= STAGE_CELLS) continue;
+      if (!drain && !directed && $urandom_range(99) < 20) continue;
+      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
+        for (int v = 0; v < NUM_IVCS; v++) begin
+          if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
+        end
+      end
+      if (cand.size() != 0) begin
+        int pick;
+        pick = cand[$urandom_range(cand.size()-1)];
+        rx_pulse[pick/NUM_IVCS][pick%NUM_IVCS][(cycle+1)%RING] = 1'b1;
+      end
+    end
+  endtask
+
+  // Drive downlinks
+  task automatic drive_downlinks();
+    for (int d = 0; d < NPL; d++) begin
+      int cand[$];
+      dn_valid[d] = 1'b0;
+      dn_cell[d]  = cell_t'(0);
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        dn_occ[d][v] -= dn_ret[d][v][cycle%RING];
+        dn_ret[d][v][cycle%RING] = 0;
+        if (dn_id[d][v] == 0 && gen_on && !directed && $urandom_range(99) < 20) begin
+          int src_leaf;
+          src_leaf = (LEAF_ID + 1 + $urandom_range(2)) % NUM_LEAVES;
+          dn_id[d][v] = new_packet(
+              random_len(
+                  v
+              ),
+              v,
+              LEAF_ID * PPL + $urandom_range(
+                  PPL - 1
+              ),
+              src_leaf * PPL + $urandom_range(
+                  PPL - 1
+              ),
+              d,
+              $urandom_range(
+                  1)
+          );
+          dn_idx[d][v] = 0;
+        end
+        if (dn_id[d][v] != 0 && can_send(dn_occ[d], v)) cand.push_back(v);
+      end
+      if (cand.size() != 0 && $urandom_range(99) < dn_load[d]) begin
+        int v;
+        v = cand[$urandom_range(cand.size()-1)];
+        dn_valid[d] = 1'b1;
+        dn_cell[d] = make_cell(dn_id[d][v], dn_idx[d][v], pkts[dn_id[d][v]]);
+        dn_occ[d][v]++;
+        dn_idx[d][v]++;
+        if (dn_idx[d][v] == pkts[dn_id[d][v]].len) dn_id[d][v] = 0;
+      end
+    end
+  endtask
+
+  // Drive read ports and reservations
+  task automatic drive_read_ports();
+    for (int i = 0; i < PPL; i++) begin
+      int cand  [$];
+      int rsv_v;
+      rp_valid[i] = 1'b0;
+      rp_cell[i] = cell_t'(0);
+      rsv_valid[i] = 1'b0;
+      rsv_out[i] = '0;
+      rsv_ivc[i] = ivc_t'(0);
+      rsv_cells[i] = '0;
+      rel_valid[i] = 1'b0;
+      rel_out[i] = '0;
+      rel_ivc[i] = ivc_t'(0);
+      rel_cells[i] = '0;
+      rsv_v = -1;
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (rp_id[i][v] == 0 && gen_on && !directed && $urandom_range(99) < 10) begin
+          int dst;
+          bit want_rsv;
+          dst = $urandom_range(4 * PPL - 1);
+          want_rsv = (v % NUM_CLASSES == int'(CLS_NP)) && $urandom_range(1);
+          rp_id[i][v] =
+              new_packet(random_len(v), v, dst, LEAF_ID * PPL + i, $urandom_range(NPL - 1), 1'b0);
+          rp_idx[i][v] = 0;
+          rp_rsv[i][v] = want_rsv ? 1 : 0;
+        end
+        if (rp_id[i][v] != 0 && (rp_rsv[i][v] == 0 || rp_rsv[i][v] == 2)) cand.push_back(v);
+        if (rp_id[i][v] != 0 && rp_rsv[i][v] == 1 && rsv_v < 0) rsv_v = v;
+        if (rp_id[i][v] != 0 && rp_rsv[i][v] == 3 && !rel_valid[i]) begin
+          pkt_t p;
+          p = pkts[rp_id[i][v]];
+          rel_valid[i] = 1'b1;
+          rel_out[i] = LEAF_OUT_W'((p.out_kind == 0) ? p.out_index : PPL + p.out_index);
+          rel_ivc[i] = p.ivc;
+          rel_cells[i] = 2'(p.len);
+          rp_rsv[i][v] = 0;
+        end
+      end
+
+      // Ask for a reservation
+      if (rsv_v >= 0 && (directed || $urandom_range(3) != 0)) begin
+        pkt_t p;
+        p = pkts[rp_id[i][rsv_v]];
+        rsv_valid[i] = 1'b1;
+        rsv_out[i] = LEAF_OUT_W'((p.out_kind == 0) ? p.out_index : PPL + p.out_index);
+        rsv_ivc[i] = p.ivc;
+        rsv_cells[i] = 2'(p.len);
+      end
+
+      // Offer a cell, often the one refused last cycle, sometimes another VC
+      if (cand.size() != 0) begin
+        int v;
+        v = -1;
+        if (rp_off_valid[i] && (directed || $urandom_range(99) < 70)) begin
+          foreach (cand[k]) if (cand[k] == rp_off_v[i]) v = rp_off_v[i];
+        end
+        if (v < 0 && $urandom_range(99) < rp_load[i]) v = cand[$urandom_range(cand.size()-1)];
+        if (v >= 0) begin
+          rp_valid[i] = 1'b1;
+          rp_cell[i]  = make_cell(rp_id[i][v], rp_idx[i][v], pkts[rp_id[i][v]]);
+          rp_off_v[i] = v;
+        end
+      end
+    end
+  endtask
+
+  // Apply what the leaf took
+  task automatic read_port_results();
+    for (int i = 0; i < PPL; i++) begin
+      if (rsv_valid[i] && rsv_grant[i]) begin
+        int v;
+        v = int'(ivc_index(rsv_ivc[i]));
+        if (race_mode && i == 0) begin
+          rp_rsv[i][v] = 4;
+          pkts[rp_id[i][v]].sb.rsvd = 1'b1;
+        end else if (!directed && $urandom_range(99) < 15) begin
+          rp_rsv[i][v] = 3;
+        end else begin
+          rp_rsv[i][v] = 2;
+          pkts[rp_id[i][v]].sb.rsvd = 1'b1;
+        end
+      end
+      if (rp_valid[i] && rp_ready[i]) begin
+        int v;
+        v = rp_off_v[i];
+        rp_idx[i][v]++;
+        if (rp_idx[i][v] == pkts[rp_id[i][v]].len) rp_id[i][v] = 0;
+        rp_off_valid[i] = 1'b0;
+      end else begin
+        rp_off_valid[i] = rp_valid[i];
+      end
+    end
+  endtask
+
+  // Set up the rate flows: one VC per hop, long packets, no throttling
+  task automatic rate_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (rp_id[0][0] == 0) begin
+      rp_id[0][0]  = new_packet(MAX_TLP_CELLS, 0, remote, LEAF_ID * PPL, 0, 1'b0);
+      rp_idx[0][0] = 0;
+      rp_rsv[0][0] = 0;
+    end
+    if (rp_id[1][3] == 0) begin
+      rp_id[1][3]  = new_packet(MAX_TLP_CELLS, 3, LEAF_ID * PPL + 1, LEAF_ID * PPL + 1, 0, 1'b0);
+      rp_idx[1][3] = 0;
+      rp_rsv[1][3] = 0;
+    end
+    if (dn_id[0][2] == 0) begin
+      dn_id[0][2]  = new_packet(MAX_TLP_CELLS, 2, LEAF_ID * PPL, remote, 0, 1'b0);
+      dn_idx[0][2] = 0;
+    end
+  endtask
+
+  // Reset in traffic: nothing is taken or granted while in reset, then start over
+  task automatic reset_in_traffic();
+    int unsigned lost[$];
+    pkt_t junk;
+    junk.len = 4;
+    junk.ivc = ivc_t'(0);
+    junk.sb = cell_sb_t'(0);
+    junk.dw_cnt = DW_CNT_W'(8);
+    junk.nullify = 1'b0;
+    $display("cycle %0d: reset in traffic", cycle);
+    rst_n = 1'b0;
+    dn_valid = '0;
+    up_crd = '0;
+    tx_crd = '0;
+    rel_valid = '0;
+    repeat (3) begin
+      for (int i = 0; i < PPL; i++) begin
+        rp_valid[i]  = 1'b1;
+        rp_cell[i]   = make_cell(0, $urandom_range(3), junk);
+        rsv_valid[i] = 1'b1;
+        rsv_out[i]   = LEAF_OUT_W'($urandom_range(PPL + NPL - 1));
+        rsv_ivc[i]   = ivc_t'(0);
+        rsv_cells[i] = 2'd1;
+      end
+      #1;
+      check(rp_ready == '0, "read port taken in reset");
+      check(rsv_grant == '0, "reservation granted in reset");
+      @(negedge clk);
+      cycle++;
+    end
+    rst_n = 1'b1;
+
+    // Forget everything in flight
+    foreach (pkts[id]) if (!done.exists(id)) lost.push_back(id);
+    foreach (lost[k]) pkts.delete(lost[k]);
+    $display("cycle %0d: %0d packets lost to reset", cycle, lost.size());
+    generated = delivered;
+    for (int i = 0; i < PPL; i++) begin
+      rp_off_valid[i] = 1'b0;
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        rp_id[i][v]  = 0;
+        rp_rsv[i][v] = 0;
+      end
+    end
+    for (int d = 0; d < NPL; d++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        dn_id[d][v]  = 0;
+        dn_occ[d][v] = 0;
+        for (int r = 0; r < RING; r++) dn_ret[d][v][r] = 0;
+      end
+    end
+    tx_reset();
+    for (int o = 0; o < NUM_OUT; o++) begin
+      rx_q[o].delete();
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        rx_occ[o][v]   = 0;
+        asm_open[o][v] = 1'b0;
+        for (int r = 0; r < RING; r++) rx_pulse[o][v][r] = 1'b0;
+      end
+    end
+  endtask
+
+  // Race an unreserved two-cell NP start against a reservation of the same lane. Tx gives no
+  // credit meanwhile, so the reserved TLP must start on the credit it holds.
+  task automatic race_script();
+    case (cycle)
+      5: tx_frozen = 1'b1;
+      10: begin
+        rp_id[0][1]  = new_packet(1, 1, LEAF_ID * PPL, LEAF_ID * PPL, 0, 1'b0);
+        rp_idx[0][1] = 0;
+        rp_rsv[0][1] = 1;
+      end
+      20: begin
+        dn_id[0][1]  = new_packet(2, 1, LEAF_ID * PPL, ((LEAF_ID + 1) % NUM_LEAVES) * PPL, 0, 1'b0);
+        dn_idx[0][1] = 0;
+      end
+      21: begin
+        rp_id[1][1]  = new_packet(2, 1, LEAF_ID * PPL, LEAF_ID * PPL + 1, 0, 1'b0);
+        rp_idx[1][1] = 0;
+        rp_rsv[1][1] = 1;
+      end
+      40: begin
+        check(rp_rsv[0][1] == 4, "parked reservation granted");
+        check(rp_id[1][1] == 0, "reserved NP did not start on its own credit");
+      end
+      100: tx_frozen = 1'b0;
+      200: rp_rsv[0][1] = 2;
+      default: ;
+    endcase
+  endtask
+
+  function automatic bit all_idle();
+    if (delivered != generated) return 0;
+    for (int i = 0; i < PPL; i++) for (int v = 0; v < NUM_IVCS; v++) if (rp_id[i][v] != 0) return 0;
+    for (int d = 0; d < NPL; d++) for (int v = 0; v < NUM_IVCS; v++) if (dn_id[d][v] != 0) return 0;
+    for (int o = 0; o < NUM_OUT; o++) if (rx_q[o].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  // One cycle of stimulus and checking, run at the falling edge
+  task automatic step();
+    // Check outputs of this cycle
+    for (int p = 0; p < PPL; p++) begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[p][l]) begin
+          receive(p * TX_LANES + l, tx_cell[p][l]);
+          rx_arrive(p * TX_LANES + l, tx_cell[p][l]);
+        end
+      end
+    end
+    for (int k = 0; k < NPL; k++) begin
+      if (up_valid[k]) begin
+        receive(NUM_LANES + k, up_cell[k]);
+        rx_arrive(NUM_LANES + k, up_cell[k]);
+      end
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (dn_crd[k][v]) dn_ret[k][v][(cycle+dn_delay)%RING]++;
+      end
+    end
+
+    // Count rate flow cells
+    if (rate_mode && cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) begin
+      if (up_valid[0] && up_cell[0].ivc == ivc_t'(0)) rate_cells[0]++;
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[1][l] && ivc_index(tx_cell[1][l].ivc) == 3) rate_cells[1]++;
+        if (tx_valid[0][l] && ivc_index(tx_cell[0][l].ivc) == 2) rate_cells[2]++;
+      end
+    end
+
+    // Return credits
+    rx_drain();
+    tx_grant();
+    for (int o = 0; o < NUM_OUT; o++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (o < NUM_LANES) begin
+          tx_crd[o/TX_LANES][o%TX_LANES][v] = rx_pulse[o][v][cycle%RING];
+          if (rx_pulse[o][v][cycle%RING]) tx_out[o][v]++;
+        end else up_crd[o-NUM_LANES][v] = rx_pulse[o][v][cycle%RING];
+        rx_pulse[o][v][cycle%RING] = 1'b0;
+      end
+    end
+
+    // New stimulus
+    if (rate_mode && gen_on) rate_flows();
+    if (race_mode) race_script();
+    drive_downlinks();
+    drive_read_ports();
+    #1;
+    read_port_results();
+  endtask
+
+  initial begin
+    int drain_start;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", gen_cycles));
+    void'($value$plusargs("up_min=%d", up_min));
+    void'($value$plusargs("tx_min=%d", tx_min));
+    void'($value$plusargs("dn_delay=%d", dn_delay));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    rate_mode = $test$plusargs("rate");
+    race_mode = $test$plusargs("race");
+    directed  = rate_mode || race_mode;
+    if (rate_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    if (race_mode) gen_cycles = 300;
+    void'($urandom(seed));
+    $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
+             NPL, seed, rate_mode ? "rate" : race_mode ? "race" : "random", gen_cycles);
+
+    // Pick loads and drain rates
+    for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
+    for (int d = 0; d < NPL; d++) dn_load[d] = directed ? 100 : 30 + $urandom_range(70);
+    for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 30 + $urandom_range(70);
+    for (int o = 0; o < NUM_LANES; o++) begin
+      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
+      else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
+    end
+    tx_reset();
+
+    rp_valid  = '0;
+    rp_cell   = '0;
+    rsv_valid = '0;
+    rsv_out   = '0;
+    rsv_ivc   = '0;
+    rsv_cells = '0;
+    rel_valid = '0;
+    rel_out   = '0;
+    rel_ivc   = '0;
+    rel_cells = '0;
+    up_crd    = '0;
+    dn_valid  = '0;
+    dn_cell   = '0;
+    tx_crd    = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Traffic
+    while (cycle < gen_cycles) begin
+      @(negedge clk);
+      if (cycle == reset_at) reset_in_traffic();
+      step();
+      cycle++;
+      if (cycle % 5000 == 0) begin
+        $display("cycle %0d: %0d packets generated, %0d delivered, %0d errors", cycle, generated,
+                 delivered, errors);
+      end
+    end
+
+    // Drain
+    gen_on = 1'b0;
+    drain = 1'b1;
+    drain_start = cycle;
+    $display("cycle %0d: draining", cycle);
+    while (!all_idle()) begin
+      @(negedge clk);
+      step();
+      cycle++;
+      if (cycle - drain_start > 20000) begin
+        errors++;
+        $fatal(1, "watchdog: fabric did not drain");
+      end
+    end
+    quiesce = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      step();
+      cycle++;
+    end
+
+    // Check credits are back
+    $display("cycle %0d: %0d packets delivered, checking credits", cycle, delivered);
+    for (int k = 0; k < NPL; k++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        check(up_crd_avail[k][v] == FAB_CRD_W'(FAB_VC_MAX), $sformatf(
+              "uplink %0d VC %0d credit %0d", k, v, up_crd_avail[k][v]));
+        check(dn_occ[k][v] == 0, $sformatf(
+              "downlink %0d VC %0d holds %0d credits", k, v, dn_occ[k][v]));
+      end
+    end
+    for (int p = 0; p < PPL; p++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        int given;
+        given = tx_out[p*TX_LANES][v] + tx_out[p*TX_LANES+1][v];
+        if (given > 2 ** FAB_CRD_W - 1) given = 2 ** FAB_CRD_W - 1;
+        check(tx_crd_avail[p][v] == FAB_CRD_W'(given), $sformatf(
+              "tx port %0d VC %0d credit %0d, %0d given", p, v, tx_crd_avail[p][v], given));
+      end
+    end
+    for (int o = 0; o < NUM_OUT; o++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        check(!asm_open[o][v], $sformatf("output %0d VC %0d left open", o, v));
+      end
+    end
+    check(delivered == generated && generated > 0, $sformatf(
+          "%0d of %0d packets delivered", delivered, generated));
+
+    // Report the rate of one VC per hop
+    if (rate_mode) begin
+      string names[3] = '{"read port to uplink", "read port to tx lanes", "downlink to tx lanes"};
+      for (int f = 0; f < 3; f++) begin
+        real rate;
+        rate = real'(rate_cells[f]) / real'(RATE_WINDOW);
+        $display("rate %s: %0.3f cells a cycle", names[f], rate);
+        check(rate >= 0.99, $sformatf("%s below one cell a cycle", names[f]));
+      end
+    end
+
+    $finish;
+  end
+
+  // Print the summary after the simulator's own finish message
+  final $display("%0d passed, %0d failed", passed, errors);
+
+  // Stop a hung run
+  initial begin
+    #(10 * 400000);
+    errors++;
+    $fatal(1, "watchdog: cycle limit reached");
+  end
+
+endmodule
