@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test mutants model synth pnr clean
+.PHONY: all lint elab test mutants model formal synth pnr clean
 
 all: lint test elab
 
@@ -22,6 +22,9 @@ mutants:
 
 model:
 	model/run.sh $(BUILD)/model
+
+formal:
+	scripts/formal.sh $(BUILD)/formal
 
 synth:
 	syn/run.sh synth $(BUILD)/syn

@@ -246,44 +246,55 @@ The DLL on the partner side must use the limits as a PCIe transmitter does:
 * The partner counts a TLP at its first beat.
 
 The switch never advertises infinite credits. The outstanding credits
-(limit minus consumed) of all six classes of a port are always backed by its
-reservation of 509 buffer cells and 66 descriptors. H headers and D data
-credits can fill at most ``1.5 H + D/2`` cells, because a TLP with d data
-credits takes at most ``1 + ceil(d / 2)`` cells including its digest. A TLP
-sent within the advertised credits is therefore never lost for lack of
-space.
+(limit minus consumed) of all six classes of a port, together with the
+TLPs the port still holds, are always backed by its reservation of 509
+buffer cells and 66 descriptors. The switch counts this in half cells:
+three for each header, outstanding or held, one for each outstanding data
+credit, and ``2c - 3`` for each held TLP of c cells (c > 1). A TLP sent
+within the advertised credits is therefore never lost for lack of space.
 
-.. list-table:: Initial advertisement (headers / data credits)
+Every class of an enabled VC advertises at least its minimum, and this
+minimum is also the advertisement after reset and after every link-up.
+
+.. list-table:: Advertisement per class (headers / data credits)
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 25 25 25 25
 
-   * - VC
-     - P
-     - NP
-     - Cpl
-     - Cells backed
-   * - 0
+   * - Class
+     - Minimum
+     - Ceiling
+     - Note
+   * - P
+     - 1 / 32
      - 48 / 752
+     - the ceiling covers an 800 ns loop of 256-byte writes
+   * - NP
      - 1 / 2
+     - 8 / 16
+     - two data credits admit a 128-bit CAS
+   * - Cpl
      - 1 / 32
-     - 468
-   * - 1, when enabled
-     - 1 / 32
-     - 1 / 2
-     - 1 / 32
-     - 37.5
+     - 48 / 752
+     -
 
-The VC0 posted figures cover the 800 ns credit loop at line rate with
-256-byte writes. The NP data advertisement of two credits (32 bytes) admits
-the largest AtomicOp, a 128-bit CAS. The initial advertisement of both VCs
-needs 505.5 cells and 53 descriptors. While VC1 is not enabled on a port
-its limits read zero.
+A class that has received a TLP within the last 480 cycles (800 ns) is
+topped up toward its ceiling as its cells and descriptors are freed. An
+idle class is topped up only to its minimum. Top-ups are decided every 16
+cycles, at most 16 headers and 128 data credits per class at a time. Growth
+above the minimum comes from the free part of the reservation, shared
+evenly among the classes that want more. Advertised credit is never taken
+back, so a class that goes idle keeps what it was given.
 
-Credits are returned to the class they were taken from. The outstanding
-credits of a class never exceed its initial advertisement. Once the port
-holds none of the TLPs it has received, the outstanding credits of every
-class of every enabled VC return to exactly the initial advertisement, and
-you can check this at the end of every test after the switch has drained.
+The NP headers outstanding on both VCs, together with the NPs received but
+not yet routed and the NPs answered with a synthesized UR completion that
+has not yet been sent, never exceed eight per port. An NP that the switch
+answers with UR keeps its header credit until that completion has been
+injected.
+
+While VC1 is not enabled on a port its limits read zero. Credits are
+returned to the class they were taken from. After the switch has drained,
+the outstanding credits of every class of every enabled VC lie between its
+minimum and its ceiling.
 
 Transmit interface
 ------------------
@@ -525,15 +536,16 @@ input is discarded and TLPs for it are handled as listed in `Containment`_.
 
 A link-down restarts both credit directions of the port. The switch's
 consumed counters for the partner's credits go to zero, and the
-advertisement restarts from its initial values at the next link-up. TLPs
+advertisement restarts from its minimum at the next link-up. TLPs
 that the port received before the link went down may still be held in the
 switch, and they are delivered or dropped, which is free.
 
 At a link-down the limits drop to zero, and they stay at zero while the
 link is down. After the link-up the switch holds them at zero until the
 port's free cells and descriptors, counting those still held, can back the
-initial advertisement. Then the limits step to the initial values in one
-cycle and grow from there. VC1 steps with VC0, or later when it is enabled,
+minimum advertisement and the NP rule above leaves room for one NP header
+per enabled VC. Then the limits step to the minimum in one cycle and grow
+from there. VC1 steps with VC0, or later when it is enabled,
 and its limits drop to zero when it is disabled.
 
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
@@ -558,10 +570,10 @@ its reset value and both credit directions restart.
 
 While ``i_rst_n`` is low, no port takes a transfer. Receive beats are
 discarded and ``o_tx_valid`` is low on every port. The limits show the
-initial advertisement during reset, with VC1 at zero, whatever the state of
-``i_link_up``, and they keep it after reset until the first link-down. In
+minimum advertisement of VC0 during reset, with VC1 at zero, whatever the
+state of ``i_link_up``, and grow from there after reset. In
 the first cycle after reset ends, every interface accepts a transfer. A
-receive beat sent against the initial advertisement is taken, and a
+receive beat sent against the minimum advertisement is taken, and a
 configuration request on port 0 is served.
 
 Where requests meet

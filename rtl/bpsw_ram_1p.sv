@@ -19,6 +19,11 @@ module bpsw_ram_1p #(
   localparam int NUM_MACROS = DEPTH / MACRO_ROWS;
   localparam int SEL_W = (NUM_MACROS > 1) ? $clog2(NUM_MACROS) : 1;
 
+  // Stop elaboration on a shape the macro cannot build
+  if (WIDTH != 256 || DEPTH % MACRO_ROWS != 0 || NUM_MACROS < 2) begin : g_bad_shape
+    $error("bpsw_ram_1p: %0d x %0d has no fakeram7_64x256 mapping", DEPTH, WIDTH);
+  end
+
   logic [NUM_MACROS-1:0][WIDTH-1:0] macro_rdata;
   logic [SEL_W-1:0] sel_r;
 

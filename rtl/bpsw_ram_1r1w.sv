@@ -19,6 +19,11 @@ module bpsw_ram_1r1w #(
   localparam int SLICE_W = 64;
   localparam int NUM_SLICES = WIDTH / SLICE_W;
 
+  // Stop elaboration on a shape the register file cannot build
+  if (DEPTH != 64 || WIDTH % SLICE_W != 0) begin : g_bad_shape
+    $error("bpsw_ram_1r1w: %0d x %0d has no fakeregfile_64x64 mapping", DEPTH, WIDTH);
+  end
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     fakeregfile_64x64 u_slice (
         .wclk     (i_clk),

@@ -1,0 +1,439 @@
+#!/usr/bin/env python3
+"""Storage bits per unit and against the 5 Mbit budget."""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+
+BUDGET_BITS = 5 * 1024 * 1024
+ARRAY_MIN_BITS = 64
+MACROS = ("fakeram7_64x256", "fakeregfile_64x64")
+
+INSTANCES = {
+    "bpsw_rx": 32,
+    "bpsw_route": 4,
+    "bpsw_buf": 4,
+    "bpsw_ordq": 32,
+    "bpsw_plsel": 4,
+    "bpsw_leaf": 4,
+    "bpsw_spine": 8,
+    "bpsw_tx": 32,
+    "bpsw_cfg": 1,
+    "bpsw_err": 4,
+}
+
+
+def macro_bits(name):
+    rows, width = re.search(r"(\d+)x(\d+)$", name).groups()
+    return int(rows) * int(width)
+
+
+def count_macros(netlist):
+    counts = {name: 0 for name in MACROS}
+    pattern = re.compile(r"^\s*(" + "|".join(MACROS) + r")\s+\S+\s*\(")
+    with open(netlist) as handle:
+        for line in handle:
+            match = pattern.match(line)
+            if match:
+                counts[match.group(1)] += 1
+    return counts
+
+
+def cell_count(stat_file):
+    with open(stat_file) as handle:
+        text = handle.read()
+    match = re.search(r"Number of cells:\s+(\d+)", text) or re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
+    if not match:
+        raise SystemExit(f"no cell count in {stat_file}")
+    return int(match.group(1))
+
+
+def is_array_type(type_name):
+    """True for a variable with more than one entry: unpacked, or packed past one range."""
+    type_name = re.sub(r"^\d+\s+", "", type_name or "")
+    if "$[" in type_name:
+        return True
+    base = re.match(r"[^\[]*", type_name).group(0)
+    ranges = re.findall(r"\[[^\]]*\]", type_name)
+    if base.strip() in ("logic", "bit", "reg", "wire"):
+        return len(ranges) >= 2
+    return len(ranges) >= 1
+
+
+def addressed_variables(body):
+    """Names of the body's variables that some expression selects by a run-time value."""
+    signals = {}
+    loop_variables = set()
+
+    def declare(members):
+        for member in members or []:
+            kind = member.get("kind")
+            if kind in ("Variable", "Net"):
+                signals[member["addr"]] = member["name"]
+            elif kind == "Port" and member.get("internalSymbol"):
+                signals[symbol_addr(member["internalSymbol"])] = member["name"]
+            elif kind in ("GenerateBlock", "GenerateBlockArray"):
+                declare(member.get("members"))
+
+    def symbol_addr(text):
+        return int(str(text).split()[0])
+
+    def named_values(node):
+        if isinstance(node, dict):
+            if node.get("kind") == "NamedValue":
+                yield node
+            for value in node.values():
+                yield from named_values(value)
+        elif isinstance(node, list):
+            for value in node:
+                yield from named_values(value)
+
+    # Loop counters are the variables that loop steps update
+    def find_loops(node):
+        if isinstance(node, dict):
+            if node.get("kind") == "Instance":
+                return
+            if node.get("kind") == "ForLoop":
+                loop_variables.update(symbol_addr(value["symbol"]) for value in named_values(node.get("steps")))
+            for value in node.values():
+                find_loops(value)
+        elif isinstance(node, list):
+            for value in node:
+                find_loops(value)
+
+    def is_run_time(index):
+        return any("constant" not in value and symbol_addr(value["symbol"]) not in loop_variables
+                   for value in named_values(index))
+
+    def base_of(node):
+        while node.get("kind") in ("ElementSelect", "RangeSelect", "MemberAccess"):
+            node = node.get("value", {})
+        return symbol_addr(node["symbol"]) if node.get("kind") == "NamedValue" else None
+
+    addressed = set()
+
+    # Mark variables that an assignment writes at a run-time index
+    def walk(node, written=False):
+        if isinstance(node, dict):
+            kind = node.get("kind")
+            if kind == "Instance":
+                return
+            if kind == "Assignment":
+                walk(node.get("left"), True)
+                walk(node.get("right"), False)
+                return
+            if kind in ("ElementSelect", "RangeSelect"):
+                if kind == "ElementSelect":
+                    index = node.get("selector")
+                elif "Indexed" in str(node.get("selectionKind", "")):
+                    index = node.get("left")
+                else:
+                    index = None
+                if written and index is not None and is_run_time(index):
+                    base = base_of(node)
+                    if base in signals:
+                        addressed.add(signals[base])
+                walk(node.get("value"), written)
+                for key in ("selector", "left", "right"):
+                    walk(node.get(key), False)
+                return
+            if kind == "MemberAccess":
+                walk(node.get("value"), written)
+                return
+            keep = written and kind in ("Concatenation", "Streaming", "SimpleAssignmentPattern")
+            for value in node.values():
+                walk(value, keep)
+        elif isinstance(node, list):
+            for value in node:
+                walk(value, written)
+
+    declare(body.get("members"))
+    find_loops(body.get("members"))
+    walk(body.get("members"))
+
+    # A register takes the addressing of its next-state variable
+    addressed.update(name[: -len("_nxt")] + "_r" for name in list(addressed) if name.endswith("_nxt"))
+    return addressed
+
+
+def variable_types(ast):
+    """Map hierarchical variable names, as Yosys spells them, to type and addressing."""
+    bodies = {}
+    addressed = {}
+    types = {}
+
+    def index_bodies(node):
+        if isinstance(node, dict):
+            if node.get("kind") == "InstanceBody" and "members" in node:
+                bodies[node.get("addr")] = node
+            for value in node.values():
+                index_bodies(value)
+        elif isinstance(node, list):
+            for value in node:
+                index_bodies(value)
+
+    def resolve(body):
+        # Repeated instances refer to the first body by its address
+        if isinstance(body, str):
+            body = bodies.get(int(body.split()[0]))
+        elif isinstance(body, dict) and "members" not in body:
+            body = bodies.get(body.get("addr"))
+        if body is not None and body["addr"] not in addressed:
+            addressed[body["addr"]] = addressed_variables(body)
+        return body
+
+    def walk(members, prefix, body):
+        for member in members or []:
+            kind = member.get("kind")
+            name = member.get("name", "")
+            if kind == "Variable":
+                types[prefix + name] = (member.get("type", ""), name in addressed[body["addr"]])
+            elif kind == "Instance":
+                inner = resolve(member.get("body"))
+                if inner:
+                    walk(inner.get("members"), prefix + name + ".", inner)
+            elif kind == "GenerateBlockArray":
+                # Name each block by its genvar value, as Yosys does
+                genvar = str(member.get("loopVariable", "")).split()[-1:]
+                for block in member.get("members", []):
+                    if block.get("kind") != "GenerateBlock" or block.get("isUninstantiated"):
+                        continue
+                    index = next((item.get("value") for item in block.get("members", [])
+                                  if item.get("kind") == "Parameter" and [item.get("name")] == genvar),
+                                 block.get("constructIndex"))
+                    walk(block.get("members"), f"{prefix}{name}[{index}].", body)
+            elif kind == "GenerateBlock":
+                if member.get("isUninstantiated"):
+                    continue
+                walk(member.get("members"), prefix + (name + "." if name else ""), body)
+
+    index_bodies(ast)
+    for member in ast.get("members", []):
+        if member.get("kind") == "Instance":
+            top = resolve(member.get("body"))
+            walk(top.get("members"), "", top)
+    return types
+
+
+def declared_entries(type_name):
+    """Entries of the unpacked dimensions of a declared type, or None."""
+    if "$[" not in type_name:
+        return None
+    entries = 1
+    for first, last in re.findall(r"\[(\d+):(\d+)\]", type_name.split("$", 1)[1]):
+        entries *= abs(int(first) - int(last)) + 1
+    return entries
+
+
+def owner(name, types):
+    """Longest declared variable that a Yosys signal name starts with."""
+    name = re.sub(r"^\$[a-z_]+\$", "", name)
+    candidate = name
+    while candidate:
+        if candidate in types:
+            return candidate
+        cut = max(candidate.rfind("."), candidate.rfind("["))
+        if cut <= 0:
+            break
+        candidate = candidate[:cut]
+    return None
+
+
+def flop_arrays(design, types):
+    """Bits per array variable held in flops or in inferred memories."""
+    module = design["modules"][next(n for n, m in design["modules"].items() if m.get("attributes", {}).get("top"))]
+    # Name each flop bit after its register, not the port it drives
+    public = {}
+    ports = set(module.get("ports", {}))
+    for net, info in sorted(module["netnames"].items(), key=lambda item: item[0] in ports):
+        if info.get("hide_name"):
+            continue
+        for bit in info["bits"]:
+            if isinstance(bit, int):
+                public.setdefault(bit, net)
+
+    bits = {}
+    unmatched = 0
+    for cell_name, cell in module["cells"].items():
+        kind = cell["type"]
+        if kind.startswith("$mem"):
+            # A memory without write ports is a constant table
+            if int(cell["parameters"].get("WR_PORTS", "1"), 2) == 0:
+                continue
+            variable = owner(cell["parameters"].get("MEMID", cell_name).lstrip("\\"), types) or cell_name
+            width = int(cell["parameters"]["WIDTH"], 2)
+            size = int(cell["parameters"]["SIZE"], 2)
+            # Yosys may round the row count up to a power of two; count declared rows only
+            declared = declared_entries(types.get(variable, ("", False))[0])
+            if declared:
+                size = min(size, declared)
+            bits.setdefault(variable, [0, "memory"])[0] += width * size
+        elif "dff" in kind or "dlatch" in kind:
+            for bit in cell["connections"]["Q"]:
+                net = public.get(bit)
+                variable = owner(net, types) if net else None
+                if variable is None:
+                    unmatched += 1
+                    continue
+                bits.setdefault(variable, [0, "flops"])[0] += 1
+
+    # Count memories and registers written at a run-time index; list other arrays apart
+    arrays = {}
+    pipelines = {}
+    for variable, (count, kind) in bits.items():
+        if count <= ARRAY_MIN_BITS:
+            continue
+        type_name, addressed = types.get(variable, ("?", False))
+        if kind == "memory" or addressed:
+            arrays[variable] = (count, kind, type_name)
+        elif is_array_type(type_name):
+            pipelines[variable] = (count, kind, type_name)
+    return arrays, pipelines, unmatched
+
+
+def run_unit(args):
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    flist = os.path.join(root, "rtl", args.unit + ".f")
+    lib_dir = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7", "lib", "NLDM")
+    params = args.params.split()
+    overrides = [f"-G{params[i]}={params[i + 1]}" for i in range(0, len(params), 2)]
+    defines = ["-DSYNTHESIS", "-DBPSW_ASAP7"]
+    blackboxes = [arg for macro in MACROS for arg in ("--blackboxed-module", macro)]
+
+    # Elaborate for declared types
+    ast_file = os.path.join(args.work, "storage_ast.json")
+    print(f"storage: {args.unit} elaborating types", flush=True)
+    subprocess.run(
+        ["slang", "-q", *defines, "--top", args.unit, "-f", flist, *overrides,
+         "--ignore-unknown-modules", "--ast-json", ast_file],
+        cwd=root, check=True)
+    with open(ast_file) as handle:
+        types = variable_types(json.load(handle)["design"])
+
+    # Elaborate for registers and memories
+    rtl_file = os.path.join(args.work, "storage_rtl.json")
+    print(f"storage: {args.unit} elaborating registers", flush=True)
+    libs = "; ".join(f"read_liberty -lib {os.path.join(lib_dir, macro + '.lib')}" for macro in MACROS)
+    script = (f"{libs}; read_slang {' '.join(defines)} --ignore-assertions {' '.join(blackboxes)} "
+              f"--top {args.unit} -f {flist} {' '.join(overrides)}; "
+              f"hierarchy -top {args.unit}; proc; opt_clean; memory_collect; opt_clean; "
+              f"write_json {rtl_file}")
+    subprocess.run(["yosys", "-q", "-p", script], cwd=root, check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    with open(rtl_file) as handle:
+        design = json.load(handle)
+    arrays, pipelines, unmatched = flop_arrays(design, types)
+
+    # Count macros in the elaborated design and check them against the netlist
+    top = next(m for m in design["modules"].values() if m.get("attributes", {}).get("top"))
+    macros = {name: sum(1 for cell in top["cells"].values() if cell["type"] == name) for name in MACROS}
+    cells = None
+    if args.netlist:
+        netlist_macros = count_macros(args.netlist)
+        if netlist_macros != macros:
+            raise SystemExit(f"storage: macros differ, elaborated {macros}, netlist {netlist_macros}")
+        stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
+        cells = cell_count(stat)
+    result = {
+        "unit": args.unit,
+        "source": "netlist" if args.netlist else "elaboration",
+        "cells": cells,
+        "macros": macros,
+        "macro_bits": sum(count * macro_bits(name) for name, count in macros.items()),
+        "array_bits": sum(count for count, _, _ in arrays.values()),
+        "memory_bits": sum(count for count, kind, _ in arrays.values() if kind == "memory"),
+        "arrays": {name: list(value) for name, value in sorted(arrays.items())},
+        "pipeline_bits": sum(count for count, _, _ in pipelines.values()),
+        "pipelines": {name: list(value) for name, value in sorted(pipelines.items())},
+        "unmatched_flop_bits": unmatched,
+    }
+    with open(os.path.join(args.work, "storage.json"), "w") as handle:
+        json.dump(result, handle, indent=1)
+
+    print(f"storage: {args.unit} macros {macros}, {result['macro_bits']} bits")
+    for name, (count, kind, type_name) in sorted(arrays.items()):
+        print(f"  {count:8d}  {kind:6s}  {name}  ({type_name})")
+    print(f"storage: {args.unit} flop arrays over {ARRAY_MIN_BITS} bits: {result['array_bits']}")
+    for name, (count, kind, type_name) in sorted(pipelines.items()):
+        print(f"  {count:8d}  fixed   {name}  ({type_name})")
+    print(f"storage: {args.unit} multi-entry registers with fixed indices only, not counted: "
+          f"{result['pipeline_bits']}")
+    if unmatched:
+        print(f"storage: {args.unit} FAILED, {unmatched} flop bits have no declared variable")
+        return 1
+    return 0
+
+
+def slack_of(report):
+    with open(report) as handle:
+        text = handle.read()
+    start = re.search(r"^Startpoint: (\S+)", text, re.M)
+    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:VIOLATED|MET)\)", text, re.M)
+    if not (start and end and slack):
+        return None
+    return start.group(1), end.group(1), float(slack.group(1))
+
+
+def run_summary(args):
+    rows = []
+    total = 0
+    other_total = 0
+    complete = True
+    for unit, count in INSTANCES.items():
+        work = os.path.join(args.work, unit)
+        status_file = os.path.join(work, "status")
+        status = open(status_file).read().strip() if os.path.exists(status_file) else "not run"
+        storage_file = os.path.join(work, "storage.json")
+        if not os.path.exists(storage_file):
+            complete = False
+            rows.append((unit, count, status, "", "", "", "", "", "", ""))
+            continue
+        with open(storage_file) as handle:
+            result = json.load(handle)
+        if status != "done":
+            complete = False
+        timing = slack_of(os.path.join(work, "timing.rpt")) if status == "done" else None
+        if timing is None:
+            timing = ("", "", "")
+        scaled = count * (result["macro_bits"] + result["array_bits"])
+        total += scaled
+        other_total += count * result["pipeline_bits"]
+        rows.append((unit, count, status, result["cells"] or "", result["macro_bits"], result["array_bits"],
+                     result["pipeline_bits"], scaled, timing[2],
+                     f"{timing[0]} -> {timing[1]}" if timing[0] else ""))
+
+    header = ("unit", "inst", "status", "cells", "macro bits", "array bits", "other bits", "x inst", "WC slack ps",
+              "worst path")
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    lines = ["  ".join(str(value).ljust(widths[i]) for i, value in enumerate(row)) for row in [header] + rows]
+    verdict = "within" if total <= BUDGET_BITS else "OVER"
+    if not complete:
+        verdict += ", INCOMPLETE: not every unit synthesized and timed"
+    lines.append(f"total storage {total} bits against {BUDGET_BITS}: {verdict}")
+    lines.append(f"other multi-entry registers, not counted: {other_total} bits")
+    text = "\n".join(lines)
+    print(text)
+    with open(os.path.join(args.work, "summary.txt"), "w") as handle:
+        handle.write(text + "\n")
+    return 0 if complete and total <= BUDGET_BITS else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="mode", required=True)
+    unit = sub.add_parser("unit")
+    unit.add_argument("--unit", required=True)
+    unit.add_argument("--params", default="")
+    unit.add_argument("--netlist", default="")
+    unit.add_argument("--work", required=True)
+    summary = sub.add_parser("summary")
+    summary.add_argument("--work", required=True)
+    args = parser.parse_args()
+    return run_unit(args) if args.mode == "unit" else run_summary(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
