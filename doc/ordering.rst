@@ -205,6 +205,27 @@ The scheduling window holds the oldest eight entries of each queue, so it
 also holds every older entry of the same queue that a window entry must be
 compared with.
 
+Entries that never reach plsel are handled as follows. A discarded entry
+(``DISP_DISCARD``) and a configuration request (``DISP_CFG``) belong to no
+stream. They count in ``p_all`` while they are queued, never in
+``p_own``, and constrain no other entry. A broadcast entry (``DISP_BCAST``)
+is a P of every stream of the port. It counts in the ``p_own`` of every NP
+and Cpl behind it, no P passes it, it passes no older P, and it leaves the
+queue when plsel grants its last copy. Each copy is requested as a P
+without RO or IDO of the stream to one egress port. The copies go out one
+at a time, each to the lowest port still to serve whose tx class is not
+congested, and read the cells without freeing them, except the last.
+
+The ordq asks plsel for at most one entry a cycle and never for an entry
+that is already asked. Among the eligible entries it asks for the oldest
+one that has not been denied, and for the oldest denied one only when none
+is left. In that case every denied mark is cleared, so a denied entry is
+asked again after every other eligible entry has had its turn. The read port
+holds one open packet and up to three granted packets per internal VC, and
+an entry is eligible only while the read port has room for it and for
+every request of its internal VC still in flight, so one request can leave
+every cycle.
+
 Plane selection
 ---------------
 
@@ -272,17 +293,26 @@ past an old snapshot while RO P keep flowing on the bound plane. To avoid a
 false compare after a wrap, the entry sets a sticky flag in the first cycle
 in which (``bound_acked`` - snapshot) modulo 2\ :sup:`W` is below
 2\ :sup:`W-1` and compares no more. W must be large enough that the P of
-one stream between choice and ack never reach 2\ :sup:`W-1`. While any entry of a stream waits, no
-new P of that stream leaves the bound plane, so the off-bound counts only
-fall and no wait can starve. An IDO P whose flow is pinned off the bound
-plane therefore waits until the other entry is released or its flow count
-reaches zero.
+one stream between choice and ack never reach 2\ :sup:`W-1`. Plsel grants
+a TLP that needs an ack only while fewer than eight TLPs of its leaf to the
+same egress port await their acks (``ACK_DEPTH``), so W is 5. While any
+entry of a stream waits, no new P of that stream leaves the bound plane, so
+the off-bound counts only fall and no wait can starve. An IDO P whose flow
+is pinned off the bound plane therefore waits until the other entry is
+released or its flow count reaches zero.
 
 The bound plane may change only in a cycle in which ``bound_sent``,
 including dispatches still in the pipeline, equals ``bound_acked``, no
-entry of the stream waits, and no TLP of the stream is chosen. A flow may
-take a new plane only when its count, including dispatches still in the
-pipeline, is zero.
+entry of the stream waits, and no TLP of the stream is chosen. Plsel
+rebinds together with the choice of a P without RO or IDO that finds the
+stream in that state, and the P takes the new plane. This is the same as
+rebinding in the cycle before, because only the stream's own port chooses
+for it and its earlier choices are forwarded. Plsel rebinds only to a plane
+whose score is lower than that of the bound plane. After reset every
+stream of local port i is bound to plane i modulo the number of planes.
+
+A flow may take a new plane only when its count, including dispatches still
+in the pipeline, is zero.
 
 The plsel pipeline reads the tables at choice and writes them a fixed
 number of cycles later. It needs these bypasses and stalls.
@@ -295,11 +325,32 @@ number of cycles later. It needs these bypasses and stalls.
 * The table write adds one to the counts it touches, and acks subtract one
   in the cycle they are applied. A value read at choice is never written
   back, because acks applied in between would be lost.
-* Acks are applied at two or more a cycle and never wait. The write of a
-  dispatch must land before its own ack can arrive, which holds because
-  the write takes fewer cycles than the path from choice to the start cell
-  in staging (at least 14 cycles by the latency budget). A count never
-  underflows, and the RTL asserts this.
+* Acks are applied at two or more a cycle and never wait. Plsel queues
+  the acks of each remote egress port in its own queue of ``ACK_DEPTH``
+  entries and applies two a cycle, so the in-flight limit above also
+  bounds the queues. The write of a dispatch must land before its own ack
+  can arrive, which holds because the write takes fewer cycles than the
+  path from choice to the start cell in staging (at least 14 cycles by the
+  latency budget). A count never underflows, and the RTL asserts this.
+
+Plane choice
+~~~~~~~~~~~~
+
+Where a rule lets a TLP take any plane, plsel takes the plane with the
+lowest score for the internal VC and destination leaf. The score is one bit
+for no uplink credit in that internal VC above a depth estimate, which
+counts the start cells with ``ack_req`` sent on the uplink to that leaf and
+not yet acknowledged. Equal scores are broken by rotating from the local
+port index. The uplink observation and credit that the choice uses are one
+cycle old.
+
+A request is denied, and may be asked again, when the waiting rule holds
+it, when another port of the leaf asks for the same flow entry or, for a
+TLP that needs an ack, the same egress port in the same cycle (the
+requester next in a rotating order wins), when ``ACK_DEPTH`` TLPs to its
+egress port await their acks, when its flow count is at its limit of 31,
+or when the leaf refuses the reservation of an NP. A granted NP always
+starts, so plsel never gives a reservation back.
 
 Local streams
 ~~~~~~~~~~~~~

@@ -1,0 +1,5 @@
+rtl/bpsw_pkg.sv
+rtl/bpsw_ordq_pkg.sv
+rtl/bpsw_ordq_queue.sv
+rtl/bpsw_ordq_rdp.sv
+rtl/bpsw_ordq.sv

@@ -1,0 +1,310 @@
+// Ordering queue of one VC and class
+
+module bpsw_ordq_queue
+  import bpsw_pkg::*;
+  import bpsw_ordq_pkg::*;
+#(
+    parameter int NUM_PORTS = 32,
+    parameter cls_e CLS = CLS_P
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // New entry
+    input logic                   i_push,
+    input logic  [DESC_IDX_W-1:0] i_push_idx,
+    input desc_t                  i_push_desc,
+    input logic  [     SEQ_W-1:0] i_push_seq,
+
+    // Overflow list, linked through the descriptor store
+    output logic                   o_link_we,
+    output logic  [DESC_IDX_W-1:0] o_link_idx,
+    output logic  [DESC_IDX_W-1:0] o_link_val,
+    output logic  [DESC_IDX_W-1:0] o_list_head,
+    input  desc_t                  i_head_desc,
+    input  logic  [     SEQ_W-1:0] i_head_seq,
+    input  logic  [DESC_IDX_W-1:0] i_head_next,
+
+    // Departure of one entry
+    input  logic                  i_remove,
+    input  logic [DESC_IDX_W-1:0] i_remove_idx,
+    output logic [     WIN_W-1:0] o_remove_pos,
+
+    // Request and answer marks
+    input logic                  i_req,
+    input logic [DESC_IDX_W-1:0] i_req_idx,
+    input logic                  i_deny,
+    input logic [DESC_IDX_W-1:0] i_deny_idx,
+    input logic                  i_grant,
+    input logic [DESC_IDX_W-1:0] i_grant_idx,
+    input logic                  i_retry_clear,
+
+    // Eligibility terms
+    input logic [PORT_DESCS-1:0]               i_pown_zero,
+    input logic [ NUM_PORTS-1:0][NUM_IVCS-1:0] i_cong,
+    input logic [  NUM_IVCS-1:0]               i_ivc_free,
+
+    // Oldest entry that may ask plsel, and oldest entry to discard or deliver locally
+    output logic     o_cand_valid,
+    output oq_slot_t o_cand,
+    output logic     o_take_valid,
+    output oq_slot_t o_take,
+
+    output logic [AHEAD_W-1:0] o_count
+);
+
+  oq_slot_t [SCHED_WINDOW-1:0] win_r;
+  oq_slot_t [SCHED_WINDOW-1:0] win_nxt;
+  logic [WIN_W:0] win_cnt_r;
+  logic [WIN_W:0] win_cnt_nxt;
+  logic [DESC_IDX_W-1:0] head_r;
+  logic [DESC_IDX_W-1:0] head_nxt;
+  logic [DESC_IDX_W-1:0] tail_r;
+  logic [DESC_IDX_W-1:0] tail_nxt;
+  logic [AHEAD_W-1:0] list_len_r;
+  logic [AHEAD_W-1:0] list_len_nxt;
+
+  logic [SCHED_WINDOW-1:0] slot_valid;
+  logic [SCHED_WINDOW-1:0] order_ok;
+  logic [SCHED_WINDOW-1:0] ask_ok;
+  logic [SCHED_WINDOW-1:0] take_ok;
+  logic [SCHED_WINDOW-1:0] remove_hit;
+
+  logic cand_valid_nxt;
+  oq_slot_t cand_nxt;
+  logic take_valid_nxt;
+  oq_slot_t take_nxt;
+  logic cand_valid_r;
+  oq_slot_t cand_r;
+  logic take_valid_r;
+  oq_slot_t take_r;
+
+  function automatic logic local_take(disp_e disp);
+    return disp == DISP_DISCARD || disp == DISP_CFG;
+  endfunction
+
+  function automatic logic same_stream(logic [PORT_W-1:0] port_a, logic vc_a,
+                                       logic [PORT_W-1:0] port_b, logic vc_b);
+    return port_a == port_b && vc_a == vc_b;
+  endfunction
+
+  // Decode the window
+  always_comb begin
+    for (int s = 0; s < SCHED_WINDOW; s++) begin
+      slot_valid[s] = (WIN_W + 1)'(s) < win_cnt_r;
+      remove_hit[s] = slot_valid[s] && win_r[s].idx == i_remove_idx;
+    end
+    o_remove_pos = '0;
+    for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
+      if (remove_hit[s]) o_remove_pos = WIN_W'(s);
+    end
+  end
+
+  // Check each window entry against the older entries of its stream
+  // Each check reads only some fields of the descriptors.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int s = 0; s < SCHED_WINDOW; s++) begin
+      oq_key_t mine;
+      mine = win_r[s].key;
+      order_ok[s] = 1'b1;
+      if (CLS == CLS_P) begin
+        for (int k = 0; k < s; k++) begin
+          oq_key_t older;
+          logic may_pass;
+          older = win_r[k].key;
+          may_pass = (mine.disp != DISP_BCAST) && older.disp != DISP_BCAST
+              && (mine.ro || (mine.ido && older.flow_idx != mine.flow_idx));
+          if (!local_take(
+                  older.disp
+              ) && (older.disp == DISP_BCAST || mine.disp == DISP_BCAST || same_stream(
+                  older.dst_port, older.dst_vc, mine.dst_port, mine.dst_vc
+              )) && (mine.disp == DISP_BCAST || !may_pass))
+            order_ok[s] = 1'b0;
+        end
+      end else begin
+        if (!mine.pass_p && !i_pown_zero[win_r[s].idx]) order_ok[s] = 1'b0;
+        if (CLS == CLS_CPL) begin
+          for (int k = 0; k < s; k++) begin
+            oq_key_t older;
+            older = win_r[k].key;
+            if (!local_take(
+                    older.disp
+                ) && same_stream(
+                    older.dst_port, older.dst_vc, mine.dst_port, mine.dst_vc
+                ) && older.flow_idx == mine.flow_idx)
+              order_ok[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Combine with congestion and read-port context
+  always_comb begin
+    for (int s = 0; s < SCHED_WINDOW; s++) begin
+      oq_key_t mine;
+      ivc_t ivc;
+      logic [IVC_W-1:0] ivc_idx;
+      mine = win_r[s].key;
+      ivc.vc = mine.dst_vc;
+      ivc.cls = CLS;
+      ivc_idx = ivc_index(ivc);
+      take_ok[s] = slot_valid[s] && local_take(mine.disp);
+      ask_ok[s] = slot_valid[s] && !local_take(mine.disp) && order_ok[s] && !win_r[s].pending &&
+          i_ivc_free[ivc_idx] &&
+          (mine.disp == DISP_BCAST || !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]);
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the oldest eligible entry, fresh entries before retried ones
+  always_comb begin
+    logic found_fresh;
+    logic found_retry;
+    oq_slot_t fresh;
+    oq_slot_t retried;
+    found_fresh = 1'b0;
+    found_retry = 1'b0;
+    fresh = win_r[0];
+    retried = win_r[0];
+    take_valid_nxt = 1'b0;
+    take_nxt = win_r[0];
+    for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
+      if (ask_ok[s] && !win_r[s].retry) begin
+        found_fresh = 1'b1;
+        fresh = win_r[s];
+      end
+      if (ask_ok[s] && win_r[s].retry) begin
+        found_retry = 1'b1;
+        retried = win_r[s];
+      end
+      if (take_ok[s]) begin
+        take_valid_nxt = 1'b1;
+        take_nxt = win_r[s];
+      end
+    end
+    cand_valid_nxt = found_fresh || found_retry;
+    cand_nxt = found_fresh ? fresh : retried;
+  end
+
+  // Update the window and the overflow list
+  always_comb begin
+    logic [WIN_W:0] cnt;
+    logic [AHEAD_W-1:0] len;
+    oq_slot_t fill;
+    fill = '0;
+    win_nxt = win_r;
+    cnt = win_cnt_r;
+    len = list_len_r;
+    head_nxt = head_r;
+    tail_nxt = tail_r;
+    o_link_we = 1'b0;
+    o_link_idx = tail_r;
+    o_link_val = i_push_idx;
+
+    // Mark requests and answers
+    for (int s = 0; s < SCHED_WINDOW; s++) begin
+      if (i_retry_clear) win_nxt[s].retry = 1'b0;
+      if (i_req && win_r[s].idx == i_req_idx) win_nxt[s].pending = 1'b1;
+      if (i_deny && win_r[s].idx == i_deny_idx) begin
+        win_nxt[s].pending = 1'b0;
+        win_nxt[s].retry   = 1'b1;
+      end
+      if (i_grant && win_r[s].idx == i_grant_idx) win_nxt[s].pending = 1'b0;
+    end
+
+    // Close the gap of a departing entry
+    if (i_remove && remove_hit != '0) begin
+      for (int s = 0; s < SCHED_WINDOW - 1; s++) begin
+        if (WIN_W'(s) >= o_remove_pos) win_nxt[s] = win_nxt[s+1];
+      end
+      cnt = cnt - (WIN_W + 1)'(1);
+    end
+
+    // Refill from the list
+    if (len != '0 && cnt < (WIN_W + 1)'(SCHED_WINDOW)) begin
+      fill.idx = head_r;
+      fill.seq = i_head_seq;
+      fill.key = key_of(i_head_desc);
+      fill.retry = 1'b0;
+      fill.pending = 1'b0;
+      win_nxt[cnt[WIN_W-1:0]] = fill;
+      cnt = cnt + (WIN_W + 1)'(1);
+      len = len - AHEAD_W'(1);
+      head_nxt = i_head_next;
+    end
+
+    // Place a new entry
+    if (i_push) begin
+      if (len == '0 && cnt < (WIN_W + 1)'(SCHED_WINDOW)) begin
+        fill.idx = i_push_idx;
+        fill.seq = i_push_seq;
+        fill.key = key_of(i_push_desc);
+        fill.retry = 1'b0;
+        fill.pending = 1'b0;
+        win_nxt[cnt[WIN_W-1:0]] = fill;
+        cnt = cnt + (WIN_W + 1)'(1);
+      end else begin
+        if (len == '0) begin
+          head_nxt = i_push_idx;
+        end else begin
+          o_link_we = 1'b1;
+        end
+        tail_nxt = i_push_idx;
+        len = len + AHEAD_W'(1);
+      end
+    end
+
+    win_cnt_nxt  = cnt;
+    list_len_nxt = len;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_cnt_r <= '0;
+      list_len_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      cand_valid_r <= 1'b0;
+      take_valid_r <= 1'b0;
+    end else begin
+      win_cnt_r <= win_cnt_nxt;
+      list_len_r <= list_len_nxt;
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      cand_valid_r <= cand_valid_nxt;
+      take_valid_r <= take_valid_nxt;
+    end
+  end
+
+  // Window contents are qualified by the count
+  always_ff @(posedge i_clk) begin
+    win_r  <= win_nxt;
+    cand_r <= cand_nxt;
+    take_r <= take_nxt;
+  end
+
+  assign o_list_head = head_r;
+  assign o_cand_valid = cand_valid_r;
+  assign o_cand = cand_r;
+  assign o_take_valid = take_valid_r;
+  assign o_take = take_r;
+  assign o_count = AHEAD_W'(win_cnt_r) + list_len_r;
+
+`ifndef SYNTHESIS
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= AHEAD_W'(PORT_DESCS));
+  a_list_behind_full_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_len_r != '0 |-> win_cnt_r == (WIN_W + 1)'(SCHED_WINDOW));
+  a_remove_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_remove |-> remove_hit != '0);
+  a_remove_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(remove_hit));
+  a_remove_not_pending_ask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_remove && i_req |-> i_req_idx != i_remove_idx);
+`endif
+
+endmodule

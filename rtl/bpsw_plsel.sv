@@ -1,0 +1,478 @@
+// Plane selection of one leaf
+
+module bpsw_plsel
+  import bpsw_pkg::*;
+  import bpsw_plsel_pkg::*;
+#(
+    parameter int LEAF_ID = 0,
+    parameter int PORTS_PER_LEAF = 8,
+    parameter int NUM_PLANES = 8,
+    localparam int NUM_PORTS = NUM_LEAVES * PORTS_PER_LEAF,
+    localparam int PPL = PORTS_PER_LEAF,
+    localparam int NPL = NUM_PLANES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requests from the ordering queues
+    input  logic    [PPL-1:0] i_req_valid,
+    input  ps_req_t [PPL-1:0] i_req,
+    output logic    [PPL-1:0] o_rsp_valid,
+    output ps_rsp_t [PPL-1:0] o_rsp,
+
+    // Acks from every tx
+    input logic [NUM_PORTS-1:0] i_ack_valid,
+    input ack_t [NUM_PORTS-1:0] i_ack,
+
+    // NP reservations at the leaf
+    output logic [PPL-1:0]                 o_rsv_valid,
+    output logic [PPL-1:0][LEAF_OUT_W-1:0] o_rsv_out,
+    output ivc_t [PPL-1:0]                 o_rsv_ivc,
+    output logic [PPL-1:0][           1:0] o_rsv_cells,
+    input  logic [PPL-1:0]                 i_rsv_grant,
+    output logic [PPL-1:0]                 o_rel_valid,
+    output logic [PPL-1:0][LEAF_OUT_W-1:0] o_rel_out,
+    output ivc_t [PPL-1:0]                 o_rel_ivc,
+    output logic [PPL-1:0][           1:0] o_rel_cells,
+
+    // Leaf credit and uplink traffic
+    // Local tx credit is the read port's concern; plsel reserves NP without looking ahead.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic  [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] i_tx_crd_avail,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  [NPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] i_up_crd_avail,
+    input logic  [NPL-1:0]                              i_up_valid,
+    input cell_t [NPL-1:0]                              i_up_cell
+);
+
+  localparam int LOCAL_BITS = $clog2(PPL);
+  localparam int PLANE_BITS = $clog2(NPL);
+  localparam int REMOTE = (NUM_LEAVES - 1) * PPL;
+  localparam int REMOTE_W = $clog2(REMOTE);
+  localparam int STREAMS = REMOTE * NUM_VCS;
+  localparam int STREAM_W = $clog2(STREAMS);
+
+  // Uplink observation and credit
+  logic [NPL-1:0] up_start_r;
+  logic [NPL-1:0][LEAF_W-1:0] up_leaf_r;
+  logic [NPL-1:0][NUM_IVCS-1:0] up_crd_r;
+  logic [NPL-1:0][NUM_LEAVES-1:0][DEPTH_W-1:0] depth_r;
+
+  // Ack application
+  ack_app_t [ACK_SLOTS-1:0] app;
+  logic [ACK_SLOTS-1:0][REMOTE_W-1:0] app_remote;
+  logic [REMOTE-1:0][ACK_CNT_W-1:0] ack_cnt_r;
+
+  // Flow table
+  logic [PLANE_W-1:0] flow_plane_r[FLOW_ENTRIES];
+  logic [FLOW_CNT_W-1:0] flow_cnt_r[FLOW_ENTRIES];
+
+  // Choice stage
+  logic [PPL-1:0] s1_valid;
+  logic [PPL-1:0] s1_remote;
+  logic [PPL-1:0][REMOTE_W-1:0] s1_dst;
+  logic [PPL-1:0][STREAM_W-1:0] s1_stream;
+  logic [PPL-1:0] s1_touch_flow;
+  logic [PPL-1:0] s1_need_ack;
+  logic [PPL-1:0] s1_lose;
+  stream_t [PPL-1:0] s1_entry;
+  logic [PPL-1:0][PLANE_W-1:0] s1_best;
+  logic [PPL-1:0] s1_better;
+  logic [LOCAL_BITS-1:0] rr_r;
+
+  // Decision stage
+  logic [PPL-1:0] s2_valid_r;
+  ps_req_t [PPL-1:0] s2_req_r;
+  logic [PPL-1:0] s2_remote_r;
+  logic [PPL-1:0][REMOTE_W-1:0] s2_dst_r;
+  logic [PPL-1:0][STREAM_W-1:0] s2_stream_r;
+  logic [PPL-1:0] s2_touch_flow_r;
+  logic [PPL-1:0] s2_lose_r;
+  stream_t [PPL-1:0] s2_entry_r;
+  logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt_r;
+  logic [PPL-1:0][PLANE_W-1:0] s2_flow_plane_r;
+  logic [PPL-1:0][PLANE_W-1:0] s2_best_r;
+  logic [PPL-1:0] s2_better_r;
+  stream_t [PPL-1:0] s2_entry;
+  logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt;
+  logic [PPL-1:0][PLANE_W-1:0] s2_flow_plane;
+  logic [PPL-1:0] s2_no_room;
+  logic [PPL-1:0] grant;
+  logic [PPL-1:0][PLANE_W-1:0] plane;
+  logic [PPL-1:0] ack_req;
+  ack_tag_t [PPL-1:0] tag;
+  stream_wr_t [PPL-1:0] stream_wr;
+  flow_wr_t [PPL-1:0] flow_wr;
+
+  // Decisions of the previous cycle, not yet visible in the tables read with them
+  stream_wr_t [PPL-1:0] last_stream_wr_r;
+  logic [PPL-1:0][STREAM_W-1:0] last_stream_r;
+  flow_wr_t [PPL-1:0] last_flow_wr_r;
+
+  function automatic logic [REMOTE_W-1:0] remote_of(logic [PORT_W-1:0] port);
+    logic [LEAF_W-1:0] rel;
+    rel = LEAF_W'(port >> LOCAL_BITS) - LEAF_W'(LEAF_ID) - LEAF_W'(1);
+    return REMOTE_W'({rel, port[LOCAL_BITS-1:0]});
+  endfunction
+
+  function automatic logic is_remote(logic [PORT_W-1:0] port);
+    return (port >> LOCAL_BITS) != PORT_W'(LEAF_ID);
+  endfunction
+
+  // Register the uplink starts and the credit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_start_r <= '0;
+      up_leaf_r  <= '0;
+      up_crd_r   <= '0;
+    end else begin
+      for (int k = 0; k < NPL; k++) begin
+        up_start_r[k] <= i_up_valid[k] && i_up_cell[k].sop && i_up_cell[k].sb.ack_req;
+        up_leaf_r[k]  <= LEAF_W'(i_up_cell[k].sb.dst_port >> LOCAL_BITS);
+        for (int v = 0; v < NUM_IVCS; v++) up_crd_r[k][v] <= i_up_crd_avail[k][v] != '0;
+      end
+    end
+  end
+
+  // Estimate depth per plane and destination leaf from starts and acks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      depth_r <= '0;
+    end else begin
+      for (int k = 0; k < NPL; k++) begin
+        for (int l = 0; l < NUM_LEAVES; l++) begin
+          logic [DEPTH_W+1:0] level;
+          logic [1:0] back;
+          back = '0;
+          for (int a = 0; a < ACK_SLOTS; a++) begin
+            if (app[a].valid && int'(app[a].plane) == k
+                && (app[a].dst_port >> LOCAL_BITS) == PORT_W'(l))
+              back = back + 2'd1;
+          end
+          level = (DEPTH_W + 2)'(depth_r[k][l])
+              + (DEPTH_W + 2)'(up_start_r[k] && int'(up_leaf_r[k]) == l);
+          level = (level > (DEPTH_W + 2)'(back)) ? level - (DEPTH_W + 2)'(back) : '0;
+          depth_r[k][l] <= (level > (DEPTH_W + 2)'({DEPTH_W{1'b1}})) ? '1 : DEPTH_W'(level);
+        end
+      end
+    end
+  end
+
+  // Ack queues
+  bpsw_plsel_ackq #(
+      .LEAF_ID       (LEAF_ID),
+      .PORTS_PER_LEAF(PORTS_PER_LEAF)
+  ) u_ackq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ack_valid (i_ack_valid),
+      .i_ack       (i_ack),
+      .o_app       (app),
+      .o_app_remote(app_remote)
+  );
+
+  // Read the tables and settle conflicts
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      ivc_t ivc;
+      s1_valid[p] = i_req_valid[p];
+      s1_remote[p] = is_remote(i_req[p].dst_port);
+      s1_dst[p] = s1_remote[p] ? remote_of(i_req[p].dst_port) : '0;
+      s1_stream[p] = STREAM_W'({s1_dst[p], i_req[p].dst_vc});
+      s1_touch_flow[p] = s1_valid[p] && s1_remote[p] && (i_req[p].cls == CLS_CPL
+          || (i_req[p].cls == CLS_P && i_req[p].ido && !i_req[p].ro));
+      s1_need_ack[p] = s1_valid[p] && s1_remote[p] && i_req[p].cls != CLS_NP;
+      ivc.vc = i_req[p].dst_vc;
+      ivc.cls = i_req[p].cls;
+
+      // Choose the least loaded plane with credit, rotating from the port
+      begin
+        logic [NPL-1:0][SCORE_W-1:0] score;
+        logic [SCORE_W-1:0] best_score;
+        logic [SCORE_W-1:0] bound_score;
+        logic [LEAF_W-1:0] leaf;
+        leaf = LEAF_W'(i_req[p].dst_port >> LOCAL_BITS);
+        for (int k = 0; k < NPL; k++) begin
+          score[k] = {!up_crd_r[k][ivc_index(ivc)], depth_r[k][leaf]};
+        end
+        best_score = score[0];
+        for (int k = 1; k < NPL; k++) begin
+          if (score[k] < best_score) best_score = score[k];
+        end
+        s1_best[p] = '0;
+        for (int n = NPL - 1; n >= 0; n--) begin
+          int k;
+          k = (p + n) % NPL;
+          if (score[k] == best_score) s1_best[p] = PLANE_W'(k);
+        end
+        bound_score  = score[PLANE_BITS'(s1_entry[p].plane)];
+        s1_better[p] = best_score < bound_score;
+      end
+    end
+
+    // One dispatch per flow entry and per egress port each cycle
+    for (int p = 0; p < PPL; p++) begin
+      s1_lose[p] = 1'b0;
+      for (int q = 0; q < PPL; q++) begin
+        logic earlier;
+        earlier = LOCAL_BITS'(q - int'(rr_r)) < LOCAL_BITS'(p - int'(rr_r));
+        if (q != p && earlier && s1_touch_flow[p] && s1_touch_flow[q]
+            && i_req[q].flow_idx == i_req[p].flow_idx)
+          s1_lose[p] = 1'b1;
+        if (q != p && earlier && s1_need_ack[p] && s1_need_ack[q] && s1_dst[q] == s1_dst[p])
+          s1_lose[p] = 1'b1;
+      end
+    end
+  end
+
+  // Stream tables, one per ingress port
+  for (genvar p = 0; p < PPL; p++) begin : g_port
+    logic [ACK_SLOTS-1:0] ack_valid;
+    logic [ACK_SLOTS-1:0][STREAM_W-1:0] ack_idx;
+    ack_tag_t [ACK_SLOTS-1:0] ack_tag;
+
+    for (genvar a = 0; a < ACK_SLOTS; a++) begin : g_ack
+      assign ack_valid[a] = app[a].valid && int'(app[a].src_local) == p;
+      assign ack_idx[a]   = STREAM_W'({app_remote[a], app[a].vc});
+      assign ack_tag[a]   = app[a].tag;
+    end
+
+    bpsw_plsel_stream #(
+        .STREAMS   (STREAMS),
+        .INIT_PLANE(p % NPL)
+    ) u_stream (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rd_idx   (s1_stream[p]),
+        .o_rd       (s1_entry[p]),
+        .i_wr       (stream_wr[p]),
+        .i_wr_idx   (s2_stream_r[p]),
+        .i_ack_valid(ack_valid),
+        .i_ack_idx  (ack_idx),
+        .i_ack_tag  (ack_tag)
+    );
+
+    // Forward last cycle's decisions into the values read with them
+    always_comb begin
+      // The release check of the last decision is not forwarded
+      /* verilator lint_off UNUSEDSIGNAL */
+      stream_wr_t last;
+      /* verilator lint_on UNUSEDSIGNAL */
+      last = last_stream_wr_r[p];
+      s2_entry[p] = s2_entry_r[p];
+      if (last.valid && last_stream_r[p] == s2_stream_r[p]) begin
+        s2_entry[p].sent = s2_entry_r[p].sent + BOUND_W'(last.inc_bound);
+        s2_entry[p].off_ro = s2_entry_r[p].off_ro + OFF_W'(last.inc_ro);
+        s2_entry[p].off_ido = s2_entry_r[p].off_ido + OFF_W'(last.inc_ido);
+        if (last.clr_wait) s2_entry[p].wait_valid = 1'b0;
+        if (last.set_wait) begin
+          s2_entry[p].wait_valid = 1'b1;
+          s2_entry[p].wait_desc = last.wait_desc;
+          s2_entry[p].snap = last.snap;
+          s2_entry[p].reached = 1'b0;
+        end
+        if (last.rebind) s2_entry[p].plane = last.plane;
+      end
+      s2_flow_cnt[p]   = s2_flow_cnt_r[p];
+      s2_flow_plane[p] = s2_flow_plane_r[p];
+      for (int q = 0; q < PPL; q++) begin
+        if (last_flow_wr_r[q].valid && last_flow_wr_r[q].idx == s2_req_r[p].flow_idx) begin
+          s2_flow_cnt[p]   = s2_flow_cnt_r[p] + FLOW_CNT_W'(1);
+          s2_flow_plane[p] = last_flow_wr_r[q].plane;
+        end
+      end
+      s2_no_room[p] = s2_lose_r[p]
+          || (s2_req_r[p].cls != CLS_NP && ack_cnt_r[s2_dst_r[p]] == ACK_CNT_W'(ACK_DEPTH))
+          || (s2_touch_flow_r[p] && s2_flow_cnt[p] == FLOW_CNT_MAX);
+    end
+
+    bpsw_plsel_rule #(
+        .PORTS_PER_LEAF(PORTS_PER_LEAF)
+    ) u_rule (
+        .i_req        (s2_req_r[p]),
+        .i_valid      (s2_valid_r[p]),
+        .i_remote     (s2_remote_r[p]),
+        .i_stream     (s2_entry[p]),
+        .i_flow_cnt   (s2_flow_cnt[p]),
+        .i_flow_plane (s2_flow_plane[p]),
+        .i_best_plane (s2_best_r[p]),
+        .i_best_better(s2_better_r[p]),
+        .i_no_room    (s2_no_room[p]),
+        .o_rsv_valid  (o_rsv_valid[p]),
+        .o_rsv_out    (o_rsv_out[p]),
+        .i_rsv_grant  (i_rsv_grant[p]),
+        .o_grant      (grant[p]),
+        .o_plane      (plane[p]),
+        .o_ack_req    (ack_req[p]),
+        .o_tag        (tag[p]),
+        .o_stream_wr  (stream_wr[p]),
+        .o_flow_wr    (flow_wr[p])
+    );
+
+    assign o_rsv_ivc[p].vc  = s2_req_r[p].dst_vc;
+    assign o_rsv_ivc[p].cls = CLS_NP;
+    assign o_rsv_cells[p]   = s2_req_r[p].cells[1:0];
+  end
+
+  // A granted NP always starts, so no reservation is given back
+  assign o_rel_valid = '0;
+  assign o_rel_out   = '0;
+  assign o_rel_ivc   = '0;
+  assign o_rel_cells = '0;
+
+  // Pipeline registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= '0;
+      rr_r <= '0;
+      last_stream_wr_r <= '0;
+      last_flow_wr_r <= '0;
+      o_rsp_valid <= '0;
+    end else begin
+      s2_valid_r <= s1_valid;
+      rr_r <= rr_r + LOCAL_BITS'(1);
+      for (int p = 0; p < PPL; p++) begin
+        last_stream_wr_r[p] <= s2_valid_r[p] ? stream_wr[p] : '0;
+        last_flow_wr_r[p]   <= s2_valid_r[p] ? flow_wr[p] : '0;
+      end
+      o_rsp_valid <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      s2_req_r[p] <= i_req[p];
+      s2_remote_r[p] <= s1_remote[p];
+      s2_dst_r[p] <= s1_dst[p];
+      s2_stream_r[p] <= s1_stream[p];
+      s2_lose_r[p] <= s1_lose[p];
+      s2_touch_flow_r[p] <= s1_touch_flow[p];
+      s2_entry_r[p] <= s1_entry[p];
+      s2_flow_cnt_r[p] <= flow_cnt_r[i_req[p].flow_idx];
+      s2_flow_plane_r[p] <= flow_plane_r[i_req[p].flow_idx];
+      s2_best_r[p] <= s1_best[p];
+      s2_better_r[p] <= s1_better[p];
+      last_stream_r[p] <= s2_stream_r[p];
+      o_rsp[p].grant <= grant[p];
+      o_rsp[p].plane <= plane[p];
+      o_rsp[p].rsvd <= grant[p] && s2_req_r[p].cls == CLS_NP;
+      o_rsp[p].ack_req <= ack_req[p];
+      o_rsp[p].tag <= tag[p];
+      o_rsp[p].desc <= s2_req_r[p].desc;
+    end
+  end
+
+  // Flow table: one dispatch per entry each cycle, and acks as deltas
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int f = 0; f < FLOW_ENTRIES; f++) begin
+        flow_cnt_r[f]   <= '0;
+        flow_plane_r[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < FLOW_ENTRIES; f++) begin
+        logic inc;
+        logic [1:0] dec;
+        inc = 1'b0;
+        dec = '0;
+        for (int p = 0; p < PPL; p++) begin
+          if (s2_valid_r[p] && flow_wr[p].valid && int'(flow_wr[p].idx) == f) begin
+            inc = 1'b1;
+            flow_plane_r[f] <= flow_wr[p].plane;
+          end
+        end
+        for (int a = 0; a < ACK_SLOTS; a++) begin
+          if (app[a].valid && app[a].tag.flow_vld && int'(app[a].tag.flow_idx) == f)
+            dec = dec + 2'd1;
+        end
+        flow_cnt_r[f] <= flow_cnt_r[f] + FLOW_CNT_W'(inc) - FLOW_CNT_W'(dec);
+      end
+    end
+  end
+
+  // Count acks due per egress port to bound the ack queues
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_cnt_r <= '0;
+    end else begin
+      for (int r = 0; r < REMOTE; r++) begin
+        logic inc;
+        logic [1:0] dec;
+        inc = 1'b0;
+        dec = '0;
+        for (int p = 0; p < PPL; p++) begin
+          if (s2_valid_r[p] && grant[p] && ack_req[p] && int'(s2_dst_r[p]) == r) inc = 1'b1;
+        end
+        for (int a = 0; a < ACK_SLOTS; a++) begin
+          if (app[a].valid && int'(app_remote[a]) == r) dec = dec + 2'd1;
+        end
+        ack_cnt_r[r] <= ack_cnt_r[r] + ACK_CNT_W'(inc) - ACK_CNT_W'(dec);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    a_geometry : assert (PPL == 2 ** LOCAL_BITS && NPL == 2 ** PLANE_BITS && NPL <= MAX_PLANES);
+  end
+
+  for (genvar p = 0; p < PPL; p++) begin : g_check
+    // A pinned flow is never dispatched on another plane
+    a_flow_pinned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r[p] && flow_wr[p].valid && flow_cnt_r[flow_wr[p].idx] != '0
+        |-> flow_plane_r[flow_wr[p].idx] == flow_wr[p].plane);
+    a_one_flow_dispatch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r[p] && flow_wr[p].valid |-> !(|(flow_touch_other(
+        p
+    ))));
+    a_ack_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r[p] && grant[p] && ack_req[p]
+        |-> ack_cnt_r[s2_dst_r[p]] < ACK_CNT_W'(ACK_DEPTH));
+    a_rsv_grant_asked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_grant[p] |-> o_rsv_valid[p]);
+    a_np_reserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_valid[p] && o_rsp[p].grant && o_rsp[p].rsvd |-> !o_rsp[p].ack_req);
+    a_plane_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_valid[p] && o_rsp[p].grant |-> int'(o_rsp[p].plane) < NPL);
+    a_response_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[p] |-> ##PS_LAT o_rsp_valid[p]);
+    a_response_only_asked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[p] |-> $past(
+        i_req_valid[p], PS_LAT
+    ));
+  end
+
+  function automatic logic [PPL-1:0] flow_touch_other(int p);
+    logic [PPL-1:0] hit;
+    for (int q = 0; q < PPL; q++) begin
+      hit[q] = q != p && s2_valid_r[q] && flow_wr[q].valid && flow_wr[q].idx == flow_wr[p].idx;
+    end
+    return hit;
+  endfunction
+
+  for (genvar f = 0; f < FLOW_ENTRIES; f++) begin : g_flow_check
+    logic [1:0] dec;
+    always_comb begin
+      dec = '0;
+      for (int a = 0; a < ACK_SLOTS; a++) begin
+        if (app[a].valid && app[a].tag.flow_vld && int'(app[a].tag.flow_idx) == f) dec = dec + 2'd1;
+      end
+    end
+    a_flow_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) FLOW_CNT_W'(dec) <= flow_cnt_r[f]);
+  end
+
+  for (genvar r = 0; r < REMOTE; r++) begin : g_ack_check
+    a_ack_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(app[0].valid && int'(app_remote[0]) == r) || ack_cnt_r[r] != '0);
+  end
+`endif
+
+endmodule
