@@ -33,6 +33,7 @@ module bpsw_tx
     input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_hdr_inf,
     input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_data_inf,
     input  logic                                                     i_link_up,
+    input  logic                                                     i_drain_ready,
     output logic                                                     o_err_valid,
     output err_ev_t                                                  o_err
 );
@@ -49,8 +50,8 @@ module bpsw_tx
   // Class queue above this many staged cells raises its congestion hint
   localparam int CONG_CELLS = 16;
 
-  // Output beat: data, sop, eop, nullify, DW count, class, data credits
-  localparam int BEAT_W = CELL_W + 3 + DW_CNT_W + IVC_W + CRED_W;
+  // Output beat: data, sop, eop, nullify, DW count, class, data credits, ingress port
+  localparam int BEAT_W = CELL_W + 3 + DW_CNT_W + IVC_W + CRED_W + PORT_W;
 
   typedef enum logic [1:0] {
     EVENT_NONE = 2'd0,
@@ -95,6 +96,7 @@ module bpsw_tx
   logic [STG_CELLS-1:0] mps_bad_r;
   logic [STG_CELLS-1:0] whole_r;
   logic [GAP_W-1:0] gap_r[STG_CELLS];
+  logic [PORT_W-1:0] src_r[STG_CELLS];
 
   // Class queues
   logic [ADDR_W-1:0] head_r[NUM_IVCS];
@@ -171,6 +173,7 @@ module bpsw_tx
   logic rsp_nul_r;
   logic [IVC_W-1:0] rsp_ivc_r;
   logic [CRED_W-1:0] rsp_credit_r;
+  logic [PORT_W-1:0] rsp_src_r;
   event_e rsp_event_r;
   logic [DW_CNT_W-1:0] end_dws_r;
   logic [DW_CNT_W-1:0] end_dws;
@@ -190,11 +193,22 @@ module bpsw_tx
   logic [CRED_W-1:0] out_credit;
   logic [CELL_W-1:0] out_data;
   logic [DW_CNT_W-1:0] out_dws;
+  logic [PORT_W-1:0] out_src;
+  logic out_np;
   logic out_np_r;
   logic [HDR_W-1:0] out_hdr_r;
+  logic [PORT_W-1:0] out_src_r;
+  logic beat_np;
   logic lost_np;
   logic [HDR_W-1:0] lost_hdr;
+  logic [PORT_W-1:0] lost_src;
+  logic flush_r;
+  logic purging;
   logic flushing;
+
+  // Drain queue room
+  logic np_room;
+  logic lost_ok;
 
   // Register port state
   always_ff @(posedge i_clk) begin
@@ -325,6 +339,7 @@ module bpsw_tx
       credit_r[alloc_r]  <= wr_credit;
       mps_bad_r[alloc_r] <= wr_mps_bad;
       gap_r[alloc_r]     <= arrive_gap;
+      src_r[alloc_r]     <= front_cell.sb.src_port;
     end
   end
 
@@ -411,7 +426,7 @@ module bpsw_tx
       .i_consume_valid(sel_valid && !sel_drop),
       .i_consume_ivc  (sel_ivc),
       .i_consume_data (need_data[sel_ivc]),
-      .i_refund_valid (beat_pop && link_up_r && out_eop && out_nul),
+      .i_refund_valid (beat_pop && !purging && out_eop && out_nul),
       .i_refund_ivc   (out_ivc),
       .i_refund_data  (FC_DATA_W'(out_credit)),
       .i_need_data    (need_data),
@@ -425,6 +440,7 @@ module bpsw_tx
       logic bad;
       bad = mps_bad_r[head_r[c]];
       drop_ok[c] = head_valid[c] && (drain || bad);
+      if (drain && c % NUM_CLASSES == int'(CLS_NP)) drop_ok[c] = drop_ok[c] && np_room;
       send_ok[c] = head_valid[c] && !drain && !bad && clear[c] && fc_ok[c];
       send_whole[c] = send_ok[c] && whole_r[head_r[c]];
     end
@@ -461,7 +477,7 @@ module bpsw_tx
       end
       sel_valid = 1'b1;
       sel_drop  = 1'b1;
-    end else if (!rd_busy_r && beat_room && |vc_ok) begin
+    end else if (!rd_busy_r && beat_room && |vc_ok && !purging) begin
       if (!vc_ok[vc_r] || (turn_r >= weight_r[vc_r] && vc_ok[!vc_r])) pick_vc = !vc_r;
       for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
         c = int'(cls_rr_r[pick_vc]) + k;
@@ -566,6 +582,7 @@ module bpsw_tx
       rsp_nul_r    <= 1'b0;
       rsp_ivc_r    <= '0;
       rsp_credit_r <= '0;
+      rsp_src_r    <= '0;
       rsp_event_r  <= EVENT_NONE;
       end_dws_r    <= '0;
     end else begin
@@ -582,6 +599,7 @@ module bpsw_tx
       rsp_nul_r    <= nul_r[rd_cell_addr];
       rsp_ivc_r    <= rd_ivc_nxt;
       rsp_credit_r <= rd_credit_nxt;
+      rsp_src_r    <= src_r[rd_cell_addr];
       rsp_event_r  <= sel_valid && sel_drop ? sel_event : EVENT_NONE;
       if (rsp_push_r && rsp_sop_r) end_dws_r <= end_dws;
     end
@@ -604,8 +622,10 @@ module bpsw_tx
   end
 
   // Queue beats for the link
-  assign beat_in   = {ram_rdata, rsp_sop_r, rsp_eop_r, rsp_nul_r, rsp_dws, rsp_ivc_r, rsp_credit_r};
-  assign beat_pop  = beat_valid && (i_tx_ready || !link_up_r);
+  assign beat_in = {
+    ram_rdata, rsp_sop_r, rsp_eop_r, rsp_nul_r, rsp_dws, rsp_ivc_r, rsp_credit_r, rsp_src_r
+  };
+  assign beat_pop = beat_valid && (purging ? !beat_np || lost_ok : i_tx_ready);
   assign beat_room = 2'(beat_count + 2'(rsp_push_r) - 2'(beat_pop)) < 2'd2;
 
   bpsw_tx_ofifo #(
@@ -621,44 +641,58 @@ module bpsw_tx
       .o_count(beat_count)
   );
 
-  assign {out_data, out_sop, out_eop, out_nul, out_dws, out_ivc, out_credit} = beat_out;
-  assign o_tx_valid = beat_valid && link_up_r;
+  assign {out_data, out_sop, out_eop, out_nul, out_dws, out_ivc, out_credit, out_src} = beat_out;
+  assign o_tx_valid = beat_valid && !purging;
   assign o_tx_sop = out_sop;
   assign o_tx_eop = out_eop;
   assign o_tx_nullify = out_eop && out_nul;
   assign o_tx_data = out_data;
   assign o_tx_dw_cnt = out_dws;
 
-  // Track the NP on the link, so an NP lost in the queue at link-down is answered
-  always_comb begin
-    lost_np  = 1'b0;
-    lost_hdr = out_hdr_r;
-    if (beat_pop && !link_up_r) begin
-      if (out_sop) begin
-        lost_np  = out_ivc == IVC_W'(CLS_NP) || out_ivc == IVC_W'(NUM_CLASSES + int'(CLS_NP));
-        lost_hdr = out_data[HDR_W-1:0];
-      end else begin
-        lost_np = out_np_r;
-      end
+  // Keep flushing after the link comes back until the beats queued before the link-down are
+  // gone. A flushed NP can wait for drain room, so the tail of an old TLP must not reach the new
+  // link.
+  assign purging = !link_up_r || flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= purging && (beat_valid || rsp_push_r || (rd_busy_r && !rd_drop_r));
     end
   end
+
+  // Track the NP on the link, so an NP lost in the queue at link-down is answered
+  assign out_np   = out_ivc == IVC_W'(CLS_NP) || out_ivc == IVC_W'(NUM_CLASSES + int'(CLS_NP));
+  assign beat_np  = out_sop ? out_np : out_np_r;
+  assign lost_np  = beat_pop && purging && beat_np;
+  assign lost_hdr = out_sop ? out_data[HDR_W-1:0] : out_hdr_r;
+  assign lost_src = out_sop ? out_src : out_src_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_np_r <= 1'b0;
     end else if (beat_pop) begin
-      if (!link_up_r || out_eop) out_np_r <= 1'b0;
-      else if (out_sop)
-        out_np_r <= out_ivc == IVC_W'(CLS_NP) || out_ivc == IVC_W'(NUM_CLASSES + int'(CLS_NP));
+      if (purging || out_eop) out_np_r <= 1'b0;
+      else if (out_sop) out_np_r <= out_np;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_pop && out_sop) out_hdr_r <= out_data[HDR_W-1:0];
+    if (beat_pop && out_sop) begin
+      out_hdr_r <= out_data[HDR_W-1:0];
+      out_src_r <= out_src;
+    end
   end
 
   // Hold back drops while beats are flushed at link-down, so their reports cannot collide
-  assign flushing = !link_up_r && (beat_valid || rsp_push_r);
+  assign flushing = purging && (beat_valid || rsp_push_r);
+
+  // Send one containment NP at a time towards the drain queue. Its room flag counts only entries
+  // already pushed, so the next NP waits until the one in the report pipeline has been pushed.
+  assign np_room = i_drain_ready && rsp_event_r != EVENT_NP &&
+      !(o_err_valid && o_err.kind == EV_CONTAIN_NP);
+  assign lost_ok = np_room && rsp_event_r == EVENT_NONE;
 
   // Report drops
   always_ff @(posedge i_clk) begin
@@ -667,8 +701,9 @@ module bpsw_tx
       o_err <= '0;
     end else begin
       o_err_valid <= rsp_event_r != EVENT_NONE || lost_np;
-      o_err.kind  <= rsp_event_r == EVENT_MPS ? EV_EGRESS_MPS : EV_CONTAIN_NP;
-      o_err.hdr   <= lost_np ? lost_hdr : ram_rdata[HDR_W-1:0];
+      o_err.kind <= rsp_event_r == EVENT_MPS ? EV_EGRESS_MPS : EV_CONTAIN_NP;
+      o_err.src_port <= lost_np ? lost_src : rsp_src_r;
+      o_err.hdr <= lost_np ? lost_hdr : ram_rdata[HDR_W-1:0];
     end
   end
 
@@ -735,6 +770,23 @@ module bpsw_tx
   // Reports
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lost_np && rsp_event_r != EVENT_NONE));
+
+  // Containment NPs enter the drain queue only with room, and one at a time
+  a_np_drop_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_valid && sel_event == EVENT_NP |-> np_room);
+  a_np_lost_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_np |-> lost_ok);
+  a_np_report_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && o_err.kind == EV_CONTAIN_NP |-> i_drain_ready);
+  a_np_report_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && o_err.kind == EV_CONTAIN_NP |=> !(o_err_valid && o_err.kind == EV_CONTAIN_NP));
+
+  // Nothing new starts on the link before the old beats are flushed
+  a_flush_no_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid && !sel_drop |-> !purging);
 
   // Reader
   a_one_select :

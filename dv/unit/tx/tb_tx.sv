@@ -6,6 +6,7 @@ module tb_tx;
   localparam int PORT_ID = 5;
   localparam int MAX_CYCLES = 400_000;
   localparam int STALL_LIMIT = 20_000;
+  localparam int DRAIN_DEPTH = 2;
 
   // One generated TLP
   class Tlp;
@@ -59,6 +60,7 @@ module tb_tx;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] pc_hdr_inf;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] pc_data_inf;
   logic link_up;
+  logic drain_ready;
   logic err_valid;
   err_ev_t err;
 
@@ -87,6 +89,7 @@ module tb_tx;
       .i_pc_hdr_inf (pc_hdr_inf),
       .i_pc_data_inf(pc_data_inf),
       .i_link_up    (link_up),
+      .i_drain_ready(drain_ready),
       .o_err_valid  (err_valid),
       .o_err        (err)
   );
@@ -144,6 +147,24 @@ module tb_tx;
   int cong_high[NUM_IVCS];
   int cong_low[NUM_IVCS];
   longint drain_start;
+
+  // Drain queue of the error block
+  int drain_count;
+  int drain_pop_pct;
+  int drain_pop_base;
+  longint drain_stall_until;
+  longint drain_full_cycles;
+  int np_reports;
+
+  // Scenario counts, read from the design for coverage only
+  int flushed_nps;
+  int cut_nps;
+  longint held_cycles;
+  always @(posedge clk) begin
+    if (u_dut.lost_np) flushed_nps++;
+    if (u_dut.lost_np && !u_dut.out_sop) cut_nps++;
+    if (link_up && u_dut.flush_r) held_cycles++;
+  end
 
   function automatic void check(bit ok, string what);
     if (ok) passed++;
@@ -228,7 +249,7 @@ module tb_tx;
         end else if (kind == 2) begin
           hdr[0] = {FMT_4DW_DATA, TYP_FETCH_ADD, 24'h0};
           t.has_data = 1'b1;
-          len = 1 + int'($urandom % 2);
+          len = 1 + int'($urandom % 8);
         end else begin
           hdr[0] = {FMT_4DW, TYP_MEM, 24'h0};
           t.is_read = 1'b1;
@@ -364,6 +385,7 @@ module tb_tx;
       rx_pos = 0;
       check(rx_tlp.arrived && !rx_tlp.delivered && !rx_tlp.reset_lost, $sformatf(
             "TLP %0d sent once, after arrival and not before a reset", id));
+      check(!rx_tlp.dropped, $sformatf("TLP %0d sent after its drop was reported", id));
       check(!rx_tlp.mps_bad, $sformatf("TLP %0d over MPS was sent", id));
       if (contained && cycle - drain_start > 16)
         check(1'b0, $sformatf("TLP %0d started while contained", id));
@@ -457,6 +479,8 @@ module tb_tx;
         t = tlps[id];
         check(!t.dropped && !t.delivered, $sformatf("TLP %0d dropped once", id));
         check(err.hdr == t.expect_cells[0][127:0], $sformatf("TLP %0d event header", id));
+        check(err.src_port == t.src_port, $sformatf(
+              "TLP %0d event ingress port %0d, expected %0d", id, err.src_port, t.src_port));
         if (err.kind == EV_EGRESS_MPS) check(t.mps_bad, $sformatf("TLP %0d MPS drop", id));
         else if (err.kind == EV_CONTAIN_NP)
           check(t.cls == CLS_NP && t.maybe_dropped, $sformatf("TLP %0d contained NP", id));
@@ -468,6 +492,23 @@ module tb_tx;
         last_progress = cycle;
       end
     end
+  endtask
+
+  // Model the drain queue, which takes one NP a cycle while it has room and empties at a
+  // random rate
+  task automatic drain_model();
+    bit push;
+    bit pop;
+    push = err_valid && err.kind == EV_CONTAIN_NP;
+    pop  = drain_count > 0 && cycle >= drain_stall_until && $urandom % 100 < drain_pop_pct;
+    if (!drain_ready) drain_full_cycles++;
+    if (push) begin
+      check(drain_ready && drain_count < DRAIN_DEPTH, "containment NP reported with drain room");
+      np_reports++;
+    end
+    if (push && drain_count < DRAIN_DEPTH) drain_count++;
+    if (pop) drain_count--;
+    drain_ready <= drain_count < DRAIN_DEPTH;
   endtask
 
   // Compare congestion hints with the cells held, allowing for the cells in flight
@@ -502,6 +543,7 @@ module tb_tx;
     end
     receive();
     check_side();
+    drain_model();
     if (test_name == "random") check_cong();
     drive_lanes();
     return_credits();
@@ -685,9 +727,13 @@ module tb_tx;
   task automatic run_drain();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     partner_restart();
-    make_random(num_tlps, 128);
-    for (int phase = 0; phase < 4; phase++) begin
-      for (int n = 0; n < 2000; n++) step();
+    for (int phase = 0; phase < 6; phase++) begin
+      int ready_save;
+      bit hold_flush;
+      make_random(num_tlps / 6, 128);
+      for (int n = 0; n < 1000; n++) step();
+      pick_drain_rate();
+      if ($urandom % 2 == 0) stall_drain(200 + int'($urandom % 600));
       $display("[%0d] port contained", cycle);
       draining = 1'b1;
       drain_start = cycle;
@@ -699,11 +745,34 @@ module tb_tx;
       contained = 1'b0;
       for (int n = 0; n < 4; n++) step();
       draining = 1'b0;
-      for (int n = 0; n < 1500; n++) step();
-      $display("[%0d] link down", cycle);
+      for (int n = 0; n < 500; n++) step();
+      pick_drain_rate();
+      // Let older writes leave, then queue a burst of NPs and stop taking beats, so NPs wait in
+      // the output queue at the link-down
+      wait_done(STALL_LIMIT);
+      for (int k = 0; k < 12; k++) begin
+        Tlp t;
+        t = make_tlp(k % NUM_VCS, CLS_NP, 128);
+        pending[ivc_of(t.vc, CLS_NP)].push_back(t.id);
+      end
+      ready_save = ready_pct;
+      ready_pct  = 0;
+      for (int n = 0; n < 40; n++) step();
       draining = 1'b1;
       drain_start = cycle;
       foreach (tlps[i]) if (tlps[i].arrived && !tlps[i].delivered) tlps[i].maybe_dropped = 1'b1;
+      // In every other phase the port is contained as well and the drain queue stalls past the
+      // link-up, so staged NPs fill the queue and the flushed ones must wait with the link back up
+      hold_flush = phase % 2 == 1;
+      if (hold_flush) begin
+        stall_drain(500 + int'($urandom % 300));
+        $display("[%0d] port contained", cycle);
+        cfg.contained <= 1'b1;
+        contained = 1'b1;
+        for (int n = 0; n < 30; n++) step();
+      end
+      ready_pct = ready_save;
+      $display("[%0d] link down", cycle);
       link_up <= 1'b0;
       step();
       if (rx_tlp != null) rx_tlp = null;
@@ -714,11 +783,36 @@ module tb_tx;
       partner_restart();
       return_credits();
       link_up <= 1'b1;
+      cfg.contained <= 1'b0;
+      contained = 1'b0;
       for (int n = 0; n < 4; n++) step();
       draining = 1'b0;
       $display("[%0d] link up, %0d delivered, %0d dropped", cycle, delivered_count, dropped_count);
     end
     wait_done(MAX_CYCLES);
+    $display("%0d containment NPs reported, drain queue full in %0d cycles", np_reports,
+             drain_full_cycles);
+    $display(
+        "%0d NPs flushed at link-down (%0d cut after their start), flush held after link-up in %0d cycles",
+        flushed_nps, cut_nps, held_cycles);
+    check(np_reports > 0 && drain_full_cycles > 0, "drain queue filled under containment");
+    check(flushed_nps > 0, "NP flushed from the output queue at link-down");
+    check(held_cycles > 0, "flush held for drain room after the link-up");
+  endtask
+
+  // Choose how fast the drain queue empties for the next phase
+  task automatic pick_drain_rate();
+    case ($urandom % 3)
+      0: drain_pop_pct = drain_pop_base;
+      1: drain_pop_pct = 3;
+      default: drain_pop_pct = 100;
+    endcase
+    $display("[%0d] drain queue empties at %0d percent a cycle", cycle, drain_pop_pct);
+  endtask
+
+  task automatic stall_drain(int len);
+    drain_stall_until = cycle + len;
+    $display("[%0d] drain queue stalls for %0d cycles", cycle, len);
   endtask
 
   // Sustained rate of 256-byte writes against a link that takes 82 beats in 100 cycles
@@ -762,6 +856,8 @@ module tb_tx;
       end
       ack_expect.delete();
       rx_tlp = null;
+      drain_count = 0;
+      drain_ready <= 1'b0;
       repeat (3) @(posedge clk);
       cycle += 3;
       for (int c = 0; c < NUM_IVCS; c++) begin
@@ -808,6 +904,11 @@ module tb_tx;
     if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 82;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 20;
+    if (!$value$plusargs("drain_pop=%d", drain_pop_base)) drain_pop_base = 30;
+    drain_pop_pct = drain_pop_base;
+    drain_stall_until = 0;
+    drain_count = 0;
+    drain_ready = 1'b0;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
     cycle = 0;
