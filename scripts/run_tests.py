@@ -47,7 +47,7 @@ def build(name, spec, outdir):
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
     cmd = ["verilator", *VFLAGS, "--top-module", top, "-f", flist, "--Mdir", mdir,
-           "-o", "sim", "-j", str(os.cpu_count() or 2), *extra]
+           "-o", "sim", "-j", "2", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
     with open(log, "w") as f:
         rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
@@ -92,12 +92,17 @@ def main():
     passed, failed, known_failed = [], [], []
     needed = sorted({t[1] for t in tests})
     built = {}
-    for bname in needed:
-        if bname not in builds:
-            built[bname] = (False, f"build {bname} is not defined")
-            continue
-        print(f"building {bname}", flush=True)
-        built[bname] = build(bname, builds[bname], opts.out)
+    with cf.ThreadPoolExecutor(opts.jobs) as pool:
+        futures = {}
+        for bname in needed:
+            if bname not in builds:
+                built[bname] = (False, f"build {bname} is not defined")
+                continue
+            print(f"building {bname}", flush=True)
+            futures[pool.submit(build, bname, builds[bname], opts.out)] = bname
+        for fut in cf.as_completed(futures):
+            built[futures[fut]] = fut.result()
+            print(f"built {futures[fut]}: {'ok' if built[futures[fut]][0] else 'FAILED'}", flush=True)
     with cf.ThreadPoolExecutor(opts.jobs) as pool:
         futures = {}
         for t in tests:
