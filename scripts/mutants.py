@@ -59,7 +59,8 @@ def candidates():
             if not code.strip() or re.match(r"\s*(input|output|logic|localparam|parameter|typedef)\b", code):
                 continue
             for kind, pat, rep in OPERATORS:
-                if pat == r"<=(?=\s*[\w(])(?!.*<=)" and "always_ff" in code:
+                # A nonblocking assignment is not a comparison
+                if pat == r"<=(?=\s*[\w(])(?!.*<=)" and re.match(r"\s*[\w.\[\]:+\-' ]*?\s<=", code):
                     continue
                 if re.search(pat, code):
                     new = code[:0] + re.sub(pat, rep, code, count=1) + text[len(code):]
