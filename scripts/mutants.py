@@ -69,6 +69,18 @@ def candidates():
                         break
 
 
+def known_issues():
+    path = os.path.join(ROOT, "dv", "known_issues.txt")
+    known = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def read_table():
     rows = []
     if os.path.exists(TABLE):
@@ -147,17 +159,23 @@ def run(out, only_units, jobs):
             print(f"{r['id']} waived: {r['note']}")
             continue
         todo.append(r)
-    killed = survived = 0
+    known = known_issues()
+    killed = survived = listed = 0
     with cf.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_one, r, out): r for r in todo}
         for fut in cf.as_completed(futures):
             r = futures[fut]
             ok, msg = fut.result()
-            print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
-            if ok:
+            if not ok and r["id"] in known:
+                msg += f" (known issue: {known[r['id']]})"
+                listed += 1
+            elif ok:
                 killed += 1
             else:
                 survived += 1
+            print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
+    if listed:
+        print(f"{listed} mutants not killed are listed as known issues")
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 

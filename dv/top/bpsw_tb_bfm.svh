@@ -1,0 +1,530 @@
+// Data link layer models of one port
+
+typedef class bpsw_env;
+
+localparam int HISTORY = 512;
+
+// PCIe credit gate on cumulative counters
+function automatic bit credit_ok(int limit, int consumed, int need, int width);
+  int modulus;
+  modulus = 1 << width;
+  return ((limit - (consumed + need)) % modulus + modulus) % modulus <= modulus / 2;
+endfunction
+
+// Receive side: sends TLPs into the switch against its advertised credits
+class bpsw_rx_bfm;
+  int port;
+  bpsw_env env;
+  virtual bpsw_dll_if vif;
+
+  bpsw_tlp queue[NUM_VCS][NUM_CLASSES][$];
+  bpsw_tlp current;
+  beat_t beats[$];
+  int beat_index;
+  int last_dw_cnt;
+  bit have_previous;
+  bit flagged[NUM_VCS][NUM_CLASSES];
+  bit [FC_HDR_W-1:0] previous_hdr[NUM_VCS][NUM_CLASSES];
+  bit [FC_DATA_W-1:0] previous_data[NUM_VCS][NUM_CLASSES];
+
+  int consumed_hdr[NUM_VCS][NUM_CLASSES];
+  int consumed_data[NUM_VCS][NUM_CLASSES];
+  bit [FC_HDR_W-1:0] history_hdr[HISTORY][NUM_VCS][NUM_CLASSES];
+  bit [FC_DATA_W-1:0] history_data[HISTORY][NUM_VCS][NUM_CLASSES];
+  int delay;
+  int idle_percent;
+  bit pace;
+  int pace_budget;
+  int next_class;
+  longint sent;
+
+  function new(int port, bpsw_env env, virtual bpsw_dll_if vif);
+    this.port = port;
+    this.env = env;
+    this.vif = vif;
+    delay = 1;
+    restart();
+  endfunction
+
+  // Forget credits and history, as after reset or link-up
+  function void restart();
+    restart_counters();
+    foreach (history_hdr[i, v, c]) begin
+      history_hdr[i][v][c] = 0;
+      history_data[i][v][c] = 0;
+    end
+    current = null;
+    beats = {};
+    have_previous = 0;
+    flagged = '{default: 0};
+  endfunction
+
+  function void restart_counters();
+    foreach (consumed_hdr[v, c]) begin
+      consumed_hdr[v][c] = 0;
+      consumed_data[v][c] = 0;
+    end
+  endfunction
+
+  function void flush();
+    foreach (queue[v, c]) queue[v][c] = {};
+  endfunction
+
+  function int queued();
+    int count;
+    count = current != null;
+    foreach (queue[v, c]) count += queue[v][c].size();
+    return count;
+  endfunction
+
+  function int queued_class(int cls);
+    int count;
+    count = 0;
+    for (int v = 0; v < NUM_VCS; v++) count += queue[v][cls].size();
+    return count;
+  endfunction
+
+  // Record the advertised limits of this cycle and check them
+  function void sample(longint cycle, bit checking);
+    int slot;
+    slot = int'(cycle % HISTORY);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        bit [FC_HDR_W-1:0] hdr;
+        bit [FC_DATA_W-1:0] data;
+        hdr = vif.fc_hdr[port][v][c];
+        data = vif.fc_data[port][v][c];
+        history_hdr[slot][v][c] = hdr;
+        history_data[slot][v][c] = data;
+        if (!checking) continue;
+
+        // Limits only grow and never exceed the initial advertisement outstanding
+        if (flagged[v][c]) continue;
+        if (have_previous && (!credit_ok(hdr, previous_hdr[v][c], 0, FC_HDR_W) ||
+                              !credit_ok(data, previous_data[v][c], 0, FC_DATA_W))) begin
+          flagged[v][c] = 1;
+          env.fail($sformatf("port %0d vc%0d class %0d: advertised limit fell from %0d/%0d to %0d/%0d",
+                             port, v, c, previous_hdr[v][c], previous_data[v][c], hdr, data));
+        end
+        if ((int'(hdr) - consumed_hdr[v][c] + 256) % 256 > bpsw_env::initial_hdr(v, c) ||
+            (int'(data) - consumed_data[v][c] + 4096) % 4096 > bpsw_env::initial_data(v, c)) begin
+          flagged[v][c] = 1;
+          env.fail($sformatf("port %0d vc%0d class %0d: %0d/%0d credits outstanding, above the initial advertisement",
+                             port, v, c, (int'(hdr) - consumed_hdr[v][c] + 256) % 256,
+                             (int'(data) - consumed_data[v][c] + 4096) % 4096));
+        end
+        previous_hdr[v][c] = hdr;
+        previous_data[v][c] = data;
+      end
+    end
+    have_previous = checking;
+  endfunction
+
+  function bit may_send(bpsw_tlp tlp, int v, int c, longint cycle);
+    int slot;
+    int hdr_limit;
+    int data_limit;
+    slot = int'((cycle - delay + 2 * HISTORY) % HISTORY);
+    hdr_limit = history_hdr[slot][v][c];
+    data_limit = history_data[slot][v][c];
+    if (!credit_ok(hdr_limit, consumed_hdr[v][c], 1, FC_HDR_W)) return 0;
+    return credit_ok(data_limit, consumed_data[v][c], tlp.data_credits(), FC_DATA_W);
+  endfunction
+
+  // Pick the next TLP, any class with credit, round robin
+  function bpsw_tlp pick(longint cycle);
+    for (int k = 0; k < NUM_VCS * NUM_CLASSES; k++) begin
+      int index;
+      int v;
+      int c;
+      index = (next_class + k) % (NUM_VCS * NUM_CLASSES);
+      v = index / NUM_CLASSES;
+      c = index % NUM_CLASSES;
+      if (queue[v][c].size() == 0) continue;
+      if (!may_send(queue[v][c][0], v, c, cycle)) continue;
+      next_class = index + 1;
+      consumed_hdr[v][c] = (consumed_hdr[v][c] + 1) % (1 << FC_HDR_W);
+      consumed_data[v][c] = (consumed_data[v][c] + queue[v][c][0].data_credits()) % (1 << FC_DATA_W);
+      return queue[v][c].pop_front();
+    end
+    return null;
+  endfunction
+
+  // Drive one cycle
+  function void drive(longint cycle, bit enable);
+    vif.rx_valid[port] = 0;
+    vif.rx_sop[port] = 0;
+    vif.rx_eop[port] = 0;
+    vif.rx_dw_cnt[port] = 4'd8;
+    vif.rx_data[port] = '0;
+    if (pace_budget < 1216) pace_budget += 105;
+    if (current == null) begin
+      if (!enable) return;
+      if (idle_percent > 0 && $urandom_range(99) < idle_percent) return;
+      if (pace && pace_budget < 4 * 272) return;
+      current = pick(cycle);
+      if (current == null) return;
+      pace_budget -= 4 * (16 + 4 * current.payload_dw());
+      current.to_beats(beats, last_dw_cnt);
+      beat_index = 0;
+      current.in_cycle = cycle;
+      env.on_ingress(port, current);
+      sent++;
+    end
+    vif.rx_valid[port] = 1;
+    vif.rx_sop[port] = beat_index == 0;
+    vif.rx_data[port] = beats[beat_index];
+    if (beat_index == beats.size() - 1) begin
+      vif.rx_eop[port] = 1;
+      vif.rx_dw_cnt[port] = 4'(last_dw_cnt);
+      current = null;
+    end
+    beat_index++;
+  endfunction
+
+  // Stop in the middle of a TLP, as a link that goes down does
+  function bpsw_tlp abort();
+    bpsw_tlp open;
+    open = current;
+    current = null;
+    return open;
+  endfunction
+endclass
+
+// Partner credit mode
+typedef enum int {
+  PC_FINITE,
+  PC_INFINITE,
+  PC_HOLD
+} pc_mode_e;
+
+typedef struct {
+  longint when;
+  int vc;
+  int cls;
+  int hdr;
+  int data;
+} credit_return_t;
+
+// Transmit side: accepts beats at link rate and advertises partner credits
+class bpsw_tx_bfm;
+  int port;
+  bpsw_env env;
+  virtual bpsw_dll_if vif;
+
+  // Link rate in quarter bytes: 26.25 bytes a cycle, one beat of budget
+  int budget;
+  int rate = 105;
+  bit full_rate;
+
+  pc_mode_e mode[NUM_VCS][NUM_CLASSES];
+  int init_hdr[NUM_VCS][NUM_CLASSES];
+  int init_data[NUM_VCS][NUM_CLASSES];
+  int limit_hdr[NUM_VCS][NUM_CLASSES];
+  int limit_data[NUM_VCS][NUM_CLASSES];
+  int consumed_hdr[NUM_VCS][NUM_CLASSES];
+  int consumed_data[NUM_VCS][NUM_CLASSES];
+  credit_return_t returns[$];
+  credit_return_t held[$];
+  int return_delay = 40;
+
+  bit in_tlp;
+  beat_t beats[$];
+  longint sop_cycle;
+  int charge_vc;
+  int charge_cls;
+  int charge_data;
+
+  // Statistics
+  longint bytes;
+  longint tlps;
+  longint nullified;
+  longint nullified_cls[NUM_CLASSES];
+  longint tlps_cls[NUM_CLASSES];
+
+  function new(int port, bpsw_env env, virtual bpsw_dll_if vif);
+    this.port = port;
+    this.env = env;
+    this.vif = vif;
+    foreach (mode[v, c]) begin
+      mode[v][c] = PC_FINITE;
+      init_hdr[v][c] = 32;
+      init_data[v][c] = 512;
+    end
+    restart();
+  endfunction
+
+  // Start flow control again from the initial limits
+  function void restart();
+    foreach (mode[v, c]) begin
+      consumed_hdr[v][c] = 0;
+      consumed_data[v][c] = 0;
+      limit_hdr[v][c] = init_hdr[v][c] % (1 << FC_HDR_W);
+      limit_data[v][c] = init_data[v][c] % (1 << FC_DATA_W);
+    end
+    returns = {};
+    held = {};
+    in_tlp = 0;
+    beats = {};
+    budget = 128;
+  endfunction
+
+  function void set_mode(int v, int c, pc_mode_e new_mode);
+    mode[v][c] = new_mode;
+    if (new_mode != PC_HOLD) begin
+      foreach (held[i]) begin
+        held[i].when = 0;
+        returns.push_back(held[i]);
+      end
+      held = {};
+    end
+  endfunction
+
+  function void set_all(pc_mode_e new_mode);
+    foreach (mode[v, c]) set_mode(v, c, new_mode);
+  endfunction
+
+  // Drive ready and credits for this cycle
+  function void drive(longint cycle, bit in_reset);
+    credit_return_t keep[$];
+    foreach (returns[i]) begin
+      if (returns[i].when <= cycle) begin
+        int v;
+        int c;
+        v = returns[i].vc;
+        c = returns[i].cls;
+        if (mode[v][c] == PC_HOLD) held.push_back(returns[i]);
+        else begin
+          limit_hdr[v][c] = (limit_hdr[v][c] + returns[i].hdr) % (1 << FC_HDR_W);
+          limit_data[v][c] = (limit_data[v][c] + returns[i].data) % (1 << FC_DATA_W);
+        end
+      end else keep.push_back(returns[i]);
+    end
+    returns = keep;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        vif.pc_hdr[port][v][c] = FC_HDR_W'(limit_hdr[v][c]);
+        vif.pc_data[port][v][c] = FC_DATA_W'(limit_data[v][c]);
+        vif.pc_hdr_inf[port][v][c] = mode[v][c] == PC_INFINITE;
+        vif.pc_data_inf[port][v][c] = mode[v][c] == PC_INFINITE;
+      end
+    end
+    if (full_rate) budget = 128;
+    else begin
+      budget += rate;
+      if (budget > 128) budget = 128;
+    end
+    vif.tx_ready[port] = !in_reset && env.link[port] && budget >= 128;
+  endfunction
+
+  // Take the beat of this cycle, if any
+  function void sample(longint cycle, bit in_reset);
+    beat_t data;
+    int dw_cnt;
+    if (in_reset) begin
+      if (vif.tx_valid[port] === 1'b1) env.fail($sformatf("port %0d: o_tx_valid during reset", port));
+      return;
+    end
+    if (!env.link[port]) begin
+      if (env.link_age[port] > 1 && vif.tx_valid[port] === 1'b1)
+        env.fail($sformatf("port %0d: o_tx_valid while the link is down", port));
+      in_tlp = 0;
+      return;
+    end
+    if (vif.tx_valid[port] !== 1'b1 || vif.tx_ready[port] !== 1'b1) return;
+    data = vif.tx_data[port];
+    dw_cnt = vif.tx_eop[port] ? int'(vif.tx_dw_cnt[port]) : 8;
+    if (vif.tx_eop[port] && (dw_cnt < 1 || dw_cnt > 8)) begin
+      env.fail($sformatf("port %0d: end beat with dw_cnt %0d", port, dw_cnt));
+      dw_cnt = 8;
+    end
+    budget -= 4 * 4 * dw_cnt;
+    bytes += 4 * dw_cnt;
+    if (vif.tx_nullify[port] && !vif.tx_eop[port])
+      env.fail($sformatf("port %0d: nullify without eop", port));
+    if (vif.tx_sop[port]) begin
+      if (in_tlp) env.fail($sformatf("port %0d: start beat inside a TLP", port));
+      in_tlp = 1;
+      beats = {};
+      sop_cycle = cycle;
+      start_charge(data);
+    end else if (!in_tlp) begin
+      env.fail($sformatf("port %0d: beat outside a TLP", port));
+      return;
+    end
+    beats.push_back(data);
+    if (beats.size() > MAX_TLP_CELLS) begin
+      env.fail($sformatf("port %0d: TLP longer than %0d beats", port, MAX_TLP_CELLS));
+      in_tlp = 0;
+      return;
+    end
+    if (vif.tx_eop[port]) begin
+      bpsw_tlp tlp;
+      in_tlp = 0;
+      if (vif.tx_nullify[port]) begin
+        nullified++;
+        nullified_cls[charge_cls]++;
+        env.on_nullified(port);
+        return;
+      end
+      commit_charge(cycle);
+      tlp = new();
+      tlp.from_beats(beats, dw_cnt);
+      tlp.out_cycle = sop_cycle;
+      tlps++;
+      tlps_cls[charge_cls]++;
+      env.on_egress(port, tlp);
+    end
+  endfunction
+
+  // Check partner credits when a TLP starts
+  function void start_charge(beat_t data);
+    bpsw_tlp head;
+    beat_t one[$];
+    one.push_back(data);
+    head = new();
+    head.from_beats(one, 8);
+    charge_cls = head.cls();
+    charge_vc = env.model.vc_of(port, head.tc);
+    charge_data = head.has_data() ? (head.length_dw() + 3) / 4 : 0;
+    if (mode[charge_vc][charge_cls] == PC_INFINITE) return;
+    if (!credit_ok(limit_hdr[charge_vc][charge_cls], consumed_hdr[charge_vc][charge_cls], 1,
+                   FC_HDR_W) ||
+        !credit_ok(limit_data[charge_vc][charge_cls], consumed_data[charge_vc][charge_cls],
+                   charge_data, FC_DATA_W))
+      env.fail($sformatf("port %0d: TLP sent beyond partner credits (vc%0d class %0d): %s", port,
+                         charge_vc, charge_cls, head.describe()));
+  endfunction
+
+  // Consume credits of a completed TLP and return them later
+  function void commit_charge(longint cycle);
+    credit_return_t item;
+    int v;
+    int c;
+    v = charge_vc;
+    c = charge_cls;
+    if (mode[v][c] == PC_INFINITE) return;
+    consumed_hdr[v][c] = (consumed_hdr[v][c] + 1) % (1 << FC_HDR_W);
+    consumed_data[v][c] = (consumed_data[v][c] + charge_data) % (1 << FC_DATA_W);
+    item.when = cycle + return_delay;
+    item.vc = v;
+    item.cls = c;
+    item.hdr = 1;
+    item.data = charge_data;
+    returns.push_back(item);
+  endfunction
+
+  // Raise a limit by hand
+  function void grant(int v, int c, int hdr, int data);
+    limit_hdr[v][c] = (limit_hdr[v][c] + hdr) % (1 << FC_HDR_W);
+    limit_data[v][c] = (limit_data[v][c] + data) % (1 << FC_DATA_W);
+  endfunction
+
+  function int available_hdr(int v, int c);
+    return (limit_hdr[v][c] - consumed_hdr[v][c] + (1 << FC_HDR_W)) % (1 << FC_HDR_W);
+  endfunction
+endclass
+
+// Device or host behind a port: answers the non-posted requests it receives
+typedef struct {
+  bpsw_tlp req;
+  int done_bytes;
+  int total_bytes;
+  longint ready;
+} read_job_t;
+
+class bpsw_completer;
+  int port;
+  bpsw_env env;
+  read_job_t jobs[$];
+  int latency_min = 8;
+  int latency_max = 60;
+  int max_chunk = 128;
+  int queue_limit = 4;
+  bit silent;
+
+  function new(int port, bpsw_env env);
+    this.port = port;
+    this.env = env;
+  endfunction
+
+  function void accept(bpsw_tlp req, longint cycle);
+    read_job_t job;
+    if (silent) return;
+    job.req = req;
+    job.done_bytes = 0;
+    job.ready = cycle + $urandom_range(latency_max, latency_min);
+    case (req.kind)
+      TK_MRD: job.total_bytes = bpsw_model::byte_span(req);
+      TK_FETCHADD, TK_SWAP: job.total_bytes = 4 * req.length_dw();
+      TK_CAS: job.total_bytes = 2 * req.length_dw();
+      TK_IORD, TK_CFGRD0, TK_CFGRD1: job.total_bytes = 4;
+      default: job.total_bytes = 0;
+    endcase
+    jobs.push_back(job);
+  endfunction
+
+  function bit [15:0] completer_id(bpsw_tlp req);
+    if (req.is_cfg()) return req.tgt_id;
+    if (port == 0) return 16'h0000;
+    return {env.model.port[port].sec_bus(), 8'h00};
+  endfunction
+
+  // Emit at most one completion a cycle, picking among ready jobs
+  function void step(longint cycle);
+    int ready_jobs[$];
+    int pick;
+    bpsw_tlp cpl;
+    int chunk;
+    int start;
+    if (jobs.size() == 0) return;
+    if (env.rx[port].queued_class(CLS_CPL) >= queue_limit) return;
+    foreach (jobs[i]) if (jobs[i].ready <= cycle) ready_jobs.push_back(i);
+    if (ready_jobs.size() == 0) return;
+    pick = ready_jobs[$urandom_range(ready_jobs.size() - 1)];
+    cpl = new();
+    cpl.tc = jobs[pick].req.tc;
+    cpl.ro = jobs[pick].req.ro;
+    cpl.ns = jobs[pick].req.ns;
+    cpl.ido = jobs[pick].req.ido;
+    cpl.req_id = jobs[pick].req.req_id;
+    cpl.tag = jobs[pick].req.tag;
+    cpl.tag_hi = jobs[pick].req.tag_hi;
+    cpl.cpl_id = completer_id(jobs[pick].req);
+    cpl.status = CPL_SC;
+    cpl.io_cfg_cpl = jobs[pick].req.kind inside {TK_IORD, TK_IOWR, TK_CFGRD0, TK_CFGWR0,
+                                                  TK_CFGRD1, TK_CFGWR1};
+    if (jobs[pick].total_bytes == 0) begin
+      cpl.kind = TK_CPL;
+      cpl.len_dw = 0;
+      cpl.byte_count = 4;
+      cpl.lower_addr = 0;
+      jobs.delete(pick);
+    end else if (jobs[pick].req.kind != TK_MRD) begin
+      cpl.kind = TK_CPLD;
+      cpl.len_dw = 11'(jobs[pick].total_bytes / 4);
+      cpl.byte_count = 12'(jobs[pick].total_bytes);
+      cpl.lower_addr = 0;
+      jobs.delete(pick);
+    end else begin
+      start = int'(jobs[pick].req.addr[11:0]) + jobs[pick].done_bytes;
+      chunk = 64 - (start % 64);
+      while (chunk + 64 <= max_chunk && $urandom_range(1)) chunk += 64;
+      if (chunk > jobs[pick].total_bytes - jobs[pick].done_bytes)
+        chunk = jobs[pick].total_bytes - jobs[pick].done_bytes;
+      cpl.kind = TK_CPLD;
+      cpl.len_dw = 11'((start % 4 + chunk + 3) / 4);
+      cpl.byte_count = 12'(jobs[pick].total_bytes - jobs[pick].done_bytes);
+      cpl.lower_addr = 7'(start);
+      jobs[pick].done_bytes += chunk;
+      jobs[pick].ready = cycle + $urandom_range(6);
+      if (jobs[pick].done_bytes >= jobs[pick].total_bytes) jobs.delete(pick);
+    end
+    cpl.fill();
+    env.send(port, cpl);
+  endfunction
+
+  function bit idle();
+    return jobs.size() == 0;
+  endfunction
+endclass

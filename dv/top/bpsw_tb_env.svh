@@ -1,0 +1,561 @@
+// Test environment
+
+class bpsw_env;
+  virtual bpsw_dll_if vif;
+  int num_ports;
+  int ports_per_leaf;
+  bpsw_model model;
+  bpsw_scoreboard sb;
+  bpsw_rx_bfm rx[];
+  bpsw_tx_bfm tx[];
+  bpsw_completer completer[];
+
+  longint cycle;
+  bit rst_n;
+  bit link[];
+  int link_age[];
+  bit optional_ingress[];
+  bit busy_tag[bit [23:0]];
+  bit [31:0] host_data[bit [23:0]];
+  bit [2:0] host_status[bit [23:0]];
+  bpsw_expect by_serial[int][$];
+  int next_tag[bit [15:0]];
+  string test_name;
+  bit drive_in_reset;
+  bit credit_checks = 1;
+
+  // Latency probe: serial of the TLP whose delivery is timed
+  int probe_serial = -1;
+  longint probe_latency = -1;
+
+  function new(virtual bpsw_dll_if vif, int ports_per_leaf);
+    this.vif = vif;
+    this.ports_per_leaf = ports_per_leaf;
+    num_ports = 4 * ports_per_leaf;
+    model = new(num_ports);
+    sb = new(num_ports, model);
+    rx = new[num_ports];
+    tx = new[num_ports];
+    completer = new[num_ports];
+    link = new[num_ports];
+    link_age = new[num_ports];
+    optional_ingress = new[num_ports];
+    foreach (rx[p]) begin
+      rx[p] = new(p, this, vif);
+      tx[p] = new(p, this, vif);
+      completer[p] = new(p, this);
+      link[p] = 1;
+      model.port[p].link_up = 1;
+    end
+    rst_n = 0;
+  endfunction
+
+  function void fail(string what);
+    sb.fail(what);
+  endfunction
+
+  function void pass();
+    sb.pass();
+  endfunction
+
+  // End the test at once when nothing further can run
+  function void give_up(string what);
+    fail(what);
+    dump_pending(4);
+    $display("%s stopped at cycle %0d", test_name, cycle);
+    $finish;
+  endfunction
+
+  function void check(bit condition, string what);
+    if (condition) sb.pass();
+    else sb.fail(what);
+  endfunction
+
+  // Cycle loop: drive at the falling edge, sample just after
+  task run();
+    int reset_age;
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      sb.now = cycle;
+      vif.rst_n = rst_n;
+      reset_age = rst_n ? 0 : reset_age + 1;
+      for (int p = 0; p < num_ports; p++) begin
+        vif.link_up[p] = link[p];
+        link_age[p] = link[p] ? 0 : link_age[p] + 1;
+        tx[p].drive(cycle, !rst_n);
+        completer[p].step(cycle);
+        rx[p].drive(cycle, (rst_n || drive_in_reset) && link[p]);
+      end
+      #0.1;
+      for (int p = 0; p < num_ports; p++) begin
+        rx[p].sample(cycle, rst_n && link[p] && link_age[p] == 0 && credit_checks);
+        tx[p].sample(cycle, reset_age > 1);
+      end
+      if (cycle % 64 == 0) sb.check_bound();
+    end
+  endtask
+
+  task wait_cycles(int count);
+    repeat (count) @(negedge vif.clk);
+  endtask
+
+  // Queue a TLP at a port
+  function void send(int port, bpsw_tlp tlp);
+    int v;
+    tlp.serial = sb.serial_next++;
+    tlp.src_port = port;
+    v = model.vc_of(port, tlp.tc);
+    rx[port].queue[v][tlp.cls()].push_back(tlp);
+  endfunction
+
+  // Predict the outcome of a TLP as its first beat enters
+  function void on_ingress(int port, bpsw_tlp tlp);
+    outcome_e outcome;
+    int egress;
+    bit to_type0;
+    bpsw_expect item;
+    if (model.malformed(tlp, port)) begin
+      release_tag(tlp);
+      return;
+    end
+    if (!rst_n) return;
+
+    // A contained port discards what it receives, and the order is free around the change
+    if (model.port[port].contained && !optional_ingress[port]) begin
+      release_tag(tlp);
+      return;
+    end
+    outcome = model.route(tlp, port, egress, to_type0);
+    if (outcome == OUT_FWD && tlp.has_data() &&
+        4 * tlp.length_dw() > model.port[egress].mps_bytes())
+      outcome = OUT_DROP;
+    if (optional_ingress[port]) begin
+      bit contained;
+      contained = model.port[port].contained;
+      model.port[port].contained = 0;
+      outcome = model.route(tlp, port, egress, to_type0);
+      model.port[port].contained = contained;
+    end
+    case (outcome)
+      OUT_FWD: begin
+        bpsw_tlp copy;
+        copy = tlp.copy();
+        if (to_type0) copy.kind = tlp.kind == TK_CFGRD1 ? TK_CFGRD0 : TK_CFGWR0;
+        item = sb.expect_at(copy, egress, port, tlp.serial);
+        item.cpl_io_cfg = tlp.io_cfg_cpl;
+        by_serial[tlp.serial].push_back(item);
+      end
+      OUT_BCAST: begin
+        for (int p = 1; p < num_ports; p++) begin
+          if (model.port[p].blocked()) continue;
+          item = sb.expect_at(tlp.copy(), p, port, tlp.serial);
+          by_serial[tlp.serial].push_back(item);
+        end
+      end
+      OUT_LOCAL_CFG: begin
+        bpsw_tlp cpl;
+        bit [31:0] mask;
+        cpl = model.local_cfg(tlp, egress, mask);
+        item = sb.expect_at(cpl, 0, -1, tlp.serial);
+        item.data_mask = mask;
+        item.cfg_cpl = 1;
+        by_serial[tlp.serial].push_back(item);
+      end
+      OUT_UR: begin
+        if (tlp.cls() == CLS_NP) begin
+          item = sb.expect_at(model.ur_completion(tlp, port), port, -1, tlp.serial);
+          item.cfg_cpl = port == 0 && tlp.is_cfg();
+          by_serial[tlp.serial].push_back(item);
+        end
+      end
+      default: begin
+        if (tlp.cls() == CLS_NP) release_tag(tlp);
+      end
+    endcase
+    if (optional_ingress[port]) relax_serial(tlp.serial);
+  endfunction
+
+  // Handle a TLP delivered by the switch
+  function void on_egress(int port, bpsw_tlp tlp);
+    bpsw_expect item;
+    item = sb.deliver(port, tlp);
+    if (item != null && by_serial.exists(item.serial)) begin
+      foreach (by_serial[item.serial][i]) begin
+        if (by_serial[item.serial][i] == item) begin
+          by_serial[item.serial].delete(i);
+          break;
+        end
+      end
+      if (by_serial[item.serial].size() == 0) by_serial.delete(item.serial);
+    end
+    if (item != null && item.serial == probe_serial) probe_latency = tlp.out_cycle - item.in_cycle;
+    if (tlp.cls() == CLS_NP && item != null) completer[port].accept(tlp, cycle);
+    if (tlp.is_cpl()) begin
+      bit [23:0] key;
+      key = {tlp.req_id, tlp.tag};
+      if (port == 0 && tlp.req_id[15:8] == 0) begin
+        host_status[key] = tlp.status;
+        if (tlp.kind == TK_CPLD && tlp.payload.size() >= 4)
+          host_data[key] = {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]};
+        else host_data[key] = 32'h0;
+      end
+      if (tlp.kind == TK_CPL || int'(tlp.byte_count == 0 ? 4096 : tlp.byte_count) <=
+          4 * tlp.payload_dw() - int'(tlp.lower_addr[1:0]))
+        busy_tag.delete(key);
+    end
+  endfunction
+
+  function void on_nullified(int port);
+    sb.nullified++;
+  endfunction
+
+  // Tags
+  function bit [7:0] take_tag(bit [15:0] req_id);
+    int tries;
+    bit [7:0] tag;
+    if (!next_tag.exists(req_id)) next_tag[req_id] = 0;
+    for (tries = 0; tries < 256; tries++) begin
+      tag = 8'(next_tag[req_id]);
+      next_tag[req_id] = (next_tag[req_id] + 1) % 256;
+      if (!busy_tag.exists({req_id, tag})) break;
+    end
+    busy_tag[{req_id, tag}] = 1;
+    return tag;
+  endfunction
+
+  function bit tag_busy(bit [15:0] req_id, bit [7:0] tag);
+    return busy_tag.exists({req_id, tag});
+  endfunction
+
+  function void release_tag(bpsw_tlp tlp);
+    if (tlp.cls() == CLS_NP) busy_tag.delete({tlp.req_id, tlp.tag});
+  endfunction
+
+  // Make every prediction for TLPs from a port optional
+  function void relax_ingress(int port);
+    for (int e = 0; e < num_ports; e++)
+      foreach (sb.pending[e][i]) if (sb.pending[e][i].ingress == port) sb.pending[e][i].optional = 1;
+  endfunction
+
+  // Make every prediction for a TLP optional
+  function void relax_serial(int serial);
+    if (!by_serial.exists(serial)) return;
+    foreach (by_serial[serial][i]) by_serial[serial][i].optional = 1;
+  endfunction
+
+  // Reset
+  task apply_reset(int cycles);
+    rst_n = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      rx[p].flush();
+      rx[p].restart();
+      tx[p].restart();
+      completer[p].jobs = {};
+      sb.relax_port(p);
+    end
+    wait_cycles(cycles);
+    model.reset();
+    busy_tag.delete();
+    for (int p = 0; p < num_ports; p++) rx[p].restart_counters();
+    rst_n = 1;
+  endtask
+
+  // Outstanding credits of every port must equal the initial advertisement once drained
+  task check_credits_restored();
+    wait_cycles(64);
+    for (int p = 0; p < num_ports; p++) begin
+      if (!link[p]) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (v == 1 && !model.port[p].vc1_enabled()) continue;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int hdr;
+          int data;
+          hdr = (int'(vif.fc_hdr[p][v][c]) - rx[p].consumed_hdr[v][c] + 256) % 256;
+          data = (int'(vif.fc_data[p][v][c]) - rx[p].consumed_data[v][c] + 4096) % 4096;
+          check(hdr == initial_hdr(v, c) && data == initial_data(v, c), $sformatf(
+                "port %0d vc%0d class %0d: %0d/%0d credits outstanding after drain, initial advertisement %0d/%0d",
+                p, v, c, hdr, data, initial_hdr(v, c), initial_data(v, c)));
+        end
+      end
+    end
+  endtask
+
+  // Initial advertisement of the Interface document
+  static function int initial_hdr(int v, int c);
+    if (v == 0 && c == CLS_P) return 48;
+    return 1;
+  endfunction
+
+  static function int initial_data(int v, int c);
+    if (v == 0 && c == CLS_P) return 752;
+    if (c == CLS_NP) return 2;
+    return 32;
+  endfunction
+
+  // Take a link down and up again
+  task set_link(int port, bit up);
+    if (!up) begin
+      bpsw_tlp open;
+      open = rx[port].abort();
+      if (open != null) relax_serial(open.serial);
+      link[port] = 0;
+      model.port[port].link_up = 0;
+      tx[port].in_tlp = 0;
+      block_port(port);
+    end else begin
+      rx[port].restart();
+      tx[port].restart();
+      link[port] = 1;
+      model.port[port].link_up = 1;
+    end
+  endtask
+
+  // Relax what a port that stops taking TLPs held or was sent, with UR allowed for its requests
+  function void block_port(int port);
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (sb.pending[e][i]) begin
+        bpsw_expect item;
+        item = sb.pending[e][i];
+        if (item.ingress == port || e == port) item.optional = 1;
+        if (e == port && item.tlp.cls() == CLS_NP && item.ingress >= 0) begin
+          bpsw_expect ur;
+          ur = sb.expect_at(model.ur_completion(item.tlp, port), item.ingress, -1,
+                            item.serial);
+          ur.optional = 1;
+        end
+      end
+    end
+  endfunction
+
+  // Wait until nothing is queued or outstanding
+  task drain(int max_cycles, string what);
+    longint start;
+    start = cycle;
+    while (cycle - start < max_cycles) begin
+      if (quiet()) begin
+        sb.pass();
+        $display("[%0d] %s: drained after %0d cycles", cycle, what, cycle - start);
+        return;
+      end
+      wait_cycles(16);
+    end
+    fail($sformatf("%s: not drained after %0d cycles, %0d TLPs outstanding", what, max_cycles,
+                   sb.outstanding()));
+    dump_pending(8);
+  endtask
+
+  function bit quiet();
+    for (int p = 0; p < num_ports; p++) begin
+      if (rx[p].queued() != 0 || !completer[p].idle() || tx[p].in_tlp) return 0;
+    end
+    return sb.outstanding() == 0;
+  endfunction
+
+  function void dump_pending(int per_port);
+    for (int e = 0; e < num_ports; e++) begin
+      int shown;
+      shown = 0;
+      foreach (sb.pending[e][i]) begin
+        if (sb.pending[e][i].optional || shown >= per_port) continue;
+        $display("  pending at port %0d from %0d since %0d: %s", e, sb.pending[e][i].ingress,
+                 sb.pending[e][i].in_cycle, sb.pending[e][i].tlp.describe());
+        shown++;
+      end
+      if (shown != 0)
+        for (int c = 0; c < NUM_CLASSES; c++)
+          $display("  port %0d partner credits class %0d: mode %s, %0d headers free, returns due %0d",
+                   e, c, tx[e].mode[0][c].name(), tx[e].available_hdr(0, c), tx[e].returns.size());
+      if (rx[e].queued() != 0) begin
+        $display("  port %0d still has %0d TLPs to send (P %0d NP %0d Cpl %0d)", e, rx[e].queued(),
+                 rx[e].queued_class(0), rx[e].queued_class(1), rx[e].queued_class(2));
+        foreach (rx[e].queue[v, c]) begin
+          if (rx[e].queue[v][c].size() == 0) continue;
+          $display("    vc%0d class %0d head %s needs %0d data credits, limit %0d/%0d consumed %0d/%0d",
+                   v, c, rx[e].queue[v][c][0].describe(), rx[e].queue[v][c][0].data_credits(),
+                   vif.fc_hdr[e][v][c], vif.fc_data[e][v][c], rx[e].consumed_hdr[v][c],
+                   rx[e].consumed_data[v][c]);
+        $display("    sendable against the delayed limits: %0d", rx[e].may_send(rx[e].queue[v][c][0], v, c, cycle));
+        end
+      end
+    end
+  endfunction
+
+  // Addresses and IDs set by enumeration
+  function bit [7:0] sec_bus_of(int p);
+    return p == 0 ? 8'd1 : 8'(4 * p - 2);
+  endfunction
+
+  function bit [7:0] sub_bus_of(int p);
+    return p == 0 ? 8'(4 * (num_ports - 1) + 1) : 8'(4 * p + 1);
+  endfunction
+
+  function bit [63:0] mem32_base(int p);
+    return 64'h8000_0000 + (64'(p) << 24);
+  endfunction
+
+  function bit [63:0] pf_base(int p);
+    return 64'h10_0000_0000 + (64'(p) << 32);
+  endfunction
+
+  // Requester ID of a function behind a port
+  function bit [15:0] requester(int p);
+    if (p == 0) return {8'h00, 5'($urandom_range(3)), 3'($urandom_range(7))};
+    return {8'(sec_bus_of(p) + $urandom_range(3)), 5'($urandom_range(31)), 3'($urandom_range(1))};
+  endfunction
+
+  // Address that reaches a port from the given source
+  function bit [63:0] address_for(int dst, bit addr64, int bytes);
+    bit [63:0] base;
+    bit [63:0] offset;
+    if (dst == 0) base = addr64 ? 64'h2_0000_0000 : 64'h1000_0000;
+    else base = addr64 ? pf_base(dst) : mem32_base(dst);
+    offset = 64'($urandom_range(32'h00ff_ffff)) & ~64'h3;
+    if (int'(offset[11:0]) + bytes > 4096) offset[11:0] = 12'(4096 - bytes) & ~12'h3;
+    return base + offset;
+  endfunction
+
+  // Memory request from src to dst
+  function bpsw_tlp mem_request(tb_kind_e kind, int src, int dst, int dw, bit addr64 = 0);
+    bpsw_tlp tlp;
+    tlp = new();
+    tlp.kind = kind;
+    tlp.addr64 = addr64;
+    tlp.len_dw = 11'(dw);
+    tlp.tc = 0;
+    tlp.req_id = requester(src);
+    tlp.fill();
+    tlp.addr = address_for(dst, addr64, 4 * dw);
+    if (kind != TK_MWR) tlp.tag = take_tag(tlp.req_id);
+    else tlp.tag = 8'($urandom);
+    return tlp;
+  endfunction
+
+  // Configuration access from the host
+  task cfg_access(bit write, bit type1, bit [15:0] target, int offset, bit [31:0] value,
+                  bit [3:0] be, output bit [31:0] data, output bit [2:0] status);
+    bpsw_tlp tlp;
+    bit [23:0] key;
+    longint start;
+    tlp = new();
+    tlp.kind = write ? (type1 ? TK_CFGWR1 : TK_CFGWR0) : (type1 ? TK_CFGRD1 : TK_CFGRD0);
+    tlp.len_dw = 1;
+    tlp.req_id = 16'h0000;
+    tlp.fill();
+    tlp.first_be = be;
+    tlp.tgt_id = target;
+    tlp.reg_num = 10'(offset / 4);
+    tlp.tag = take_tag(tlp.req_id);
+    for (int b = 0; b < 4; b++) if (write) tlp.payload[b] = value[8*b+:8];
+    key = {tlp.req_id, tlp.tag};
+    host_data.delete(key);
+    host_status.delete(key);
+    send(0, tlp);
+    start = cycle;
+    while (!host_status.exists(key)) begin
+      if (cycle - start > 4000)
+        give_up($sformatf("configuration %s of %04h offset %03h: no completion after 4000 cycles",
+                          write ? "write" : "read", target, offset));
+      wait_cycles(1);
+    end
+    data = host_data[key];
+    status = host_status[key];
+  endtask
+
+  function bit [15:0] function_id(int p);
+    return p == 0 ? 16'h0000 : {8'd1, 5'(p - 1), 3'b000};
+  endfunction
+
+  task cfg_write(int p, int offset, bit [31:0] value, bit [3:0] be = 4'hf);
+    bit [31:0] data;
+    bit [2:0] status;
+    cfg_access(1, p != 0, function_id(p), offset, value, be, data, status);
+    check(status == CPL_SC, $sformatf("configuration write to port %0d offset %03h: status %0d",
+                                      p, offset, status));
+  endtask
+
+  task cfg_read(int p, int offset, output bit [31:0] data);
+    bit [2:0] status;
+    cfg_access(0, p != 0, function_id(p), offset, 0, 4'hf, data, status);
+    check(status == CPL_SC, $sformatf("configuration read of port %0d offset %03h: status %0d",
+                                      p, offset, status));
+  endtask
+
+  // Walk the capability lists of the upstream port as software does
+  task find_capabilities();
+    bit [31:0] data;
+    int pointer;
+    int guard;
+    cfg_read(0, CFG_CAP_PTR, data);
+    pointer = data[7:0] & 'hfc;
+    guard = 0;
+    while (pointer != 0 && guard < 48) begin
+      cfg_read(0, pointer, data);
+      if (data[7:0] == 8'h10) cap_pcie = pointer;
+      pointer = data[15:8] & 'hfc;
+      guard++;
+    end
+    pointer = 'h100;
+    guard = 0;
+    while (pointer >= 'h100 && guard < 48) begin
+      cfg_read(0, pointer, data);
+      if (data == 0 || data == 32'hffff_ffff) break;
+      if (data[15:0] == 16'h0002 || data[15:0] == 16'h0009) cap_vc = pointer;
+      if (data[15:0] == 16'h000b) cap_vendor = pointer;
+      pointer = data[31:20] & 'hffc;
+      guard++;
+    end
+    $display("[%0d] capabilities: PCI Express at %03h, VC at %03h, vendor-specific at %03h",
+             cycle, cap_pcie, cap_vc, cap_vendor);
+  endtask
+
+  // Enumerate: bus numbers, windows and controls of every port
+  task enumerate(bit ro_enable = 1, bit ido_enable = 1, int mps_code = 2, bit vc1 = 0);
+    bit [31:0] devctl;
+    bit [31:0] devctl2;
+    bit [31:0] data;
+    $display("[%0d] enumeration through port 0", cycle);
+    cfg_write(0, CFG_BUS, {8'h0, sub_bus_of(0), sec_bus_of(0), 8'h00});
+    cfg_write(0, CFG_MEM, {12'h9ff, 4'h0, 12'h800, 4'h0});
+    cfg_write(0, CFG_PF, {12'hfff, 4'h1, 12'h000, 4'h1});
+    cfg_write(0, CFG_PF_BASE_HI, 32'h10);
+    cfg_write(0, CFG_PF_LIMIT_HI, 32'h10 + 32'(num_ports) - 1);
+    cfg_write(0, CFG_COMMAND, 32'h0000_0006, 4'h3);
+    find_capabilities();
+    devctl = {16'h0, 8'h00, 3'(mps_code), ro_enable, 4'h0};
+    devctl2 = {16'h0, 6'h0, ido_enable, ido_enable, 8'h0};
+    for (int p = 0; p < num_ports; p++) begin
+      if (p != 0) begin
+        cfg_write(p, CFG_BUS, {8'h0, sub_bus_of(p), sec_bus_of(p), 8'd1});
+        cfg_write(p, CFG_MEM, {12'(mem32_base(p) >> 20) + 12'hf, 4'h0, 12'(mem32_base(p) >> 20),
+                               4'h0});
+        cfg_write(p, CFG_PF, {12'hfff, 4'h1, 12'h000, 4'h1});
+        cfg_write(p, CFG_PF_BASE_HI, 32'(pf_base(p) >> 32));
+        cfg_write(p, CFG_PF_LIMIT_HI, 32'(pf_base(p) >> 32));
+        cfg_write(p, CFG_COMMAND, 32'h0000_0006, 4'h3);
+      end
+      cfg_write(p, cap_pcie + 'h08, devctl, 4'h3);
+      cfg_write(p, cap_pcie + 'h28, devctl2, 4'h3);
+
+      // Map TC4 to TC7 to VC1 on both ends of every link
+      if (vc1) cfg_write(p, CFG_VC1_CTRL, 32'h8000_00f0);
+    end
+
+    // Read back what was written
+    for (int p = 0; p < num_ports; p++) begin
+      cfg_read(p, CFG_BUS, data);
+      check(data[23:0] == {sub_bus_of(p), sec_bus_of(p), p == 0 ? 8'h00 : 8'd1},
+            $sformatf("port %0d bus numbers read back %06h", p, data[23:0]));
+    end
+    foreach (completer[p]) completer[p].max_chunk = 128 << mps_code;
+    $display("[%0d] enumeration done, %0d ports", cycle, num_ports);
+  endtask
+
+  // Utilization of the egress links over a window
+  function real utilization(longint bytes_before[], longint window);
+    real total;
+    total = 0;
+    for (int p = 0; p < num_ports; p++) total += real'(tx[p].bytes - bytes_before[p]);
+    return total / (26.25 * real'(window) * real'(num_ports));
+  endfunction
+endclass

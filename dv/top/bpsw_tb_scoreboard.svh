@@ -1,0 +1,190 @@
+// Scoreboard and ordering checker
+
+class bpsw_scoreboard;
+  int num_ports;
+  bpsw_model model;
+  bpsw_expect pending[][$];
+  int passed;
+  int failed;
+  int max_messages = 40;
+  int messages;
+  longint now;
+
+  // Posted bound behind stalled non-posted requests
+  int posted_bound;
+  bit p_throttled[];
+
+  // Statistics; ordering_checks counts earlier TLPs still pending when a later one left
+  int delivered;
+  int delivered_port[];
+  int nullified;
+  int ordering_checks;
+  int serial_next = 1;
+
+  function new(int num_ports, bpsw_model model);
+    this.num_ports = num_ports;
+    this.model = model;
+    pending = new[num_ports];
+    p_throttled = new[num_ports];
+    delivered_port = new[num_ports];
+  endfunction
+
+  function void pass();
+    passed++;
+  endfunction
+
+  function void fail(string what);
+    failed++;
+    if (messages < max_messages) $display("[%0d] FAIL %s", now, what);
+    else if (messages == max_messages) $display("[%0d] further failures not printed", now);
+    messages++;
+  endfunction
+
+  // Record one predicted delivery
+  function bpsw_expect expect_at(bpsw_tlp tlp, int egress, int ingress, int serial);
+    bpsw_expect item;
+    item = new();
+    item.tlp = tlp;
+    item.egress = egress;
+    item.ingress = ingress;
+    item.serial = serial;
+    item.in_cycle = now;
+    if (ingress >= 0) begin
+      item.ro_honored = tlp.ro && model.port[ingress].ro_en();
+      item.ido_honored = tlp.ido &&
+          (tlp.is_cpl() ? model.port[ingress].ido_cpl_en() : model.port[ingress].ido_req_en());
+    end
+    pending[egress].push_back(item);
+    return item;
+  endfunction
+
+  // Entry of the ordering table that forbids a later TLP passing an earlier one, or ""
+  function string forbidden(bpsw_expect later, bpsw_expect earlier);
+    bpsw_tlp y;
+    bpsw_tlp x;
+    bit ido_diff;
+    y = later.tlp;
+    x = earlier.tlp;
+    if (x.cls() == CLS_P) begin
+      if (y.is_cpl()) ido_diff = later.ido_honored && y.cpl_id != x.req_id;
+      else ido_diff = later.ido_honored && y.req_id != x.req_id;
+      case (y.cls())
+        CLS_P: if (!later.ro_honored && !ido_diff) return "A2a";
+        CLS_NP: begin
+          if (!y.has_data()) begin
+            if (!ido_diff) return "B2a";
+          end else if (!later.ro_honored && !ido_diff) return "C2a";
+        end
+        default: if (!later.cpl_io_cfg && !later.ro_honored && !ido_diff) return "D2a";
+      endcase
+      return "";
+    end
+    if (x.is_cpl() && y.is_cpl() && x.req_id == y.req_id && x.tag == y.tag) return "D5b";
+    return "";
+  endfunction
+
+  // Match a TLP seen at an egress port
+  function bpsw_expect deliver(int egress, bpsw_tlp tlp);
+    int found;
+    bpsw_expect item;
+    found = -1;
+    foreach (pending[egress][i]) begin
+      if (pending[egress][i].tlp.same(tlp, pending[egress][i].data_mask)) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("port %0d delivered a TLP that was not expected there (or twice): %s", egress,
+                     tlp.describe()));
+      return null;
+    end
+    item = pending[egress][found];
+    delivered++;
+    delivered_port[egress]++;
+    pass();
+
+    // Configuration completions leave in request order
+    if (item.cfg_cpl) begin
+      for (int i = 0; i < found; i++) begin
+        if (pending[egress][i].cfg_cpl && !pending[egress][i].optional)
+          fail($sformatf("configuration completion %s left before %s of an earlier request",
+                         item.tlp.describe(), pending[egress][i].tlp.describe()));
+      end
+      pass();
+    end
+
+    // Check order against earlier TLPs of the same ingress and TC
+    if (item.ingress >= 0) begin
+      for (int i = 0; i < found; i++) begin
+        bpsw_expect earlier;
+        string entry;
+        earlier = pending[egress][i];
+        if (earlier.ingress != item.ingress || earlier.tlp.tc != item.tlp.tc) continue;
+        if (earlier.serial > item.serial || earlier.optional) continue;
+        entry = forbidden(item, earlier);
+        ordering_checks++;
+        if (entry != "")
+          fail($sformatf("%s: port %0d -> %0d tc%0d: %s passed %s", entry, item.ingress, egress,
+                         item.tlp.tc, item.tlp.describe(), earlier.tlp.describe()));
+      end
+      pass();
+    end
+    pending[egress].delete(found);
+    return item;
+  endfunction
+
+  // Scan for posted TLPs held beyond the bound
+  function void check_bound();
+    if (posted_bound <= 0) return;
+    for (int e = 0; e < num_ports; e++) begin
+      if (p_throttled[e]) continue;
+      foreach (pending[e][i]) begin
+        bpsw_expect item;
+        item = pending[e][i];
+        if (item.optional || item.bound_flagged || item.tlp.cls() == CLS_NP) continue;
+        if (now - item.in_cycle > posted_bound) begin
+          item.bound_flagged = 1;
+          fail($sformatf("posted TLP or completion held %0d cycles (bound %0d) at port %0d -> %0d: %s",
+                         now - item.in_cycle, posted_bound, item.ingress, e, item.tlp.describe()));
+        end
+      end
+    end
+  endfunction
+
+  // Mark everything headed for a port as optional
+  function void relax_port(int egress);
+    foreach (pending[egress][i]) pending[egress][i].optional = 1;
+  endfunction
+
+  function int outstanding();
+    int count;
+    count = 0;
+    for (int e = 0; e < num_ports; e++)
+      foreach (pending[e][i]) if (!pending[e][i].optional) count++;
+    return count;
+  endfunction
+
+  function int outstanding_at(int egress);
+    int count;
+    count = 0;
+    foreach (pending[egress][i]) if (!pending[egress][i].optional) count++;
+    return count;
+  endfunction
+
+  // Report what never arrived
+  function void final_check();
+    int lost;
+    lost = 0;
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (pending[e][i]) begin
+        if (pending[e][i].optional) continue;
+        lost++;
+        fail($sformatf("lost: port %0d -> %0d: %s", pending[e][i].ingress, e,
+                       pending[e][i].tlp.describe()));
+      end
+      pending[e].delete();
+    end
+    if (lost == 0) pass();
+  endfunction
+endclass

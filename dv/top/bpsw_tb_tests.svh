@@ -1,0 +1,1441 @@
+// Top-level tests
+
+class bpsw_tests;
+  bpsw_env env;
+  int num_ports;
+  int ppl;
+  bit stop_load;
+
+  function new(bpsw_env env);
+    this.env = env;
+    num_ports = env.num_ports;
+    ppl = env.ports_per_leaf;
+  endfunction
+
+  function int leaf_of(int p);
+    return p / ppl;
+  endfunction
+
+  // Any port other than the given one, optionally on another leaf
+  function int other_port(int src, bit other_leaf = 0);
+    int dst;
+    do dst = $urandom_range(num_ports - 1);
+    while (dst == src || (other_leaf && leaf_of(dst) == leaf_of(src)));
+    return dst;
+  endfunction
+
+  task start(int reset_cycles = 20);
+    $display("[%0d] reset", env.cycle);
+    env.apply_reset(reset_cycles);
+    env.wait_cycles(10);
+  endtask
+
+  // Wait while a port has many TLPs queued
+  task throttle(int port, int depth);
+    longint start;
+    start = env.cycle;
+    while (env.rx[port].queued() > depth) begin
+      if (env.cycle - start > 50000)
+        env.give_up($sformatf("port %0d: queued TLPs not taken for 50000 cycles", port));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Wait while a port has many TLPs of one class queued
+  task throttle_class(int port, int cls, int depth);
+    longint start;
+    start = env.cycle;
+    while (env.rx[port].queued_class(cls) > depth) begin
+      if (env.cycle - start > 50000)
+        env.give_up($sformatf("port %0d: queued class %0d TLPs not taken for 50000 cycles", port,
+                              cls));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Random TLP from src, addressed to dst where it has one
+  function bpsw_tlp random_tlp(int src, int dst, bit allow_io = 1);
+    bpsw_tlp tlp;
+    tlp = new();
+    tlp.max_payload_dw = env.model.port[src].mps_bytes() / 4;
+    if (!tlp.randomize()) env.fail("randomize failed");
+    if (!allow_io && tlp.kind inside {TK_IORD, TK_IOWR}) begin
+      tlp.kind = TK_MRD;
+      tlp.fill();
+    end
+    tlp.req_id = env.requester(src);
+    tlp.tag = 8'($urandom);
+    case (tlp.kind)
+      TK_MRD, TK_MWR: tlp.addr = env.address_for(dst, tlp.addr64, 4 * tlp.length_dw());
+      TK_FETCHADD, TK_SWAP, TK_CAS: tlp.addr = env.address_for(dst, tlp.addr64, 64) & ~64'h3f;
+      TK_IORD, TK_IOWR: tlp.addr = {32'h0, 16'h1000, 16'($urandom) & 16'hfffc};
+      TK_MSG, TK_MSGD: begin
+        if (tlp.msg_route == MRT_BY_ID) tlp.msg_dw2 = {env.sec_bus_of(dst), 8'h00, 16'h0000};
+        if (dst == 0 && tlp.msg_route == MRT_BY_ID) tlp.msg_route = MRT_TO_RC;
+        if (src == 0 && tlp.msg_route == MRT_TO_RC) tlp.msg_route = MRT_LOCAL;
+
+        // Some INTx messages from downstream ports, which go to port 0
+        if (src != 0 && tlp.kind == TK_MSG && $urandom_range(3) == 0) begin
+          tlp.msg_route = MRT_LOCAL;
+          tlp.msg_code = 8'h20 + 8'($urandom_range(7));
+          tlp.msg_dw3 = 0;
+          tlp.tc = 0;
+          tlp.ro = 0;
+          tlp.ido = 0;
+        end
+      end
+      default: ;
+    endcase
+    if (tlp.cls() == CLS_NP) tlp.tag = env.take_tag(tlp.req_id);
+    return tlp;
+  endfunction
+
+  // One posted write of a given size
+  function bpsw_tlp write(int src, int dst, int dw, bit ro = 0, bit ido = 0, bit addr64 = 0);
+    bpsw_tlp tlp;
+    tlp = env.mem_request(TK_MWR, src, dst, dw, addr64);
+    tlp.ro = ro;
+    tlp.ido = ido;
+    return tlp;
+  endfunction
+
+  function bpsw_tlp read(int src, int dst, int dw, bit ido = 0);
+    bpsw_tlp tlp;
+    tlp = env.mem_request(TK_MRD, src, dst, dw);
+    tlp.ido = ido;
+    return tlp;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "top_smoke": smoke();
+      "top_bringup": bringup();
+      "top_random": random_traffic();
+      "top_reset_mid_traffic": reset_mid_traffic();
+      "top_link_down_mid_tlp": link_down_mid_tlp();
+      "top_ord_ro_burst": ord_ro_burst();
+      "top_ord_multi_cpl": ord_multi_cpl();
+      "top_np_credit_zero": np_credit_zero();
+      "top_ido_two_req": ido_two_req();
+      "top_seq_wrap": seq_wrap();
+      "top_bcast": bcast();
+      "top_cfg_cpl_starved": cfg_cpl_starved();
+      "top_fill_credits": fill_credits();
+      "top_nullify_credits": nullify_credits();
+      "top_cas128_first": cas128_first();
+      "top_link_cycle": link_cycle();
+      "top_perf_latency": perf_latency();
+      "top_perf_uniform": perf_load(0);
+      "top_perf_perm": perf_load(1);
+      "top_hdr_vectors": hdr_vectors();
+      "top_malformed": malformed();
+      "top_contain_reads_out": contain_reads_out();
+      "top_ur_msi_under_load": ur_msi_under_load();
+      "top_cfg_space": cfg_space();
+      "top_vc0_stall_vc1_flow": vc0_stall_vc1_flow();
+      "top_tc_vc_map": tc_vc_map();
+      "top_window_rewrite_reads": window_rewrite_reads();
+      "top_ord_local_read_after_write": read_after_held_writes(1, 0);
+      "top_ord_read_after_waiting_write": read_after_held_writes(0, 1);
+      "top_ord_ido_same_requester": ido_same_requester();
+      "top_ord_flow_hash_collision": flow_hash_collision();
+      "top_ord_rebind_pending_write": rebind_pending_write();
+      "top_poisoned": poisoned();
+      "top_contain_mid_tlp": contain_mid_tlp();
+      "top_reset_first_cycle": reset_first_cycle();
+      default: env.fail($sformatf("unknown test %s", name));
+    endcase
+    if (env.quiet()) env.check_credits_restored();
+    env.sb.final_check();
+  endtask
+
+  // One write and one read across leaves
+  task smoke();
+    int src;
+    int dst;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = ppl + 1;
+    $display("[%0d] write and read from port %0d to port %0d", env.cycle, src, dst);
+    env.send(src, write(src, dst, 16));
+    env.send(src, read(src, dst, 16));
+    env.drain(5000, "smoke");
+  endtask
+
+  // Every pair of leaves and within a leaf
+  task bringup();
+    int reps[$];
+    start();
+    env.enumerate();
+    for (int l = 0; l < 4; l++) begin
+      reps.push_back(l * ppl);
+      reps.push_back(l * ppl + ppl - 1);
+    end
+    foreach (reps[i]) begin
+      foreach (reps[j]) begin
+        int src;
+        int dst;
+        src = reps[i];
+        dst = reps[j];
+        if (src == dst) continue;
+        env.send(src, write(src, dst, 1 + $urandom_range(127), 0, 0, $urandom_range(1)));
+        env.send(src, read(src, dst, 1 + $urandom_range(255)));
+      end
+      $display("[%0d] traffic from port %0d queued", env.cycle, reps[i]);
+      throttle(reps[i], 16);
+    end
+    env.drain(40000, "bringup");
+  endtask
+
+  // Random mixed traffic with throttled partners
+  task random_traffic();
+    int count;
+    foreach (env.rx[p]) begin
+      env.rx[p].delay = 1 + $urandom_range(479);
+      env.rx[p].idle_percent = $urandom_range(30);
+      env.tx[p].return_delay = 10 + $urandom_range(200);
+      env.tx[p].init_hdr[0][0] = 4 + $urandom_range(28);
+      env.tx[p].init_data[0][0] = 32 + $urandom_range(480);
+    end
+    start();
+    env.enumerate(1, 1, 2, 1);
+    count = 200 * num_ports / 8;
+    for (int n = 0; n < count * 8; n++) begin
+      int src;
+      int dst;
+      src = $urandom_range(num_ports - 1);
+      dst = other_port(src);
+      env.send(src, random_tlp(src, dst));
+      if (n % 8 == 7) begin
+        throttle(src, 24);
+        env.wait_cycles(1);
+      end
+      if (n % 512 == 511) $display("[%0d] %0d random TLPs queued", env.cycle, n + 1);
+
+      // Mix in configuration reads and broadcasts from port 0
+      if (n % 193 == 0) begin
+        bpsw_tlp tlp;
+        tlp = new();
+        tlp.kind = TK_CFGRD1;
+        tlp.len_dw = 1;
+        tlp.fill();
+        tlp.req_id = 16'h0000;
+        tlp.tag = env.take_tag(16'h0000);
+        tlp.tgt_id = env.function_id(1 + $urandom_range(num_ports - 2));
+        tlp.reg_num = 10'($urandom_range('h18c / 4));
+        env.send(0, tlp);
+        tlp = new();
+        tlp.kind = TK_MSGD;
+        tlp.len_dw = 11'(1 + $urandom_range(15));
+        tlp.fill();
+        tlp.msg_route = MRT_BCAST;
+        tlp.tc = 3'($urandom_range(7));
+        env.send(0, tlp);
+      end
+      if (n % 997 == 0) begin
+        int port;
+        port = $urandom_range(num_ports - 1);
+        env.tx[port].set_mode(0, $urandom_range(2), PC_HOLD);
+        fork
+          begin
+            env.wait_cycles(300 + $urandom_range(1500));
+            env.tx[port].set_all(PC_FINITE);
+          end
+        join_none
+      end
+    end
+    env.drain(100000, "random");
+    $display("[%0d] delivered %0d, passes examined %0d", env.cycle, env.sb.delivered,
+             env.sb.ordering_checks);
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it ends
+  task reset_mid_traffic();
+    bpsw_tlp probe;
+    bit [23:0] key;
+    start();
+    env.enumerate();
+    for (int n = 0; n < 40 * num_ports; n++) begin
+      int src;
+      src = $urandom_range(1, num_ports - 1);
+      env.send(src, write(src, other_port(src), 1 + $urandom_range(127)));
+    end
+    env.wait_cycles(300);
+    $display("[%0d] reset asserted with %0d TLPs outstanding", env.cycle, env.sb.outstanding());
+    env.rst_n = 0;
+    foreach (env.rx[p]) begin
+      env.rx[p].flush();
+      void'(env.rx[p].abort());
+      env.rx[p].delay = 1;
+    end
+    for (int p = 0; p < num_ports; p++) begin
+      env.tx[p].restart();
+      env.completer[p].jobs = {};
+      env.sb.relax_port(p);
+    end
+
+    // Beats presented during reset must be discarded
+    env.drive_in_reset = 1;
+    for (int n = 0; n < 4; n++) env.send(1, write(1, 2, 16));
+    env.wait_cycles(30);
+    env.drive_in_reset = 0;
+    foreach (env.rx[p]) begin
+      env.rx[p].flush();
+      void'(env.rx[p].abort());
+      env.rx[p].restart_counters();
+    end
+    env.model.reset();
+    env.busy_tag.delete();
+
+    // Queue a configuration read so it is the first beat after reset
+    probe = new();
+    probe.kind = TK_CFGRD0;
+    probe.len_dw = 1;
+    probe.fill();
+    probe.req_id = 16'h0000;
+    probe.tag = env.take_tag(16'h0000);
+    probe.tgt_id = 16'h0000;
+    probe.reg_num = 0;
+    env.send(0, probe);
+    key = {probe.req_id, probe.tag};
+    env.rst_n = 1;
+    env.wait_cycles(2);
+    $display("[%0d] reset released, probe entered at cycle %0d", env.cycle, probe.in_cycle);
+    env.drain(4000, "first access after reset");
+    env.check(env.host_status.exists(key) && env.host_status[key] == CPL_SC,
+              "configuration read in the first cycle after reset was not completed");
+    env.enumerate();
+    for (int n = 0; n < 20 * num_ports; n++) begin
+      int src;
+      src = $urandom_range(num_ports - 1);
+      env.send(src, write(src, other_port(src), 1 + $urandom_range(63)));
+      if (n % 4 == 0) env.send(src, read(src, other_port(src), 1 + $urandom_range(63)));
+    end
+    env.drain(40000, "traffic after reset");
+  endtask
+
+  // Link down in the middle of a cut-through write
+  task link_down_mid_tlp();
+    int src;
+    int dst;
+    int credit_before;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = 2 * ppl + 1;
+    for (int round = 0; round < 4; round++) begin
+      bpsw_tlp big;
+      big = write(src, dst, 128, 0, 0, 1);
+      env.send(src, big);
+      while (env.rx[src].current != big) env.wait_cycles(1);
+      env.wait_cycles(3 + round);
+      $display("[%0d] round %0d: link of port %0d down in mid-TLP", env.cycle, round, src);
+      env.set_link(src, 0);
+      env.wait_cycles(50);
+
+      // Keep traffic on the same path while the link is down
+      for (int n = 0; n < 20; n++) env.send(ppl, write(ppl, dst, 128, 0, 0, 1));
+      env.drain(20000, "traffic beside the downed port");
+      env.set_link(src, 1);
+      env.wait_cycles(20);
+
+      // Credits must be whole again: send well over one advertisement
+      for (int n = 0; n < 120; n++) env.send(src, write(src, other_port(src, 1), 128, 0, 0, 1));
+      env.drain(40000, "traffic after link-up");
+    end
+    env.check(env.tx[dst].nullified <= 4, "more nullified TLPs than aborted ones");
+    $display("[%0d] nullified at port %0d: %0d", env.cycle, dst, env.tx[dst].nullified);
+  endtask
+
+  // Non-RO write and a read after a burst of sprayed RO writes
+  task ord_ro_burst();
+    start();
+    env.enumerate(1, 0);
+    for (int round = 0; round < 40; round++) begin
+      int src;
+      int dst;
+      src = $urandom_range(num_ports - 1);
+      dst = other_port(src, 1);
+
+      // Congest planes with traffic from the rest of the leaf
+      for (int k = 0; k < ppl; k++) begin
+        int other;
+        other = leaf_of(src) * ppl + k;
+        if (other == src) continue;
+        for (int n = 0; n < 6; n++) env.send(other, write(other, other_port(other, 1), 128));
+      end
+      for (int n = 0; n < 24; n++) env.send(src, write(src, dst, 1 + $urandom_range(127), 1));
+      env.send(src, write(src, dst, 1 + $urandom_range(15)));
+      env.send(src, read(src, dst, 1 + $urandom_range(15)));
+      env.send(src, write(src, dst, 4, 1));
+      env.send(src, write(src, dst, 4));
+      if (round % 8 == 7) $display("[%0d] round %0d queued", env.cycle, round + 1);
+      throttle(src, 8);
+    end
+    env.drain(60000, "RO bursts");
+    $display("[%0d] passes examined %0d", env.cycle, env.sb.ordering_checks);
+  endtask
+
+  // One read answered by many completions, interleaved with other tags
+  task ord_multi_cpl();
+    start();
+    env.enumerate();
+    foreach (env.completer[p]) begin
+      env.completer[p].max_chunk = 64;
+      env.completer[p].queue_limit = 16;
+    end
+    for (int round = 0; round < 12; round++) begin
+      int dst;
+      dst = other_port(0);
+      for (int n = 0; n < 6; n++) begin
+        bpsw_tlp rd;
+        rd = read(0, dst, n == 0 ? 1024 : 8 + $urandom_range(120));
+        env.send(0, rd);
+        env.send(0, write(0, dst, 1 + $urandom_range(31)));
+      end
+      for (int n = 0; n < 4; n++) begin
+        int src;
+        src = other_port(0);
+        env.send(src, read(src, 0, 64 + $urandom_range(192)));
+      end
+      throttle(0, 8);
+    end
+    env.drain(80000, "multi-completion reads");
+  endtask
+
+  // Egress NP credits held at zero for thousands of cycles
+  task np_credit_zero();
+    int src;
+    int dst;
+    int reads;
+    src = 1;
+    dst = ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_NP] = 0;
+    start();
+    env.enumerate();
+    env.sb.posted_bound = 2000;
+    $display("[%0d] NP header credits of port %0d held at zero", env.cycle, dst);
+
+    // Reads that stall on the egress, then posted traffic behind them
+    reads = 0;
+    for (int n = 0; n < 16; n++) begin
+      int other;
+      env.send(src, read(src, dst, 1 + $urandom_range(15)));
+      other = other_port(dst);
+      env.send(other, read(other, dst, 4));
+      reads += 2;
+    end
+    for (int n = 0; n < 600; n++) begin
+      int other;
+      env.send(src, write(src, dst, 1 + $urandom_range(63)));
+      env.send(src, write(src, other_port(src), 1 + $urandom_range(63)));
+      other = other_port(src);
+      env.send(other, write(other, dst, 16));
+      throttle_class(src, CLS_P, 8);
+      if (n % 100 == 99) $display("[%0d] %0d rounds queued", env.cycle, n + 1);
+    end
+    env.wait_cycles(4000);
+    env.check(env.tx[dst].tlps_cls[CLS_NP] == 0, "NP TLPs left a port with no NP header credits");
+    env.check(env.sb.outstanding_at(dst) <= reads, $sformatf(
+              "port %0d: %0d TLPs outstanding while only %0d reads should wait for NP credits",
+              dst, env.sb.outstanding_at(dst), reads));
+    $display("[%0d] releasing NP credits of port %0d", env.cycle, dst);
+    env.tx[dst].grant(0, CLS_NP, 32, 0);
+    env.drain(60000, "NP credit release");
+  endtask
+
+  // IDO writes from two requesters over one port pair
+  task ido_two_req();
+    int src;
+    int dst;
+    bit [15:0] requester[2];
+    start();
+    env.enumerate(0, 1);
+    src = 1;
+    dst = 2 * ppl + 1;
+    requester[0] = {env.sec_bus_of(src), 8'h00};
+    requester[1] = {env.sec_bus_of(src) + 8'd1, 8'h08};
+    for (int n = 0; n < 600; n++) begin
+      bpsw_tlp tlp;
+      int who;
+      who = $urandom_range(1);
+      tlp = write(src, dst, 1 + $urandom_range(127), 0, $urandom_range(3) != 0);
+      tlp.req_id = requester[who];
+      env.send(src, tlp);
+      if (n % 50 == 0) begin
+        bpsw_tlp rd;
+        rd = read(src, dst, 4, 1);
+        env.send(src, rd);
+      end
+      if (n % 4 == 0) begin
+        int other;
+        other = leaf_of(src) * ppl + (src + 1) % ppl;
+        env.send(other, write(other, other_port(other, 1), 128));
+      end
+      throttle(src, 12);
+    end
+    env.drain(60000, "IDO writes");
+    $display("[%0d] passes examined %0d", env.cycle, env.sb.ordering_checks);
+  endtask
+
+  // P credits of one egress held while many TLPs pass to other ports
+  task seq_wrap();
+    int src;
+    int dst;
+    src = 1;
+    dst = 3 * ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_P] = 0;
+    start();
+    env.enumerate();
+    env.send(src, write(src, dst, 8));
+    for (int n = 0; n < 300; n++) begin
+      int other;
+      do other = other_port(src); while (other == dst);
+      if (n % 3 == 0) env.send(src, read(src, other, 4));
+      else env.send(src, write(src, other, 1 + $urandom_range(31)));
+      throttle(src, 12);
+    end
+    env.send(src, read(src, dst, 4));
+    env.send(src, write(src, dst, 4));
+    env.wait_cycles(3000);
+    env.check(env.sb.outstanding_at(dst) == 3, $sformatf(
+              "port %0d: %0d TLPs outstanding while its P credits are held (expected the write, the read behind it and the last write)",
+              dst, env.sb.outstanding_at(dst)));
+    $display("[%0d] releasing P credits of port %0d", env.cycle, dst);
+    env.tx[dst].grant(0, CLS_P, 32, 0);
+    env.drain(40000, "held write and read");
+  endtask
+
+  // Broadcast from port 0 followed at once by writes from port 0
+  task bcast();
+    start();
+    env.enumerate();
+    for (int round = 0; round < 24; round++) begin
+      bpsw_tlp msg;
+      msg = new();
+      msg.kind = round % 2 ? TK_MSGD : TK_MSG;
+      msg.len_dw = round % 2 ? 11'(1 + $urandom_range(31)) : 0;
+      msg.fill();
+      msg.msg_route = MRT_BCAST;
+      msg.req_id = 16'h0000;
+      env.send(0, msg);
+      for (int n = 0; n < 8; n++) env.send(0, write(0, other_port(0), 1 + $urandom_range(63)));
+      throttle(0, 4);
+    end
+    env.drain(60000, "broadcasts");
+  endtask
+
+  // Configuration reads while the Cpl credits of port 0 are all outstanding
+  task cfg_cpl_starved();
+    bit [31:0] data;
+    env.tx[0].init_hdr[0][CLS_CPL] = 8;
+    start();
+    env.enumerate();
+    env.tx[0].set_mode(0, CLS_CPL, PC_HOLD);
+    for (int n = 0; n < 48; n++) begin
+      int dst;
+      dst = other_port(0);
+      env.send(0, read(0, dst, 4));
+    end
+    env.wait_cycles(1500);
+    $display("[%0d] port 0 Cpl credits available: %0d headers", env.cycle,
+             env.tx[0].available_hdr(0, CLS_CPL));
+    for (int n = 0; n < 8; n++) begin
+      bpsw_tlp cfg;
+      cfg = new();
+      cfg.kind = TK_CFGRD1;
+      cfg.len_dw = 1;
+      cfg.fill();
+      cfg.req_id = 16'h0000;
+      cfg.tag = env.take_tag(16'h0000);
+      cfg.tgt_id = env.function_id(1 + n % (num_ports - 1));
+      cfg.reg_num = 10'(CFG_BUS / 4);
+      env.send(0, cfg);
+
+      // An unroutable read as well, answered with UR
+      env.send(0, env.mem_request(TK_MRD, 0, 0, 1));
+    end
+    env.wait_cycles(1500);
+    $display("[%0d] releasing Cpl credits of port 0", env.cycle);
+    env.tx[0].set_mode(0, CLS_CPL, PC_FINITE);
+    env.drain(40000, "starved completions");
+  endtask
+
+  // Fill every class's advertised credits on all ports of a leaf
+  task fill_credits();
+    int leaf;
+    start();
+    env.enumerate();
+    leaf = 1;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_HOLD);
+    foreach (env.completer[p]) env.completer[p].silent = 1;
+    for (int k = 0; k < ppl; k++) begin
+      int src;
+      src = leaf * ppl + k;
+      env.rx[src].delay = 1;
+      for (int n = 0; n < 80; n++) begin
+        int dst;
+        bpsw_tlp cpl;
+        dst = other_port(src, 1);
+        env.send(src, write(src, dst, 64, 0, 0, 1));
+        env.send(src, read(src, dst, 16));
+        cpl = new();
+        cpl.kind = TK_CPLD;
+        cpl.len_dw = 16;
+        cpl.fill();
+        cpl.cpl_id = {env.sec_bus_of(src), 8'h00};
+        cpl.req_id = env.requester(dst);
+        cpl.tag = 8'($urandom);
+        cpl.byte_count = 64;
+        env.send(src, cpl);
+      end
+    end
+    env.wait_cycles(2000);
+    for (int k = 0; k < ppl; k++) begin
+      int src;
+      src = leaf * ppl + k;
+      $display("[%0d] port %0d sent %0d TLPs before its credits ran out", env.cycle, src,
+               env.rx[src].sent);
+    end
+    foreach (env.tx[p]) env.tx[p].set_all(PC_FINITE);
+    foreach (env.completer[p]) env.completer[p].silent = 0;
+    env.drain(80000, "filled credits");
+  endtask
+
+  // Nullified TLPs to one egress must not leak its posted credits
+  task nullify_credits();
+    int src;
+    int dst;
+    src = 1;
+    dst = ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_P] = 8;
+    env.tx[dst].init_data[0][CLS_P] = 160;
+    start();
+    env.enumerate();
+    for (int n = 0; n < 200; n++) begin
+      bpsw_tlp bad;
+      bad = write(src, dst, 128, 0, 0, 1);
+      bad.body_dw = 96 + $urandom_range(31);
+      env.send(src, bad);
+      if (n % 4 == 0) env.send(src, write(src, dst, 4));
+      throttle(src, 6);
+    end
+    env.drain(60000, "nullified writes");
+    $display("[%0d] port %0d: %0d nullified, %0d delivered", env.cycle, dst,
+             env.tx[dst].nullified, env.tx[dst].tlps);
+    for (int n = 0; n < 100; n++) env.send(src, write(src, dst, 128, 0, 0, 1));
+    env.drain(60000, "writes after the nullified ones");
+  endtask
+
+  // A 128-bit CAS as the first NP after link-up
+  task cas128_first();
+    int src;
+    int dst;
+    start();
+    env.enumerate();
+    src = 2;
+    dst = ppl + 2;
+    env.set_link(src, 0);
+    env.wait_cycles(200);
+    env.set_link(src, 1);
+    env.wait_cycles(5);
+    begin
+      bpsw_tlp cas;
+      cas = env.mem_request(TK_CAS, src, dst, 8);
+      cas.addr = cas.addr & ~64'h3f;
+      env.send(src, cas);
+    end
+    env.drain(5000, "CAS after link-up");
+    for (int n = 0; n < 30; n++) begin
+      bpsw_tlp cas;
+      cas = env.mem_request(TK_CAS, src, other_port(src), 8);
+      cas.addr = cas.addr & ~64'h3f;
+      env.send(src, cas);
+    end
+    env.drain(20000, "CAS stream");
+  endtask
+
+  // Link down and up with stored traffic
+  task link_cycle();
+    int dst;
+    start();
+    env.enumerate();
+    dst = ppl + 1;
+    for (int round = 0; round < 3; round++) begin
+      env.tx[dst].set_all(PC_HOLD);
+      for (int n = 0; n < 40; n++) begin
+        int src;
+        src = other_port(dst);
+        env.send(src, write(src, dst, 1 + $urandom_range(63)));
+        if (n % 4 == 0) env.send(src, read(src, dst, 4));
+      end
+      env.wait_cycles(1000);
+      $display("[%0d] round %0d: link of port %0d down with stored traffic", env.cycle, round, dst);
+      env.set_link(dst, 0);
+      env.wait_cycles(500);
+      env.tx[dst].set_all(PC_FINITE);
+      env.set_link(dst, 1);
+      env.wait_cycles(50);
+      env.drain(20000, "stored traffic after link-up");
+      for (int n = 0; n < 100; n++) begin
+        int src;
+        src = other_port(dst);
+        env.send(src, write(src, dst, 1 + $urandom_range(127)));
+        env.send(dst, write(dst, src, 1 + $urandom_range(127)));
+        if (n % 8 == 0) env.send(dst, read(dst, src, 8));
+      end
+      env.drain(40000, "traffic through the restarted link");
+    end
+  endtask
+
+  // Zero-load latency across leaves
+  task perf_latency();
+    longint worst;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate();
+    worst = 0;
+    for (int n = 0; n < 8; n++) begin
+      bpsw_tlp tlp;
+      int src;
+      int dst;
+      src = (n % 4) * ppl + 1;
+      dst = ((n % 4 + 1 + n / 4) % 4) * ppl + 1;
+      env.drain(2000, "idle before probe");
+      env.wait_cycles(200);
+      tlp = write(src, dst, n % 2 ? 64 : 1);
+      env.probe_latency = -1;
+      env.probe_serial = env.sb.serial_next;
+      env.send(src, tlp);
+      env.drain(2000, "probe");
+      $display("[%0d] port %0d -> %0d: %0d cycles", env.cycle, src, dst, env.probe_latency);
+      if (env.probe_latency < 0) env.fail("latency probe was not delivered");
+      if (env.probe_latency > worst) worst = env.probe_latency;
+    end
+    $display("zero-load latency across leaves: %0d cycles (target at most 36)", worst);
+    env.check(worst <= 36 && worst > 0, $sformatf("latency %0d cycles misses the target of 36",
+                                                  worst));
+  endtask
+
+  // Egress utilization with 256-byte posted writes
+  task perf_load(bit permutation);
+    longint bytes_before[];
+    longint window;
+    longint warm;
+    real measured;
+    real target;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate();
+    foreach (env.rx[p]) begin
+      env.rx[p].delay = 480;
+      env.rx[p].pace = 1;
+    end
+    target = permutation ? 0.85 : 0.92;
+    warm = 4000;
+    window = 20000;
+    bytes_before = new[num_ports];
+    stop_load = 0;
+    fork
+      begin
+        while (!stop_load) begin
+          for (int p = 0; p < num_ports; p++) begin
+            while (env.rx[p].queued() < 6) begin
+              int dst;
+              dst = permutation ? (p + ppl) % num_ports : other_port(p);
+              env.send(p, write(p, dst, 64, 0, 0, 1));
+            end
+          end
+          env.wait_cycles(4);
+        end
+      end
+    join_none
+    env.wait_cycles(int'(warm));
+    foreach (env.tx[p]) bytes_before[p] = env.tx[p].bytes;
+    $display("[%0d] warm-up done, measuring over %0d cycles", env.cycle, window);
+    for (int k = 0; k < 10; k++) env.wait_cycles(int'(window / 10));
+    measured = env.utilization(bytes_before, window);
+    stop_load = 1;
+    $display("%s egress utilization: %0.1f%% (target at least %0.0f%%)",
+             permutation ? "permutation" : "uniform random", 100.0 * measured, 100.0 * target);
+    env.check(measured >= target, "utilization misses the target");
+    foreach (env.rx[p]) env.rx[p].flush();
+    env.drain(40000, "load drain");
+  endtask
+
+  // Writes held at a port with no P credits, then a read and passing writes behind them
+  task read_after_held_writes(bit local_dst, bit with_passers);
+    int src;
+    int dst;
+    src = 1;
+    dst = local_dst ? (src / ppl) * ppl + (src % ppl + 1) % ppl : 2 * ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_P] = 0;
+    env.tx[dst].set_mode(0, CLS_P, PC_HOLD);
+    start();
+    env.enumerate(1, 1);
+    for (int round = 0; round < 6; round++) begin
+      bpsw_tlp held[$];
+      int data;
+      $display("[%0d] round %0d: writes from port %0d held at port %0d", env.cycle, round, src, dst);
+      for (int n = 0; n < 12; n++) held.push_back(write(src, dst, 64, 0, 0, 1));
+      foreach (held[i]) env.send(src, held[i]);
+      env.wait_cycles(400);
+      env.send(src, read(src, dst, 4));
+      if (with_passers) begin
+        bpsw_tlp tlp;
+        tlp = write(src, dst, 8, 0, 1);
+        tlp.req_id = tlp.req_id ^ 16'h0008;
+        held.push_back(tlp);
+        env.send(src, tlp);
+        for (int n = 0; n < 4; n++) begin
+          tlp = write(src, dst, 8, 1);
+          held.push_back(tlp);
+          env.send(src, tlp);
+        end
+      end
+      env.wait_cycles(1500);
+      env.check(env.sb.outstanding_at(dst) == held.size() + 1, $sformatf(
+                "port %0d: %0d TLPs outstanding while its P credits are zero, expected %0d", dst,
+                env.sb.outstanding_at(dst), held.size() + 1));
+
+      // Grant exactly what the held writes need, so the next round starts at zero again
+      data = 0;
+      foreach (held[i]) data += held[i].data_credits();
+      env.tx[dst].grant(0, CLS_P, held.size(), data);
+      env.drain(20000, "held writes and the read behind them");
+    end
+  endtask
+
+  // A write then an IDO write of the same requester while planes are busy
+  task ido_same_requester();
+    int src;
+    int dst;
+    start();
+    env.enumerate(1, 1);
+    src = 1;
+    dst = 3 * ppl + 1;
+    for (int round = 0; round < 60; round++) begin
+      bpsw_tlp first;
+      bpsw_tlp second;
+      for (int k = 0; k < ppl; k++) begin
+        int other;
+        other = leaf_of(src) * ppl + k;
+        if (other == src) continue;
+        for (int n = 0; n < 3; n++) env.send(other, write(other, other_port(other, 1), 128));
+      end
+      first = write(src, dst, 1 + $urandom_range(127));
+      second = write(src, dst, 1 + $urandom_range(7), 0, 1);
+      second.req_id = first.req_id;
+      env.send(src, first);
+      env.send(src, second);
+      if (round % 3 == 0) env.send(src, write(src, dst, 4, 1, 0));
+      throttle(src, 4);
+    end
+    env.drain(40000, "IDO writes of one requester");
+  endtask
+
+  // Completions of two ports that share a flow table entry
+  task flow_hash_collision();
+    int dst;
+    int src_a;
+    int src_b;
+    start();
+    env.enumerate();
+    foreach (env.completer[p]) begin
+      env.completer[p].max_chunk = 64;
+      env.completer[p].latency_min = 2;
+      env.completer[p].latency_max = 6;
+    end
+    dst = 2 * ppl + 1;
+    src_a = 1;
+    src_b = ppl > 2 ? 2 : 0;
+    for (int round = 0; round < 40; round++) begin
+      bpsw_tlp read_a;
+      bpsw_tlp read_b;
+      bit [6:0] hash_a;
+      read_a = read(dst, src_a, 64);
+      hash_a = flow_hash(PORT_W'(src_a), PORT_W'(dst), 1'b0, read_a.req_id, read_a.tag);
+      read_b = read(dst, src_b, 64);
+      env.busy_tag.delete({read_b.req_id, read_b.tag});
+
+      // Pick a tag whose completion flow shares the entry of the first read
+      for (int t = 0; t < 256; t++) begin
+        if (env.tag_busy(read_b.req_id, 8'(t))) continue;
+        if (flow_hash(PORT_W'(src_b), PORT_W'(dst), 1'b0, read_b.req_id, 8'(t)) == hash_a) begin
+          read_b.tag = 8'(t);
+          break;
+        end
+      end
+      env.busy_tag[{read_b.req_id, read_b.tag}] = 1;
+      env.send(dst, read_a);
+      env.send(dst, read_b);
+      throttle(dst, 2);
+    end
+    env.drain(40000, "colliding completion flows");
+  endtask
+
+  // Two plain writes of an idle stream a few cycles apart under changing load
+  task rebind_pending_write();
+    int src;
+    int dst;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = 2 * ppl + 1;
+    for (int round = 0; round < 80; round++) begin
+      if (round % 2 == 0) begin
+        for (int k = 0; k < ppl; k++) begin
+          int other;
+          other = leaf_of(src) * ppl + k;
+          if (other == src) continue;
+          for (int n = 0; n < 2; n++) env.send(other, write(other, other_port(other, 1), 128));
+        end
+      end
+      env.send(src, write(src, dst, 1 + $urandom_range(63)));
+      env.wait_cycles($urandom_range(1, 8));
+      env.send(src, write(src, dst, 1 + $urandom_range(63)));
+      env.drain(20000, "write pair");
+    end
+  endtask
+
+  // VC1 keeps flowing while VC0 posted credits of the egress are zero
+  task vc0_stall_vc1_flow();
+    int src;
+    int dst;
+    int held;
+    src = 1;
+    dst = 2 * ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_P] = 0;
+    start();
+    env.enumerate(1, 1, 2, 1);
+    held = 0;
+
+    // Few enough VC0 writes that the ingress credits of VC0 never run out
+    for (int n = 0; n < 16; n++) begin
+      bpsw_tlp tlp;
+      tlp = write(src, dst, 1 + $urandom_range(15));
+      tlp.tc = 3'($urandom_range(3));
+      env.send(src, tlp);
+      held++;
+    end
+    for (int n = 0; n < 200; n++) begin
+      bpsw_tlp tlp;
+      tlp = write(src, dst, 1 + $urandom_range(63));
+      tlp.tc = 3'(4 + $urandom_range(3));
+      env.send(src, tlp);
+      while (env.rx[src].queue[1][CLS_P].size() > 8) env.wait_cycles(1);
+    end
+    env.wait_cycles(3000);
+    env.check(env.sb.outstanding_at(dst) == held, $sformatf(
+              "port %0d: %0d TLPs outstanding with VC0 posted credits at zero, expected the %0d VC0 writes",
+              dst, env.sb.outstanding_at(dst), held));
+    env.tx[dst].grant(0, CLS_P, 128, 0);
+    env.drain(40000, "VC0 writes after the release");
+  endtask
+
+  // Traffic of every TC before and after the TC/VC map changes
+  task tc_vc_map();
+    start();
+    env.enumerate(1, 1, 2, 1);
+    for (int phase = 0; phase < 3; phase++) begin
+      $display("[%0d] phase %0d: VC1 map %02h", env.cycle, phase,
+               env.model.port[1].vc1_map() << 1);
+      for (int n = 0; n < 30 * num_ports / 8; n++) begin
+        int src;
+        int dst;
+        bpsw_tlp tlp;
+        src = $urandom_range(num_ports - 1);
+        dst = other_port(src);
+        tlp = write(src, dst, 1 + $urandom_range(31));
+        tlp.tc = 3'(n % 8);
+        env.send(src, tlp);
+        tlp = read(src, dst, 1 + $urandom_range(31));
+        tlp.tc = 3'(n % 8);
+        env.send(src, tlp);
+      end
+      env.drain(40000, "traffic on both VCs");
+      env.check_credits_restored();
+
+      // Change the map only while nothing is in flight, keeping VC1 enabled
+      for (int p = 0; p < num_ports; p++)
+        env.cfg_write(p, CFG_VC1_CTRL, phase == 0 ? 32'h8000_000a : 32'h8000_00fe);
+    end
+  endtask
+
+  // Reads outstanding while the window they came through is rewritten
+  task window_rewrite_reads();
+    int dst;
+    bpsw_tlp reads[$];
+    start();
+    env.enumerate();
+    dst = 2 * ppl + 1;
+    env.completer[dst].latency_min = 1500;
+    env.completer[dst].latency_max = 2500;
+    for (int n = 0; n < 8; n++) env.send(0, read(0, dst, 16));
+    for (int n = 0; n < 8; n++) begin
+      int src;
+      src = other_port(dst);
+      env.send(src, read(src, dst, 16));
+    end
+    env.wait_cycles(600);
+
+    // Move the window of the port by 16 MiB while its reads are outstanding
+    $display("[%0d] moving the 32-bit window of port %0d", env.cycle, dst);
+    env.cfg_write(dst, CFG_MEM, {12'(env.mem32_base(dst) >> 20) + 12'h1f, 4'h0,
+                                 12'(env.mem32_base(dst) >> 20) + 12'h10, 4'h0});
+    env.completer[dst].latency_min = 8;
+    env.completer[dst].latency_max = 60;
+    for (int n = 0; n < 4; n++) begin
+      bpsw_tlp tlp;
+      tlp = read(0, dst, 4);
+      env.send(0, tlp);
+      tlp = read(0, dst, 4);
+      tlp.addr = tlp.addr + 64'h0100_0000;
+      env.send(0, tlp);
+    end
+    env.drain(20000, "reads across the window change");
+  endtask
+
+  // Read every register of some functions and write the ones that do not route
+  task cfg_space();
+    int ports[$];
+    bit [31:0] data;
+    start();
+    $display("[%0d] reset values", env.cycle);
+    ports = '{0, 1, num_ports - 1};
+    foreach (ports[i])
+      for (int offset = 0; offset < 'h190; offset += 4) begin
+        if (ports[i] != 0 && env.model.port[0].sec_bus() == 0) begin
+          env.cfg_write(0, CFG_BUS, {8'h0, 8'hff, 8'h01, 8'h00});
+        end
+        env.cfg_read(ports[i], offset, data);
+      end
+    env.enumerate();
+    $display("[%0d] writes and reads after enumeration", env.cycle);
+    foreach (ports[i]) begin
+      int p;
+      p = ports[i];
+      env.cfg_write(p, 'h0c, 32'hffff_ffff);
+      env.cfg_write(p, 'h3c, 32'hffff_ffff);
+      env.cfg_write(p, 'h04, 32'hffff_fff9, 4'hf);
+      env.cfg_write(p, CFG_DEVCTL, 32'h0000_00e0, 4'h1);
+      env.cfg_write(p, CFG_LINKSTA, 32'hffff_ffff);
+      env.cfg_write(p, CFG_VSEC_WEIGHT, 32'hffff_ffff);
+      env.cfg_write(p, 'h154, 32'h0000_007f);
+      env.cfg_write(p, 'h178, 32'hffff_ffff);
+      env.cfg_write(p, 'h17c, 32'hffff_ffff);
+      env.cfg_write(p, 'h180, 32'h1234_5678, 4'h5);
+      env.cfg_write(p, 'h184, 32'h9abc_def0, 4'h0);
+      env.cfg_write(p, 'h00, 32'h0);
+      for (int offset = 0; offset < 'h190; offset += 4) env.cfg_read(p, offset, data);
+    end
+    env.drain(4000, "configuration space");
+  endtask
+
+  // Containment while the port has reads outstanding in both directions
+  task contain_reads_out();
+    int port;
+    bit [31:0] data;
+    start();
+    env.enumerate();
+    port = 2 * ppl + 1;
+    env.completer[0].latency_min = 800;
+    env.completer[0].latency_max = 1200;
+    env.completer[port].latency_min = 800;
+    env.completer[port].latency_max = 1200;
+    for (int n = 0; n < 6; n++) begin
+      env.send(port, read(port, 0, 16));
+      env.send(0, read(0, port, 16));
+    end
+    env.wait_cycles(400);
+    $display("[%0d] containing port %0d with reads outstanding", env.cycle, port);
+    env.optional_ingress[port] = 1;
+    env.block_port(port);
+    env.cfg_write(port, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
+    env.block_port(port);
+    env.optional_ingress[port] = 0;
+    env.completer[port].silent = 1;
+    env.wait_cycles(2500);
+    env.completer[port].jobs = {};
+    env.rx[port].flush();
+    env.drain(20000, "completions around the containment");
+
+    // Release and run reads both ways again
+    env.cfg_write(port, CFG_VSEC_STATUS, 32'h7f);
+    env.cfg_write(port, CFG_VSEC_CONTAINED, 32'h1);
+    env.cfg_read(port, CFG_VSEC_CONTAINED, data);
+    env.check(!data[0], "Contained still reads 1 after the release");
+    env.completer[0].latency_max = 60;
+    env.completer[port].latency_max = 60;
+    env.completer[port].silent = 0;
+    env.wait_cycles(50);
+    for (int n = 0; n < 10; n++) begin
+      env.send(port, read(port, 0, 16));
+      env.send(0, read(0, port, 16));
+    end
+    env.drain(20000, "reads after the release");
+  endtask
+
+  // Expected MSI write of the switch
+  function void expect_msi(bit [63:0] address, bit [31:0] data);
+    bpsw_tlp msi;
+    msi = new();
+    msi.kind = TK_MWR;
+    msi.addr64 = address[63:32] != 0;
+    msi.addr = address;
+    msi.len_dw = 1;
+    msi.req_id = env.model.port_id(0);
+    msi.tag = 0;
+    msi.first_be = 4'hf;
+    msi.last_be = 4'h0;
+    msi.payload = new[4];
+    for (int b = 0; b < 4; b++) msi.payload[b] = data[8*b+:8];
+    msi.from_switch = 1;
+    void'(env.sb.expect_at(msi, 0, -1, 0));
+  endfunction
+
+  // UR completions and MSI writes while other traffic runs
+  task ur_msi_under_load();
+    bit [63:0] address;
+    bit [31:0] value;
+    bit [31:0] data;
+    start();
+    env.enumerate();
+    address = 64'h0000_0000_fee0_0000;
+    value = 32'h0000_4321;
+    env.cfg_write(0, 'h17c, address[31:0]);
+    env.cfg_write(0, 'h180, address[63:32]);
+    env.cfg_write(0, 'h184, value);
+    env.cfg_write(0, 'h178, 32'h1);
+    stop_load = 0;
+    fork
+      begin
+        while (!stop_load) begin
+          int src;
+          src = $urandom_range(1, num_ports - 1);
+          env.send(src, write(src, other_port(src), 1 + $urandom_range(63)));
+          env.send(src, read(src, other_port(src), 1 + $urandom_range(15)));
+          env.wait_cycles(4);
+        end
+      end
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      int port;
+      bpsw_tlp bad;
+      port = 1 + round % (num_ports - 1);
+
+      // A read of its own window is unsupported at the port and raises the interrupt
+      bad = env.mem_request(TK_MRD, port, port, 4);
+      expect_msi(address, value);
+      env.send(port, bad);
+      env.wait_cycles(1500);
+      env.cfg_read(0, 'h188, data);
+      env.check(data == (32'h1 << port), $sformatf(
+                "round %0d: Interrupt Status %08h, expected only port %0d", round, data, port));
+      env.cfg_write(port, CFG_VSEC_STATUS, 32'h7f);
+      env.cfg_write(port, 'h160, 32'h1);
+      env.cfg_read(0, 'h188, data);
+      env.check(data == 0, $sformatf("round %0d: Interrupt Status %08h after clearing", round,
+                                     data));
+    end
+    stop_load = 1;
+    env.drain(40000, "UR and MSI under load");
+  endtask
+
+  // Read the error status, log and counters of a port and clear them
+  task error_state(int p, output bit [31:0] status, output bit [31:0] log[5],
+                   output bit [31:0] counts);
+    env.cfg_read(p, CFG_VSEC_STATUS, status);
+    env.cfg_read(p, 'h160, log[0]);
+    for (int i = 1; i < 5; i++) env.cfg_read(p, 'h160 + 4 * i, log[i]);
+    env.cfg_read(p, 'h174, counts);
+    env.cfg_write(p, CFG_VSEC_STATUS, 32'h7f);
+    env.cfg_write(p, 'h160, 32'h1);
+    env.cfg_write(p, 'h174, 32'hffff_ffff);
+  endtask
+
+  // Send one TLP and check that it is dropped and logged as the given event
+  task expect_event(int p, bpsw_tlp tlp, int kind, string what);
+    bit [31:0] status;
+    bit [31:0] log[5];
+    bit [31:0] counts;
+    bit [31:0] dw[4];
+    tlp.header(dw);
+    env.send(p, tlp);
+    env.drain(4000, what);
+    error_state(p, status, log, counts);
+    env.check(status[kind] && log[0][0] && int'(log[0][6:4]) == kind &&
+              log[1] == dw[0] && log[2] == dw[1] && log[3] == dw[2] && log[4] == dw[3] &&
+              counts[15:0] == 1, $sformatf(
+              "%s at port %0d: status %02h, log valid %0d kind %0d [%08h %08h %08h %08h], count %0d; expected kind %0d with [%08h %08h %08h %08h]",
+              what, p, status, log[0][0], log[0][6:4], log[1], log[2], log[3], log[4],
+              counts[15:0], kind, dw[0], dw[1], dw[2], dw[3]));
+    $display("[%0d] %s: checked", env.cycle, what);
+  endtask
+
+  // Malformed TLPs are dropped and logged at their ingress
+  task malformed();
+    bpsw_tlp tlp;
+    int src;
+    int dst;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = 2 * ppl + 1;
+
+    tlp = env.mem_request(TK_IORD, src, dst, 1);
+    tlp.fmt_override = 3'b001;
+    expect_event(src, tlp, 0, "I/O read with a 4-DW header");
+
+    tlp = env.mem_request(TK_MSG, src, 0, 1);
+    tlp.len_dw = 0;
+    tlp.fill();
+    tlp.msg_route = MRT_TO_RC;
+    tlp.fmt_override = 3'b000;
+    expect_event(src, tlp, 0, "message with a 3-DW header");
+
+    tlp = write(src, dst, 64);
+    tlp.body_dw = 40;
+    expect_event(src, tlp, 0, "write shorter than its Length");
+
+    tlp = write(src, dst, 4);
+    tlp.body_dw = 12;
+    expect_event(src, tlp, 0, "write longer than its Length");
+
+    tlp = read(src, dst, 64);
+    tlp.addr[11:0] = 12'hf80;
+    expect_event(src, tlp, 0, "read across a 4 KiB boundary");
+
+    tlp = read(src, dst, 1);
+    tlp.last_be = 4'hf;
+    expect_event(src, tlp, 0, "one-DW read with a Last DW BE");
+
+    tlp = read(src, dst, 4);
+    tlp.first_be = 4'h5;
+    expect_event(src, tlp, 0, "read with non-contiguous byte enables");
+
+    tlp = env.mem_request(TK_CAS, src, dst, 3);
+    tlp.addr = tlp.addr & ~64'h3f;
+    expect_event(src, tlp, 0, "CAS with a three-DW operand");
+
+    tlp = env.mem_request(TK_MSG, src, 0, 1);
+    tlp.len_dw = 0;
+    tlp.fill();
+    tlp.msg_code = 8'h20;
+    tlp.msg_route = MRT_TO_RC;
+    expect_event(src, tlp, 0, "INTx message not routed locally");
+
+    tlp = env.mem_request(TK_MSGD, src, 0, 2);
+    tlp.msg_route = MRT_BCAST;
+    expect_event(src, tlp, 0, "broadcast from a downstream port");
+
+    // Payload above the ingress Max Payload Size
+    env.cfg_write(src, CFG_DEVCTL, 32'h0000_0000, 4'h1);
+    tlp = write(src, dst, 64);
+    expect_event(src, tlp, 0, "write above Max Payload Size");
+    env.cfg_write(src, CFG_DEVCTL, 32'h0000_0050, 4'h1);
+
+    // Traffic must still flow afterwards
+    for (int n = 0; n < 40; n++) env.send(src, write(src, other_port(src), 1 + $urandom_range(127)));
+    env.drain(20000, "writes after malformed TLPs");
+  endtask
+
+  // Poisoned TLPs are forwarded unchanged and counted
+  task poisoned();
+    bit [31:0] status;
+    bit [31:0] log[5];
+    bit [31:0] counts;
+    int src;
+    start();
+    env.enumerate();
+    src = ppl + 1;
+    for (int n = 0; n < 12; n++) begin
+      bpsw_tlp tlp;
+      tlp = write(src, other_port(src), 1 + $urandom_range(31));
+      tlp.ep = 1;
+      env.send(src, tlp);
+      tlp = read(src, other_port(src), 4);
+      env.send(src, tlp);
+    end
+    env.drain(20000, "poisoned writes");
+    error_state(src, status, log, counts);
+    env.check(status[3] && counts[31:16] == 12 && counts[15:0] == 12, $sformatf(
+              "port %0d after 12 poisoned writes: status %02h, poisoned count %0d, event count %0d",
+              src, status, counts[31:16], counts[15:0]));
+  endtask
+
+  // Containment triggered while the port is sending
+  task contain_mid_tlp();
+    int src;
+    int dst;
+    bit [31:0] data;
+    start();
+    env.enumerate();
+    src = ppl + 1;
+    dst = 2 * ppl + 1;
+    for (int n = 0; n < 30; n++) env.send(src, write(src, dst, 128, 0, 0, 1));
+    env.wait_cycles(100);
+    $display("[%0d] containing port %0d while it sends", env.cycle, src);
+    env.optional_ingress[src] = 1;
+    env.block_port(src);
+    env.cfg_write(src, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
+    env.block_port(src);
+    env.optional_ingress[src] = 0;
+    env.cfg_read(src, CFG_VSEC_CONTAINED, data);
+    env.check(data[0], "Contained does not read 1 after Contain");
+
+    // TLPs for the contained port: posted dropped, non-posted answered with UR
+    for (int n = 0; n < 10; n++) begin
+      int other;
+      other = other_port(src);
+      env.send(other, write(other, src, 8));
+      env.send(other, read(other, src, 8));
+    end
+    env.drain(20000, "traffic to the contained port");
+    env.rx[src].flush();
+
+    // Release and check traffic both ways
+    env.cfg_write(src, CFG_VSEC_STATUS, 32'h7f);
+    env.cfg_write(src, CFG_VSEC_CONTAINED, 32'h1);
+    env.wait_cycles(50);
+    for (int n = 0; n < 20; n++) begin
+      int other;
+      other = other_port(src);
+      env.send(src, write(src, other, 1 + $urandom_range(127)));
+      env.send(other, write(other, src, 1 + $urandom_range(127)));
+      env.send(other, read(other, src, 8));
+    end
+    env.drain(40000, "traffic after the release");
+  endtask
+
+  // Reset alone, then traffic on every port in the first cycle after it
+  task reset_first_cycle();
+    bpsw_tlp probe;
+    bit [23:0] key;
+    longint release_cycle;
+    start();
+    env.enumerate();
+    env.drain(2000, "idle before reset");
+    env.rst_n = 0;
+    foreach (env.rx[p]) env.rx[p].delay = 1;
+    env.wait_cycles(4);
+    env.model.reset();
+    env.busy_tag.delete();
+    foreach (env.rx[p]) env.rx[p].restart_counters();
+    foreach (env.tx[p]) env.tx[p].restart();
+    probe = new();
+    probe.kind = TK_CFGRD0;
+    probe.len_dw = 1;
+    probe.fill();
+    probe.req_id = 16'h0000;
+    probe.tag = env.take_tag(16'h0000);
+    probe.tgt_id = 16'h0000;
+    probe.reg_num = 10'(CFG_DEVCTL / 4);
+    env.send(0, probe);
+    key = {probe.req_id, probe.tag};
+
+    // Downstream writes find Bus Master Enable clear and are dropped
+    for (int p = 1; p < num_ports; p++) env.send(p, write(p, 0, 4));
+    release_cycle = env.cycle + 1;
+    env.rst_n = 1;
+    env.wait_cycles(2);
+    env.check(probe.in_cycle == release_cycle, $sformatf(
+              "configuration read left the DLL at cycle %0d, not in the first cycle after reset (%0d)",
+              probe.in_cycle, release_cycle));
+    env.drain(4000, "first cycle after reset");
+    env.check(env.host_status.exists(key) && env.host_status[key] == CPL_SC,
+              "configuration read in the first cycle after reset was not completed");
+    for (int p = 1; p < num_ports; p++) begin
+      bit [31:0] status;
+      bit [31:0] log[5];
+      bit [31:0] counts;
+      if (p == 1) env.enumerate();
+      error_state(p, status, log, counts);
+      env.check(status[2] && counts[15:0] == 1, $sformatf(
+                "port %0d: write dropped after reset logged status %02h, count %0d", p, status,
+                counts[15:0]));
+    end
+  endtask
+
+  // Replay header vectors
+  task hdr_vectors();
+    string path;
+    int fd;
+    string line;
+    int count;
+    start();
+    env.enumerate(0, 0);
+    foreach (env.completer[p]) env.completer[p].silent = 1;
+    path = "dv/tests/cases/hdr_vectors.txt";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      env.fail($sformatf("cannot open %s", path));
+      return;
+    end
+    count = 0;
+    while ($fgets(line, fd)) begin
+      int src;
+      int dst;
+      int payload_dw;
+      bit [31:0] req[4];
+      bit [31:0] exp[4];
+      bpsw_tlp tlp;
+      bpsw_tlp expected;
+      beat_t one[$];
+      int fields;
+      if (line.len() < 2 || line.getc(0) == "#") continue;
+      fields = $sscanf(line, "%d %d %d %h %h %h %h %h %h %h %h", src, dst, payload_dw, req[0],
+                       req[1], req[2], req[3], exp[0], exp[1], exp[2], exp[3]);
+      if (fields != 11) begin
+        env.fail($sformatf("cannot parse vector line: %s", line));
+        continue;
+      end
+      one.push_back({128'h0, req[3], req[2], req[1], req[0]});
+      tlp = new();
+      tlp.from_beats(one, 4);
+      tlp.body_dw = -1;
+      if (tlp.payload_dw() != payload_dw) begin
+        env.fail($sformatf("vector line disagrees with its own Length: %s", line));
+        continue;
+      end
+      tlp.payload = new[4 * payload_dw];
+      foreach (tlp.payload[i]) tlp.payload[i] = 8'(i * 7 + count);
+      expected = new();
+      one[0] = {128'h0, exp[3], exp[2], exp[1], exp[0]};
+      expected.from_beats(one, 4);
+      if (expected.has_data()) begin
+        expected.body_dw = -1;
+        expected.payload = tlp.payload;
+      end
+      check_vector(src, dst, tlp, expected);
+      count++;
+    end
+    $fclose(fd);
+    env.drain(20000, "header vectors");
+    $display("[%0d] %0d vectors replayed", env.cycle, count);
+  endtask
+
+  // Send one vector and compare the model's prediction with the vector
+  task check_vector(int src, int dst, bpsw_tlp tlp, bpsw_tlp expected);
+    outcome_e outcome;
+    int egress;
+    bit to_type0;
+    bpsw_tlp predicted;
+    outcome = env.model.route(tlp, src, egress, to_type0);
+    if (dst >= 0) begin
+      predicted = tlp.copy();
+      if (to_type0) predicted.kind = tlp.kind == TK_CFGRD1 ? TK_CFGRD0 : TK_CFGWR0;
+      env.check(outcome == OUT_FWD && egress == dst && predicted.same(expected),
+                $sformatf("vector %s: model routes to %0d (%s), vector says %0d", tlp.describe(),
+                          egress, outcome.name(), dst));
+    end else begin
+      predicted = env.model.ur_completion(tlp, src);
+      env.check(outcome == OUT_UR && predicted.same(expected), $sformatf(
+                "vector %s: model predicts %s %s, vector expects %s", tlp.describe(),
+                outcome.name(), predicted.describe(), expected.describe()));
+    end
+    env.send(src, tlp);
+    throttle(src, 4);
+  endtask
+endclass

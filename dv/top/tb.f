@@ -1,0 +1,6 @@
+-f rtl/bpsw_top.f
++incdir+dv/top
+--timescale 1ns/1ps
+dv/top/bpsw_dll_if.sv
+dv/top/bpsw_tb_pkg.sv
+dv/top/tb_bpsw_top.sv
