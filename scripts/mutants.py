@@ -98,7 +98,7 @@ def draw(count, tests):
     listing = "\n".join(f"{i}" for i in range(len(pool)))
     order = subprocess.run(["shuf"], input=listing, capture_output=True, text=True, check=True).stdout.split()
     want = {"control": count // 2, "data": count - count // 2}
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for index in order:
         rel, num, text, kind, new = pool[int(index)]
         if want[kind] == 0:
