@@ -21,12 +21,33 @@ to a local egress port or up one of the planes to the egress port's leaf.
 
 ## Status
 
-The block is being built unit by unit. The table says what exists and what has been run; the
-known-issues list in `dv/known_issues.txt` says what does not work yet.
+Every unit exists in RTL, passes Verilator `-Wall` and slang, and elaborates cleanly in Yosys. The
+top level is not yet on the main line: the per-cell credit reservation between the read ports and
+the leaf is still open, so no test runs end to end yet. `dv/known_issues.txt` lists every test,
+target and feature that does not work yet, with its reason.
 
-| Unit | RTL | Tests |
+| Unit | Instances | Own tests (`make test`) |
 |---|---|---|
-| to be filled | | |
+| bpsw_rx, bpsw_route | 32, 4 | `rx_*` smoke bench (routing against an independent table) |
+| bpsw_buf | 4 | `buf_*`: data integrity, leaks, cut-through, fragmentation, read stall rate |
+| bpsw_ordq | 32 | `ordq_*`: every dispatched pair against the ordering table, wrap, broadcast |
+| bpsw_plsel | 4 | `plsel_*`: waits, pinning, hash collisions (one test is a known issue) |
+| bpsw_leaf, bpsw_spine | 4, 8 | `leaf_*`, `spine_*`: loss, interleaving, credit conservation, one-VC rate |
+| bpsw_tx | 32 | `tx_*`: egress ordering, credit gating, staging deadlock case, drain |
+| bpsw_cfg, bpsw_err | 1, 4 | `cfg_*`: every register, UR and drain completions, containment, MSI |
+| bpsw_top | 1 | top-level testbench in `dv/top`, not yet runnable on the main line |
+
+## Measured results
+
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| Zero-load cut-through latency across leaves | at most 36 cycles | not yet measured on the main line | `make test` (`top_perf_latency`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | not yet measured on the main line | `make test` (`top_perf_uniform`) |
+| Egress utilization, next-leaf permutation | at least 85% | not yet measured on the main line | `make test` (`top_perf_perm`) |
+| One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
+| Buffer read stall rate, eight writers and readers at line rate | small | 3.1% | `make test` (`buf_linerate_ppl8`) |
+| Total storage | at most 5,242,880 bits | 5,534,980 bits counted, missed | `make synth` |
+| Ordering models | pass | five runs pass, twelve planted faults caught | `make model` |
 
 ## Use
 
@@ -34,6 +55,9 @@ known-issues list in `dv/known_issues.txt` says what does not work yet.
 |---|---|
 | `make lint test elab mutants` | the checks run on every change (`.ci/run` runs the same and prints a summary) |
 | `make model` | Murphi models of the ordering protocol (installs `rumur`) |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7 per unit (`syn/run.sh`; neither passes yet) |
+| `make formal` | SymbiYosys proof of plane pinning |
+| `python3 scripts/gen_hdr_vectors.py` | regenerates `dv/tests/cases/hdr_vectors.txt` with cocotbext-pcie 0.2.16 in a virtual environment under `build/` |
 
 The check command for continuous integration is `.ci/run`.
 
