@@ -20,6 +20,12 @@ Units
 ``bpsw_top`` contains only the units below and their connections. RAMs are
 placed behind the ``bpsw_ram_1p`` and ``bpsw_ram_1r1w`` wrappers.
 
+Note that the top level is not yet integrated. Every read port reserves a
+leaf credit for each P and Cpl cell before it reads the cell (see
+`Ordering queues`_), and the leaf does not yet grant these per-cell
+reservations. Until it does, ``bpsw_top`` is not assembled and no
+top-level test can build.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 14 70
@@ -265,12 +271,18 @@ link goes down or the port is contained while a TLP is open, rx closes it at
 once with a synthetic end cell that carries ``nullify``. No reader, fabric
 path or tx is then left waiting for cells that will never arrive.
 
-Rx computes the credit advertisement (see the Interface document). It raises
-the limits as ``bpsw_ordq`` releases the cells and descriptors of stored
-TLPs. At a link-down the advertisement restarts, and after the next link-up
-rx holds the limits at zero until the port's free cells and descriptors,
-counting those still held by earlier TLPs, can back the initial
-advertisement.
+Rx computes the credit advertisement, whose rules are in the section
+"Credit advertisement" of the Interface document. Every class of an enabled
+VC keeps a minimum (one header, and 32 data credits for P and Cpl or two for
+NP). A class that received a TLP in the last 480 cycles is topped up toward
+its ceiling (48 headers and 752 data credits for P and Cpl, 8 and 16 for
+NP) once every 16 cycles, from the room of the port's reservation that
+neither outstanding credits nor stored TLPs use. The room is split evenly
+among the classes that want more. Room comes back as ``bpsw_ordq`` releases
+the cells and descriptors of stored TLPs. At a link-down the advertisement
+restarts, and after the next link-up rx holds the limits at zero until the
+port's free cells and descriptors, counting those still held by earlier
+TLPs, can back the minimum advertisement.
 
 Rx also takes TLPs that the switch generates (``inj_t``) from
 ``bpsw_err``. An injected TLP is one cell, enters in a cycle with no link
@@ -302,11 +314,16 @@ in a list threaded through its link array, together with a pointer to the
 rows not used since reset, so the link array needs no reset.
 
 Each link holds the next cell's bank within the group and its row, 9 bits in
-the full build (see the storage table).
+the full build (2 bits of bank and 7 of row). Because a group has one
+writer and one reader, ports never meet on a bank, and the only bank
+conflict left is between a port's own writer and reader.
 
 A reader may follow the writer of the same TLP (cut-through), but it never
 reads the writer's pending cell before it is written. A read on the bank
-that the writer uses in that cycle waits a cycle, while writes never stall.
+that the writer uses in that cycle waits, while writes never stall. While
+the writer streams a TLP into one bank of the group, a cut-through read of
+that bank therefore waits until the writer moves on, which costs latency
+only.
 A cell is freed after its last read, and a discarded TLP is freed by a walk
 over its links that reads no data. The start-cell address reaches rx one
 cycle after the start beat is written (``BUF_HEAD_LAT``), and read data
@@ -353,17 +370,20 @@ copy per downstream port as a P of that stream, and frees the cells after
 the last copy has been read.
 
 Each ordq drives one read port of the buffer and one input of the leaf
-switch. A read port keeps one open packet per internal VC. Up to six
-packets can be in progress, and their cells interleave on the leaf input. P
-and Cpl take leaf credits cell by cell. A P stalled in the middle of a TLP,
-because the writer is behind or the output has no credit, holds only its
-own internal VC. An NP takes the credits of the whole TLP (at most two
-cells) when ``bpsw_plsel`` picks its path, and gives them back if it is not
-started. An NP never sits in a read port without credit.
+switch. A read port keeps one open packet per internal VC, so up to six
+packets can be in progress, and their cells interleave on the leaf input.
+A P or Cpl cell reserves one credit of its leaf output and internal VC
+before the read port asks the buffer for it, so a P stalled in the middle
+of a TLP, because the writer is behind or the output has no credit, holds
+only its own internal VC. An NP takes the credits of the whole TLP (at most
+two cells) from the leaf when ``bpsw_plsel`` grants its path. A granted NP
+always starts, so it never sits in a read port without credit.
 
-A local egress port is reached through the leaf switch only. Start cells of
-one read port enter the leaf in dispatch order, and the leaf has no storage
-toward tx, so local TLPs reach tx in dispatch order and need no acks.
+A local egress port is reached through the leaf switch only. A read port
+sends a start cell only after the start cells of every packet it
+dispatched earlier, whatever their internal VC, and the leaf and the tx
+front buffer write the cells of one input into staging in arrival order.
+Local TLPs therefore reach staging in dispatch order and need no acks.
 
 Plane selection
 ---------------
@@ -371,8 +391,8 @@ Plane selection
 For a remote egress port, ``bpsw_plsel`` decides which planes a TLP may take.
 A TLP is acknowledged by its destination tx when its start cell is written
 into staging, because from then on tx keeps its order. The table below
-summarizes the rules, and the Transaction ordering document gives their
-exact conditions and the pipeline bypasses.
+summarizes the rules. The Transaction ordering document gives their exact
+conditions, the pipeline bypasses and the reasons each rule is safe.
 
 .. list-table::
    :header-rows: 1
@@ -381,14 +401,15 @@ exact conditions and the pipeline bypasses.
    * - TLP
      - Path
    * - P with RO
-     - Any plane, or the bound plane while an entry of its stream waits
+     - Any plane at once, or the bound plane while another entry of its
+       stream waits
    * - P without RO or IDO
-     - The stream's bound plane, once every older P of the stream sent off
-       the bound plane has been acknowledged
+     - The stream's bound plane, once no RO or IDO P of the stream is in
+       flight off the bound plane
    * - P with IDO, without RO
      - Its flow's plane while the flow has TLPs in flight, otherwise any
-       plane (the flow key adds the requester ID). It waits until no RO P
-       of the stream is off the bound plane and, when it goes off the bound
+       plane (the flow key adds the requester ID). It waits until no RO P of
+       the stream is off the bound plane and, when it goes off the bound
        plane, until every older P on the bound plane has been acknowledged.
    * - NP, or Cpl, without ``pass_p``
      - Waits until every older P of the stream has been acknowledged. Then
@@ -405,32 +426,39 @@ transaction ID keep their order whatever their attributes.
 
 Acks of one plane and one internal VC return in dispatch order, while acks
 of different planes do not. The stream table therefore keeps per stream the
-bound plane, a dispatch count and an ack count for P on the bound plane, and
-in-flight counts for RO and IDO P off the bound plane. A waiting entry takes
-a snapshot of the bound-plane dispatch count and is released when the ack
-count reaches it and the off-bound counts it depends on are zero. While an
-entry of a stream waits, no new P of that stream leaves the bound plane, so
-the off-bound counts can only fall and no wait starves. The bound plane
-changes only when nothing of the stream is in flight on it and nothing
-waits.
+bound plane, a dispatch count and an ack count for P on the bound plane
+(5 bits each, free running), and in-flight counts for RO and IDO P off the
+bound plane. A waiting entry takes a snapshot of the bound-plane dispatch
+count and is released when the ack count reaches it and the off-bound
+counts it depends on are zero. While an entry of a stream waits, no new P
+of that stream leaves the bound plane, so the off-bound counts can only
+fall and no wait starves. The bound plane changes only when nothing of the
+stream is in flight on it and nothing waits, and only to a plane with a
+lower score. After reset every stream of local port i is bound to plane i
+modulo the number of planes.
 
 The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),
 indexed by ``flow_hash`` of the IDO or completion flow key, each entry with a
-plane and an in-flight count. Flows that share an entry share a plane, which
-only adds ordering. Binds to one entry are serialized. Only one dispatch
-may touch an entry per cycle, and a pending update is forwarded to a later
-read.
+plane and an in-flight count of at most 31. Flows that share an entry share
+a plane, which only adds ordering. Only one dispatch may touch an entry per
+cycle, and the dispatches still in the pipeline are forwarded to every
+later read. A flow takes a new plane only when its count, including those
+dispatches, is zero.
 
-Among the allowed planes the choice prefers one with uplink credit for the
-internal VC and the smallest depth estimate. The estimate is kept per plane
-and destination leaf as cells sent and not yet returned as credits. Ties
-rotate from the local port index, which spreads eight flows that bind at
-once over eight planes.
+Where a rule allows any plane, plsel takes the plane with the lowest score
+for the internal VC and destination leaf. The score puts planes with uplink
+credit in that internal VC first and then orders them by a depth estimate,
+the number of start cells with ``ack_req`` sent to that leaf on the plane
+and not yet acknowledged. Ties rotate from the local port index, which
+spreads eight flows that bind at once over eight planes. A TLP that needs
+an ack is granted only while fewer than eight TLPs of its leaf to the same
+egress port await their acks (``ACK_DEPTH``).
 
 Acks travel on a dedicated network. Every tx offers at most one ``ack_t``
-a cycle to every plsel, and each plsel keeps those whose ``src_port`` is on
-its leaf and applies at least two a cycle. Applying an ack never waits, so
-queued acks only delay waiting entries.
+a cycle to every plsel. Each plsel keeps those whose ``src_port`` is on its
+leaf in one queue of ``ACK_DEPTH`` entries per remote egress port and
+applies two a cycle. Applying an ack never waits, so queued acks only delay
+waiting entries.
 
 Fabric
 ------
@@ -465,24 +493,31 @@ Egress
 macros side by side, used as one 1R1W 64 x 256 array) behind a four-cell
 front buffer that takes up to two cells a cycle from its lanes and drains
 one a cycle. Staged cells are linked into per-class queues. Each internal
-VC owns three cells and one guard cell, and the other 40 cells are shared.
-A TLP of each lane is linked as its own chain, and up to two TLPs of one
-class can be arriving at once.
+VC owns three cells and one guard cell, and the other 40 cells are shared
+by all six. A TLP of each lane is linked as its own chain, and up to two
+TLPs of one class can be arriving at once.
 
 The guard cell of a class is usable only by the oldest incomplete TLP of
 that class. Tx returns cell credits to the leaf per lane and per internal
-VC, one grant a cycle, and it gives the guard cell's credit to the lane
-that carries the oldest incomplete TLP. Two TLPs of one class on the two
-lanes therefore cannot fill the class with partial TLPs that wait on each
-other. Credits of the second lane are limited so that both lanes at once
-cannot overflow the front buffer. A class counts as congested while it
-holds more than 16 staged cells.
+VC, one grant a cycle, and it gives the guard cell's credit only to the
+lane that carries the oldest incomplete TLP. Two TLPs of one class on the
+two lanes therefore cannot fill the class with partial TLPs that wait on
+each other. After reset lane 0 holds four credits of every internal VC and
+lane 1 holds none. Lane 0 is kept at two outstanding credits of an idle
+class and eight of a class with a TLP in progress on it. Lane 1 receives
+credits mainly for a class that already has a TLP in progress on it, and
+its credits and the front buffer's cells together are limited so that
+both lanes at once cannot overflow the front buffer. A class counts as
+congested while it holds more than 16 staged cells.
 
 Tx sends the ack when a start cell with ``ack_req`` is written. Within a VC
-it applies the ordering table across its P, NP and Cpl queues. P is never
-held by NP or Cpl, NP and Cpl pass an older P only where a relaxation allows
-it, and Cpl keeps arrival order. As in ordq, an NP or Cpl records at arrival
-the number of P ahead of it.
+it applies the ordering rules of the section "Egress" of the Transaction
+ordering document across its P, NP and Cpl queues. P is never held by NP or
+Cpl, and Cpl keeps arrival order. As in ordq, an NP or Cpl records at
+arrival the number of P ahead of it. As built, tx never lets an NP or Cpl
+pass an older P, even with ``pass_p``, because the start cell does not carry
+that flag. This is stricter than the ordering table requires and costs
+only throughput.
 
 A TLP is started only when the partner's header and data credits for its
 class cover it, and it is sent by cut-through once its start cell is
@@ -518,9 +553,9 @@ Pipelines and latency
 
 At the slow ASAP7 corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 every wide compare, adder or priority encoder gets a register stage of its
-own. The budget for zero-load cut-through across leaves is below. The
-latency has not yet been measured. ``make test`` measures it against the
-limit of 36 cycles.
+own. The budget for zero-load cut-through across leaves is below. The test
+``top_perf_latency`` of ``make test`` measures the latency against the
+limit of 36 cycles, and it has not yet run.
 
 .. list-table::
    :header-rows: 1
@@ -561,46 +596,53 @@ Storage
 -------
 
 Storage counts SRAM macro bits and flop arrays over 64 bits against the
-5 Mbit (5,242,880 bits) limit. Each row is a cap that the unit must not
-exceed, and ``make synth`` reports the figures per unit.
+5 Mbit (5,242,880 bits) target. The counted figures below come from
+``make synth``. For ``bpsw_buf``, ``bpsw_leaf``, ``bpsw_ordq`` and
+``bpsw_plsel``, whose synthesis did not finish, they are counted from the
+elaborated RTL. The planned figures are those the units were sized from.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 24 24
 
    * - Array
-     - Cap (bits)
-     - Note
-   * - Leaf buffers, 4 x 128 KiB
+     - Planned (bits)
+     - Counted (bits)
+   * - Leaf buffer SRAM, 4 x 128 KiB
      - 4,194,304
-     -
-   * - Tx staging, 32 x 2 KiB
-     - 524,288
-     -
-   * - Tx front buffers, 32 x 4 cells
-     - 32,768
-     -
-   * - Fabric input buffers, 64 x 10 cells
-     - 163,840
-     -
-   * - Buffer links and free lists, 4 x 4096 x (7 + 1)
+     - 4,194,304
+   * - Buffer links and free lists
      - 131,072
-     - Being resized for links that jump banks
-   * - Ordq descriptors, 32 x 68 x 48
+     - 147,456
+   * - Fabric input buffers, 64 x 10 cells of 293 bits
+     - 163,840
+     - 187,520
+   * - Other leaf and spine arrays
+     - none
+     - 15,744
+   * - Tx staging SRAM, 32 x 2 KiB
+     - 524,288
+     - 524,288
+   * - Tx front buffers, per-TLP arrays and source ports (10,240)
+     - 32,768 and part of 20,480
+     - 105,984
+   * - Ordq tables, 32 units
      - 104,448
-     -
-   * - Plsel tables, 4 x 12,288
+     - 277,440
+   * - Plsel tables, 4 units
      - 49,152
-     -
-   * - Other arrays (tx links, logs)
-     - 20,480
-     -
+     - 71,680
+   * - Error logs and queues, configuration arrays
+     - part of 20,480
+     - 10,564
    * - Total
      - 5,220,352
-     -
+     - 5,534,980
 
-The margin is 22,528 bits. Every array is sized from this table and not
-rounded up.
+The total is 292,100 bits above the target, which is therefore missed. The
+fabric input buffers keep the whole cell with its sideband, and the tx,
+ordq and plsel tables grew beyond their plan as those units were built.
+The shortfall is entered in the known-issues list.
 
 Unit connections
 ----------------

@@ -1,18 +1,19 @@
 Design review
 =============
 
-The plan of the switch was reviewed before design work began. The reviewers
-had not worked on it, and they reported only faults that they could show
-with a concrete case: operations meeting on the same state, full queues, and
-errors or resets in mid-operation, together with a recount of the budgets.
-The plan was then fixed. A second review covered the design as it was
-refined for the RTL, and its findings are rows S1 to S6.
+The plan of the switch was reviewed before design work began, for faults
+that can be shown with a concrete case: operations meeting on the same
+state, full queues, and errors or resets in mid-operation, together with a
+recount of the budgets. The plan was then fixed. A second review of the
+design as refined for the RTL found rows S1 to S6.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
 hangs the switch or misses a stated target, and major for one that would
 have failed a requirement under narrower conditions. The last column names
-the test or run that must cover the row. The Verification document gives the
-result of each.
+the tests or runs meant to check each row and the state of each: "passes"
+for a unit test that passes in ``make test`` or a run that passes, and "not
+yet run" for a top-level test, because the top level is not yet
+integrated. A row is checked only as far as its passing entries go.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +35,8 @@ result of each.
        where acks return in order, and RO and IDO P off the bound plane have
        in-flight counts that must reach zero. While an entry of the stream
        waits, no new P of the stream leaves the bound plane.
-     - Murphi message model (``make model``), ``top_ord_ro_burst``,
-       ``top_random``
+     - Murphi message model, ``make model`` (passes), ``top_ord_ro_burst``
+       (not yet run), ``top_random`` (not yet run)
    * - R2
      - Arrival sequence numbers wrap. A write held by zero egress P credits
        stays queued while more than 128 TLPs to other ports pass, and a
@@ -45,7 +46,8 @@ result of each.
      - Sequence numbers only choose among eligible entries. Order between
        queues is kept by per-entry counts of P ahead, all and of the entry's
        own stream, which fall as those P leave. Tx keeps order the same way.
-     - ``top_seq_wrap``
+     - ``ordq_seq_wrap`` (passes), ``ordq_seq_wrap_cong`` (passes),
+       ``top_seq_wrap`` (not yet run)
    * - R3
      - A link-down or containment in the middle of a cut-through write
        leaves the reader, a plane path and the egress tx waiting for cells
@@ -55,14 +57,15 @@ result of each.
      - Rx closes the open TLP at once with a synthetic end cell carrying
        nullify. A contained rx discards what it receives and still returns
        the credits.
-     - ``top_link_down_mid_tlp``, ``top_contain_mid_tlp``
+     - ``top_link_down_mid_tlp`` (not yet run), ``top_contain_mid_tlp``
+       (not yet run)
    * - R4
      - A broadcast message's cells are freed after the first copy and
        reused, and later copies carry another TLP's data.
      - critical
      - Port 0 keeps one broadcast in progress in a side register and frees
        its cells after the last copy.
-     - ``top_bcast``
+     - ``ordq_bcast_p8`` (passes), ``top_bcast`` (not yet run)
    * - R5
      - Switch-generated TLPs had no descriptors or cells of their own and
        were routed as if received from a link. A completion to the host was
@@ -71,7 +74,8 @@ result of each.
      - An injection reserve of two descriptors and two cells per port lies
        outside the advertised credits. Injected TLPs carry their egress
        port and skip routing.
-     - ``top_cfg_cpl_starved``, ``top_ur_msi_under_load``
+     - ``top_cfg_cpl_starved`` (not yet run), ``top_ur_msi_under_load``
+       (not yet run)
    * - R6
      - Two ports bind one shared flow-table entry in the same cycle, both
        read an in-flight count of zero and choose different planes, and
@@ -79,8 +83,9 @@ result of each.
      - major
      - One dispatch may touch a flow entry per cycle, and a pending update
        is forwarded to later reads.
-     - Pinning proof at two planes and two flows (``make formal``),
-       ``top_flow_hash_collision``
+     - ``plsel_flow_collision_p8`` (passes), pinning proof at two planes
+       and two flows, ``make formal`` (fails, not yet analysed),
+       ``top_ord_flow_hash_collision`` (not yet run)
    * - R7
      - Credit was checked at selection but taken at the leaf several cycles
        later. A read port holds a read without credit, and posted traffic
@@ -89,7 +94,7 @@ result of each.
      - The whole TLP's credits are taken from the chosen output when the
        path is picked and returned if the TLP is not started. After S4 this
        applies to NP only.
-     - ``top_np_credit_zero``
+     - ``top_np_credit_zero`` (not yet run)
    * - R8
      - Downlink buffers are first-in first-out within a VC. Eight of them
        feeding eight tx ports saturate near 0.62 cells a cycle, which is the
@@ -97,7 +102,7 @@ result of each.
      - critical
      - Two lanes into each tx port with a four-cell front buffer, and a depth
        estimate per plane and destination leaf.
-     - ``top_perf_uniform`` (``make test``)
+     - ``top_perf_uniform`` (not yet run)
    * - R9
      - With cells in random banks, reader bank conflicts cap reads near 0.78
        cells a cycle, below the 0.8 that the uniform target needs.
@@ -106,14 +111,14 @@ result of each.
        receive interface delivers a TLP on consecutive cycles. As built,
        each port owns a group of banks (row S1), and a reader can meet only
        its own port's writer.
-     - ``buf_linerate_ppl8``, ``top_perf_uniform``
+     - ``buf_linerate_ppl8`` (passes), ``top_perf_uniform`` (not yet run)
    * - R10
      - The credit loop of each internal hop was six cycles or more. A VC
        limited to five cells of a 10-cell buffer runs below line rate.
      - major
      - The credit loop of every hop is at most five cycles. A longer loop
        would be documented with its single-flow limit.
-     - ``leaf_rate_p8``, ``spine_rate_p8``
+     - ``leaf_rate_p8`` (passes), ``spine_rate_p8`` (passes)
    * - R11
      - The per-port reservation could not back every advertised credit. The
        800 ns loop for 256-byte writes plus the credits of the other classes
@@ -121,20 +126,21 @@ result of each.
      - major
      - Storage is allocated by cell, and 509 cells per port back all six
        classes at 1.5 H + D/2 cells. The Interface document gives the sum.
-     - ``top_fill_credits``
+     - ``top_fill_credits`` (not yet run)
    * - R12
      - The leaf switch and the buffer are each over 85,000 cells, far more
        than the layout flow routes in its time and memory.
      - major
      - ``make pnr`` lays them out at reduced data width from the same
        configuration, and the README states the sizes.
-     - ``make pnr``
+     - ``make pnr`` (not yet run to completion)
    * - S1
      - With cells in strictly consecutive banks, a credited TLP can find no
        place when the free rows sit in a few banks, and it is lost.
      - critical
-     - A buffer link may jump to any bank with a free row.
-     - ``buf_frag_ppl8``, ``buf_frag_ppl2``
+     - Each port owns a group of banks, and a cell may take any bank of
+       its group with a free row.
+     - ``buf_frag_ppl8`` (passes), ``buf_frag_ppl2`` (passes)
    * - S2
      - Two TLPs of one class arrive on the two tx lanes. Their partial cells
        fill the class's staging share, and each waits for a cell that the
@@ -142,21 +148,22 @@ result of each.
      - critical
      - One staging cell per class is usable only by the oldest incomplete
        TLP of the class, given out through per-lane credits.
-     - ``tx_case2``
+     - ``tx_case2`` (passes)
    * - S3
      - Every TLP that leaves nullified keeps the link credits it consumed,
        so the egress loses them for good and eventually stops.
      - critical
      - Tx gives the credits back on the nullified end beat. The Interface
        document states that a nullified TLP consumes no credits.
-     - ``top_nullify_credits``
+     - ``tx_random_s1`` (passes, the tx testbench checks the refund),
+       ``top_nullify_credits`` (not yet run)
    * - S4
      - A VC0 write stalled in the middle of a TLP holds its read port, so
        VC1 and every other class of the same ingress port stop behind it.
      - major
      - A read port keeps one open packet per internal VC. Only NP reserve
        the credits of the whole TLP.
-     - ``top_vc0_stall_vc1_flow``
+     - ``top_vc0_stall_vc1_flow`` (not yet run)
    * - S5
      - When a link comes back up, the credit counters of both directions
        and the TLPs still stored from before the link-down are not
@@ -165,10 +172,11 @@ result of each.
      - Both credit directions restart at the link-down. After the link-up
        the advertisement is held until the port's free cells and
        descriptors, counting stored TLPs, can back it.
-     - ``top_link_cycle``
+     - ``rx_credit`` (passes, receive side), ``tx_drain`` (passes,
+       transmit side), ``top_link_cycle`` (not yet run)
    * - S6
      - The minimum NP advertisement of one data credit cannot admit a
        128-bit CAS, which then never leaves its requester.
      - critical
      - NP keeps one header and two data credits in every enabled VC.
-     - ``top_cas128_first``
+     - ``rx_credit`` (passes), ``top_cas128_first`` (not yet run)

@@ -228,9 +228,9 @@ The switch advertises flow-control credits per VC and class in the usual
 PCIe units (one header, 16 data bytes) as cumulative limits, 8 bits for
 headers and 12 bits for data. A limit counts modulo 256 or 4096 the credits
 granted since the last restart (see `Link down and link up`_). Between
-restarts the limits only grow. They grow as the cells and descriptors of
-received TLPs are freed, which happens once a TLP has been read out of the
-packet buffer or discarded.
+restarts the limits only grow. Room for growth comes back as the cells and
+descriptors of received TLPs are freed, which happens once a TLP has been
+read out of the packet buffer or discarded.
 
 The DLL on the partner side must use the limits as a PCIe transmitter does:
 
@@ -277,24 +277,41 @@ minimum is also the advertisement after reset and after every link-up.
      - 48 / 752
      -
 
-A class that has received a TLP within the last 480 cycles (800 ns) is
-topped up toward its ceiling as its cells and descriptors are freed. An
-idle class is topped up only to its minimum. Top-ups are decided every 16
-cycles, at most 16 headers and 128 data credits per class at a time. Growth
-above the minimum comes from the free part of the reservation, shared
-evenly among the classes that want more. Advertised credit is never taken
-back, so a class that goes idle keeps what it was given.
+The outstanding credits of a class that has received a TLP within the
+last 480 cycles (800 ns) are topped up toward its ceiling, and those of an
+idle class only toward its minimum. Top-ups are decided once every 16
+cycles and add at most 16 headers and 128 data credits to a class at a
+time. The part that raises what a class holds, outstanding and stored
+together, back to its minimum is granted without drawing on shared room.
+The part above that comes from the free part of the reservation,
+which is split evenly among the classes that want more (their count rounded
+up to 1, 2, 4 or 8). A class takes the largest of its whole gap, a half, a
+quarter, an eighth or a sixteenth of it that fits its share, with headers
+and data scaled together. No top-up is applied in a round in which a VC is
+enabled. Advertised credit is never taken back, so a class that goes idle
+keeps what it was given.
 
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
-has not yet been sent, never exceed eight per port. An NP that the switch
-answers with UR keeps its header credit until that completion has been
-injected.
+has not yet been sent, never exceed eight per port. NP header top-ups are
+limited to the room this leaves, split between the two VCs. An NP that the
+switch answers with UR keeps its header credit until that completion has
+been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are
 returned to the class they were taken from. After the switch has drained,
 the outstanding credits of every class of every enabled VC lie between its
 minimum and its ceiling.
+
+A TLP is charged when its first beat arrives, by its header: one header
+credit and ``ceil(L / 4)`` data credits, where L is the Length field. A TLP
+with a length fault is charged by its Length field whatever number of beats
+arrived, and those credits are returned like any other's. A TLP with one
+TLP prefix is charged to the class of the header behind the prefix, and its
+credits are returned to that class. A TLP with a reserved Fmt and Type, or
+with two or more prefixes, has no class. It is charged nothing and no
+credit is returned for it, so the partner loses the credits it counted for
+that TLP until the next link-down. This is a known limitation.
 
 Transmit interface
 ------------------
@@ -332,6 +349,12 @@ these rules:
 The egress VC is given by the TLP's TC through the egress port's TC-to-VC
 map.
 
+PCIe restarts the flow control of a VC when the VC is enabled. The switch
+restarts the advertisement of VC1 when VC1 is enabled, but its consumed
+counters for the partner's VC1 credits restart only at a link-down or a
+reset. They keep counting across a disable and re-enable of VC1. You must
+therefore change VC1 Enable of a port only while its link is down.
+
 Between the two VCs of a port a weighted round robin with the port's VC
 weights chooses. Among the ingress ports that feed one egress port each
 stage of the fabric arbitrates round robin. No order between TLPs of
@@ -351,6 +374,16 @@ on the ingress port. Otherwise the TLP is ordered as if the attribute were
 clear, and it is still forwarded with its attributes unchanged. TLPs of
 different ingress ports, or of one ingress port to different egress ports,
 have no order between them.
+
+Inside the switch, posted traffic never waits for stalled non-posted
+requests. The testbench counts it as a violation when a posted TLP has not
+left 2,000 cycles after its egress port has the partner credits for it.
+
+Completions that the switch generates for configuration requests follow
+the ordering table like any completions. Those with different tags may
+leave port 0 in any order, and a UR completion for a later request can
+leave before the completion of an earlier one. Completions with one tag
+keep their order.
 
 Nullified TLPs
 --------------
@@ -385,8 +418,7 @@ force when its header is looked up, and it keeps that egress afterwards.
      - Egress
    * - Memory request from port 0
      - The downstream port whose 32-bit memory window or 64-bit prefetchable
-       window holds the address, with Memory Space Enable set. If none does,
-       the request is unsupported.
+       window holds the address. If none does, the request is unsupported.
    * - Memory request from downstream port q
      - Another downstream port whose window holds the address, or port 0
        when the address is outside the windows of port 0. An address in
@@ -401,12 +433,16 @@ force when its header is looked up, and it keeps that egress afterwards.
        0's range but no downstream port's, has no route. With P2P
        completion redirect set on the ingress port, a completion that would
        go to another downstream port goes to port 0.
-   * - Configuration request (port 0 only)
+   * - Configuration request received on port 0
      - Served by the switch or forwarded to a downstream port as the
        section "Reaching a function" of the Configuration registers
        document gives. A request forwarded to port p is converted to
        Type 0 when its bus is p's secondary bus, and it is unsupported if
        it then names a Device Number other than 0.
+   * - Configuration request received on a downstream port
+     - None. It is an unsupported request (error kind 1 at the receiving
+       port) and is answered with a UR completion whose Completer ID is the
+       receiving port's.
    * - Message routed to the root complex, PME_TO_Ack (gather) and INTx
        messages from a downstream port
      - Port 0, each message as it arrives and unchanged. Such a message
@@ -420,12 +456,45 @@ force when its header is looked up, and it keeps that egress afterwards.
 An unsupported non-posted request is answered with a UR completion
 (`Switch-generated TLPs`_). A posted request with no route is dropped and
 logged, and a completion with no route is dropped. I/O requests are
-unsupported, since no port has an I/O window. A configuration request
-received on a downstream port is unsupported. With
-source validation enabled on a downstream port, a request whose requester
-bus is outside that port's secondary to subordinate range is unsupported.
-Memory Space Enable and Bus Master Enable act as the Configuration
-registers document gives.
+unsupported, since no port has an I/O window. With source validation
+enabled on a downstream port, a request whose requester bus is outside that
+port's secondary to subordinate range is unsupported.
+
+A window covers an address only while the Memory Space Enable of its port
+is set. The 32-bit memory window is compared with address bits 31:20 and
+requires bits 63:32 to be zero, so a request with a 4-DW header whose upper
+address bits are not all zero never matches a 32-bit window. The
+prefetchable window is compared with all 64 bits. The enables of the
+Command register act on routing as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Enable
+     - Effect when clear
+   * - Memory Space Enable of downstream port r
+     - r's windows claim no address. A request from port 0 for them is
+       unsupported, and a request from another downstream port is routed
+       as if r had no windows.
+   * - Memory Space Enable of port 0
+     - Port 0's windows claim no address, so a memory request from a
+       downstream port that no downstream window claims goes to port 0.
+   * - Bus Master Enable of downstream port q
+     - Memory requests and AtomicOps received on q have no route, whatever
+       their destination.
+   * - Bus Master Enable of port 0
+     - Memory requests and AtomicOps from a downstream port that would
+       leave through port 0, including those sent there by P2P request
+       redirect, have no route. Peer-to-peer requests are not affected.
+
+Messages, including messages routed by address, and completions are never
+gated by Bus Master Enable. Requests received on port 0 are not gated by
+port 0's Command register. PCIe requires a function whose Memory Space
+Enable is clear to handle memory requests received on its primary side as
+unsupported requests, so port 0 should reject them. The switch does not
+yet do this, and it lets port 0's Memory Space Enable, rather than its
+windows alone, decide which requests from downstream ports go upstream.
 
 TLPs are forwarded with their headers and payload unchanged, except for the
 Type 1 to Type 0 conversion. Reads of up to 4 KiB are forwarded unsplit.
@@ -490,7 +559,8 @@ TLP malformed:
   DW BE on a one-DW request, a zero First or Last DW BE on a longer one,
   non-contiguous byte enables on a request of three DW or more, or an I/O
   or configuration request longer than one DW. Reads with TH set are not
-  checked.
+  checked. An AtomicOp has no byte enables (the First and Last DW BE fields
+  are reserved for it), so those fields of an AtomicOp are not checked.
 * An AtomicOp operand size other than one or two DW (FetchAdd, Swap) or
   two, four or eight DW (CAS).
 * A message whose routing does not suit its code (for example an INTx
@@ -627,8 +697,11 @@ must accept either outcome.
 Performance
 -----------
 
-The testbench link model takes 26.25 bytes a cycle per port. The targets
-below are measured by ``make test``.
+The testbench link model takes 26.25 bytes a cycle per port. The
+utilization and latency targets are measured by the tests
+``top_perf_uniform``, ``top_perf_perm`` and ``top_perf_latency`` of
+``make test``, which have not yet run because ``bpsw_top`` is not yet
+integrated (see the Architecture document).
 
 .. list-table::
    :header-rows: 1
@@ -651,5 +724,6 @@ below are measured by ``make test``.
      - not yet measured
    * - Total storage, SRAM macros and flop arrays over 64 bits, reported by
        ``make synth``
-     - at most 5 Mbit
-     - not yet measured
+     - at most 5 Mbit (5,242,880 bits)
+     - 5,534,980 bits, target missed (partly counted from the elaborated
+       RTL, see the Architecture document)

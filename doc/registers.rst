@@ -132,11 +132,9 @@ A memory window is open when its base is not above its limit. It then covers
 the addresses from base × 1 MiB up to limit × 1 MiB + 0xF_FFFF, compared as
 32-bit addresses for the memory window and as 64-bit addresses (upper 32 bits
 included) for the prefetchable window. The reset values close both windows.
-Memory Space Enable and Bus Master Enable act as in any PCI Express switch
-port. With Memory Space Enable clear, the port's windows forward nothing.
-With Bus Master Enable clear, memory requests that would go upstream through
-the port are unsupported requests. The switch sends MSI writes only while
-port 0's Bus Master Enable is set.
+The effect of Memory Space Enable and Bus Master Enable on routing is given
+in the section "Routing" of the Interface document. The switch sends MSI
+writes only while port 0's Bus Master Enable is set.
 
 PCI Express capability
 ----------------------
@@ -218,7 +216,10 @@ capability. Port arbitration at every egress is round robin.
    "0x124", "31:0", "VC1 Resource Status", "RO", "0", "Negotiation never pending"
 
 You must enable VC1 identically at both ends of a link, because the switch
-does not negotiate VCs with the link partner.
+does not negotiate VCs with the link partner. Change VC1 Enable only while
+the port's link is down, because the switch restarts its count of the
+partner's VC1 credits only at a link-down (Interface document, section
+"Transmit interface").
 
 Vendor-specific capability
 --------------------------
@@ -374,8 +375,8 @@ Attr bits 1:0 are copied from the request, and Attr bit 2, BCM, TD and EP are
 
 The data of a configuration read completion is the register value with byte
 0 holding bits 7:0. A configuration write takes effect before its completion
-is sent. Completions of configuration requests are sent in the order in which
-the requests arrived.
+is sent. The order in which these completions leave port 0 is given in the
+section "Ordering" of the Interface document.
 
 A port holds the NP header credit of a request that the switch completes with
 UR until the completion has entered the switch. Because the port never has
