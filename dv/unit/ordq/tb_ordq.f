@@ -1,0 +1,2 @@
+-f rtl/bpsw_ordq.f
+dv/unit/ordq/tb_ordq.sv

@@ -1,0 +1,2 @@
+-f rtl/bpsw_plsel.f
+dv/unit/plsel/tb_plsel.sv

@@ -1,0 +1,907 @@
+// Plane selection testbench
+
+`timescale 1ns / 1ps
+
+module tb_plsel;
+  import bpsw_pkg::*;
+
+  parameter int LEAF_ID = 1;
+  parameter int PORTS_PER_LEAF = 8;
+  parameter int NUM_PLANES = 8;
+
+  localparam int PPL = PORTS_PER_LEAF;
+  localparam int NUM_PORTS = NUM_LEAVES * PPL;
+  localparam int MAX_CYCLES = 400_000;
+  // Acks come back no sooner than the path from choice to staging allows
+  localparam int ACK_MIN_DELAY = 14;
+  localparam int WAIT_BOUND = 6000;
+  localparam int RSV_HOLD_LIMIT = 16;
+  localparam int IDLE_GRANT_LIMIT = 24;
+  localparam int QUEUE_LIMIT = 24;
+
+  // One TLP offered by a port
+  class Tlp;
+    int id;
+    int port;
+    int dst;
+    bit vc;
+    cls_e cls;
+    bit ro;
+    bit ido;
+    bit pass_p;
+    bit with_data;
+    int flow;
+    int cells;
+    int desc;
+    bit remote;
+    longint arrival;
+    longint first_req = -1;
+    longint req_at;
+    longint granted_at;
+    longint acked_at = -1;
+    bit requested;
+    bit granted;
+    bit acked;
+    int plane;
+    ack_tag_t tag;
+    bit ack_req;
+    longint ack_due;
+    int denies;
+  endclass
+
+  typedef struct {
+    int out;
+    ivc_t ivc;
+    int cells;
+    longint at;
+  } rsv_t;
+
+  typedef struct {
+    longint at;
+    Tlp tlp;
+  } pend_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [PPL-1:0] req_valid;
+  ps_req_t [PPL-1:0] req;
+  logic [PPL-1:0] rsp_valid;
+  ps_rsp_t [PPL-1:0] rsp;
+  logic [NUM_PORTS-1:0] ack_valid;
+  ack_t [NUM_PORTS-1:0] ack;
+  logic [PPL-1:0] rsv_valid;
+  logic [PPL-1:0][LEAF_OUT_W-1:0] rsv_out;
+  ivc_t [PPL-1:0] rsv_ivc;
+  logic [PPL-1:0][1:0] rsv_cells;
+  logic [PPL-1:0] rsv_grant;
+  logic [PPL-1:0] rel_valid;
+  logic [PPL-1:0][LEAF_OUT_W-1:0] rel_out;
+  ivc_t [PPL-1:0] rel_ivc;
+  logic [PPL-1:0][1:0] rel_cells;
+  logic [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] tx_crd_avail;
+  logic [NUM_PLANES-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] up_crd_avail;
+  logic [NUM_PLANES-1:0] up_valid;
+  cell_t [NUM_PLANES-1:0] up_cell;
+
+  // Model state as of the cycle being checked, for the assertions below
+  logic [PPL-1:0] sva_grant;
+  logic [PPL-1:0] sva_flow_busy;
+  logic [PPL-1:0][PLANE_W-1:0] sva_flow_plane;
+  logic [PPL-1:0] sva_needs_p_acked;
+  logic [PPL-1:0] sva_stream_busy;
+  logic [PPL-1:0] sva_plain_p;
+  logic [PPL-1:0] sva_plain_plane_ok;
+  logic [PPL-1:0] sva_needs_flow;
+  logic [PPL-1:0][FLOW_IDX_W-1:0] sva_flow_idx;
+  logic sva_idle;
+  logic [PPL-1:0] sva_idle_probe;
+
+  bpsw_plsel #(
+      .LEAF_ID(LEAF_ID),
+      .PORTS_PER_LEAF(PORTS_PER_LEAF),
+      .NUM_PLANES(NUM_PLANES)
+  ) dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req_valid(req_valid),
+      .i_req(req),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp(rsp),
+      .i_ack_valid(ack_valid),
+      .i_ack(ack),
+      .o_rsv_valid(rsv_valid),
+      .o_rsv_out(rsv_out),
+      .o_rsv_ivc(rsv_ivc),
+      .o_rsv_cells(rsv_cells),
+      .i_rsv_grant(rsv_grant),
+      .o_rel_valid(rel_valid),
+      .o_rel_out(rel_out),
+      .o_rel_ivc(rel_ivc),
+      .o_rel_cells(rel_cells),
+      .i_tx_crd_avail(tx_crd_avail),
+      .i_up_crd_avail(up_crd_avail),
+      .i_up_valid(up_valid),
+      .i_up_cell(up_cell)
+  );
+
+  always #5 clk = ~clk;
+
+  // Checks and counters
+  longint unsigned passed = 0;
+  longint unsigned failed = 0;
+  longint now = 0;
+  string test_name = "random";
+  int seed = 1;
+  int cycles = 40000;
+  int reset_at = -1;
+  int next_id = 0;
+  int in_reset = 0;
+  bit running = 1'b0;
+
+  Tlp queue[PPL][$];
+  pend_t pending[PPL][$];
+  Tlp inflight[PPL][$];
+  Tlp flow_inflight[$];
+  Tlp fabric[NUM_PLANES][NUM_IVCS][$];
+  int up_queue[NUM_PLANES][$];
+  rsv_t rsv_held[PPL][$];
+  bit desc_used[PPL][PORT_DESCS];
+  bit flows_asked[int];
+  int plane_ack_pct[NUM_PLANES];
+  bit plane_frozen[NUM_PLANES];
+  bit generate_on = 1'b1;
+  bit rsv_always = 1'b0;
+  bit credits_full = 1'b0;
+  bit credit_rotate = 1'b0;
+
+  // Coverage of the scenarios the directed tests must reach
+  int n_grants = 0;
+  int n_denies = 0;
+  int n_off_ro = 0;
+  int n_off_ido = 0;
+  int n_ido_behind = 0;
+  int n_waited_plain = 0;
+  int n_same_cycle_flow = 0;
+  int n_same_cycle_req = 0;
+  int n_next_cycle_flow = 0;
+  int n_local = 0;
+  int last_flow_grant_cycle[FLOW_ENTRIES];
+  int last_flow_grant_port[FLOW_ENTRIES];
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 30) $display("[%0d] FAIL %s", now, what);
+    end
+  endfunction
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic bit is_remote(int dst);
+    return dst / PPL != LEAF_ID;
+  endfunction
+
+  function automatic int global_port(int local_index);
+    return LEAF_ID * PPL + local_index;
+  endfunction
+
+  function automatic string kind(Tlp t);
+    string s;
+    s = $sformatf("%s#%0d p%0d->%0d vc%0d", t.cls.name(), t.id, global_port(t.port), t.dst, t.vc);
+    if (t.ro) s = {s, " RO"};
+    if (t.ido) s = {s, " IDO"};
+    if (t.pass_p) s = {s, " pass_p"};
+    if (t.cls != CLS_NP) s = {s, $sformatf(" flow%0d", t.flow)};
+    return s;
+  endfunction
+
+  // In flight at cycle c: granted earlier and not acked by then
+  function automatic bit in_flight_at(Tlp t, longint c);
+    return !t.acked || t.acked_at > c;
+  endfunction
+
+  // Build one TLP
+  function automatic Tlp make_tlp(int port, int dst, bit vc, cls_e cls, bit ro, bit ido, bit with_data,
+                                  int flow, int cells);
+    Tlp t = new();
+    int d;
+    t.id = next_id++;
+    t.port = port;
+    t.dst = dst;
+    t.vc = vc;
+    t.cls = cls;
+    t.ro = ro;
+    t.ido = (cls == CLS_P) ? ido : 1'b0;
+    t.pass_p = (cls == CLS_NP) ? (ro && with_data) : (cls == CLS_CPL) ? ro : 1'b0;
+    t.with_data = with_data;
+    t.flow = (cls == CLS_NP) ? 0 : flow;
+    t.cells = cells;
+    t.remote = is_remote(dst);
+    t.arrival = now;
+    d = -1;
+    for (int k = 0; k < PORT_DESCS; k++)
+      if (!desc_used[port][k] && d < 0) d = k;
+    desc_used[port][d] = 1'b1;
+    t.desc = d;
+    return t;
+  endfunction
+
+  // Random destination of a port, a few local and remote streams
+  function automatic int pick_dst(int port);
+    int d;
+    if (chance(25)) begin
+      d = LEAF_ID * PPL + urand(0, PPL - 1);
+      if (d == global_port(port)) d = LEAF_ID * PPL + (port + 1) % PPL;
+      return d;
+    end
+    d = ((LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES) * PPL + urand(0, (PPL > 2) ? 2 : 1);
+    return d;
+  endfunction
+
+  function automatic Tlp random_tlp(int port);
+    cls_e cls;
+    int r = urand(0, 99);
+    int flow;
+    bit with_data = chance(50);
+    cls = (r < 50) ? CLS_P : (r < 75) ? CLS_NP : CLS_CPL;
+    // Small shared pool, so ports and streams meet in the flow table
+    flow = urand(0, 5) * 19 + 3;
+    return make_tlp(port, pick_dst(port), chance(50), cls, chance(30), chance(30), with_data, flow,
+                    (cls == CLS_NP) ? (with_data ? urand(1, 2) : 1) : urand(1, 17));
+  endfunction
+
+  // Ordering queue rules, so requests come in an order the ordq allows
+  function automatic bit eligible(int port, int index);
+    Tlp t = queue[port][index];
+    if (t.requested) return 1'b0;
+    for (int k = 0; k < index; k++) begin
+      Tlp e = queue[port][k];
+      if (e.dst != t.dst || e.vc != t.vc) continue;
+      if (t.cls == CLS_P && e.cls == CLS_P && !t.ro && !(t.ido && e.flow != t.flow)) return 1'b0;
+      if (t.cls != CLS_P && e.cls == CLS_P && !t.pass_p) return 1'b0;
+      if (t.cls == CLS_CPL && e.cls == CLS_CPL && e.flow == t.flow) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected ack tag shape of a granted remote TLP
+  task automatic check_tag(Tlp t, ps_rsp_t r);
+    int kinds = int'(r.tag.on_bound) + int'(r.tag.off_ro) + int'(r.tag.off_ido);
+    string who = kind(t);
+    if (t.cls == CLS_CPL) begin
+      check(r.tag.flow_vld && int'(r.tag.flow_idx) == t.flow && kinds == 0,
+            $sformatf("%s: Cpl tag must count in its flow entry only (tag %p)", who, r.tag));
+    end else if (t.ro && !t.ido) begin
+      check(kinds == 1 && !r.tag.off_ido && !r.tag.flow_vld,
+            $sformatf("%s: RO P tag must be on_bound or off_ro (tag %p)", who, r.tag));
+    end else if (t.ido && !t.ro) begin
+      check(kinds == 1 && !r.tag.off_ro && r.tag.flow_vld && int'(r.tag.flow_idx) == t.flow,
+            $sformatf("%s: IDO P tag must be on_bound or off_ido with its flow (tag %p)", who, r.tag));
+    end else if (t.ro && t.ido) begin
+      check(kinds == 1, $sformatf("%s: RO IDO P tag must name one count (tag %p)", who, r.tag));
+    end else begin
+      check(r.tag.on_bound && kinds == 1 && !r.tag.flow_vld,
+            $sformatf("%s: plain P tag must be on_bound only (tag %p)", who, r.tag));
+    end
+  endtask
+
+  // Take the reservation that an NP grant uses
+  task automatic use_reservation(Tlp t, ps_rsp_t r);
+    int out = t.remote ? PPL + int'(r.plane) : t.dst % PPL;
+    int found = -1;
+    foreach (rsv_held[t.port][k])
+      if (found < 0 && rsv_held[t.port][k].out == out && rsv_held[t.port][k].ivc.vc == t.vc &&
+          rsv_held[t.port][k].ivc.cls == CLS_NP && rsv_held[t.port][k].cells == t.cells)
+        found = k;
+    check(found >= 0, $sformatf("%s: NP granted on output %0d without a leaf reservation of %0d cells",
+                                kind(t), out, t.cells));
+    if (found >= 0) rsv_held[t.port].delete(found);
+  endtask
+
+  // Ordering, pinning and tag checks of one grant
+  task automatic check_grant(Tlp t, ps_rsp_t r, int slot);
+    longint c = t.req_at;
+    bit plain = t.cls == CLS_P && !t.ro && !t.ido;
+    bit needs_acked = t.cls != CLS_P && !t.pass_p;
+    bit busy = 1'b0;
+    bit plain_ok = 1'b1;
+    bit flow_busy = 1'b0;
+    int flow_plane = 0;
+    string entry = (t.cls == CLS_NP) ? (t.with_data ? "C2a" : "B2a") : "D2a";
+
+    check(r.rsvd == (t.cls == CLS_NP), $sformatf("%s: rsvd %0b", kind(t), r.rsvd));
+    check(r.ack_req == (t.remote && t.cls != CLS_NP), $sformatf("%s: ack_req %0b", kind(t), r.ack_req));
+    if (t.cls == CLS_NP) use_reservation(t, r);
+    if (!t.remote) begin
+      n_local++;
+      sva_grant[slot] = 1'b1;
+      return;
+    end
+    check(int'(r.plane) < NUM_PLANES, $sformatf("%s: plane %0d out of range", kind(t), r.plane));
+    if (t.cls != CLS_NP) check_tag(t, r);
+
+    foreach (inflight[t.port][k]) begin
+      Tlp e = inflight[t.port][k];
+      if (e.cls != CLS_P || e.dst != t.dst || e.vc != t.vc || !in_flight_at(e, c)) continue;
+      // P that arrived after this TLP may be ahead of it in the fabric
+      if (e.id < t.id) busy = 1'b1;
+      if (plain && e.plane != int'(r.plane)) plain_ok = 1'b0;
+      if (plain)
+        check(e.plane == int'(r.plane),
+              $sformatf("A2a: %s granted on plane %0d while earlier %s is unacked on plane %0d", kind(t),
+                        r.plane, kind(e), e.plane));
+      if (t.cls == CLS_P && t.ido && !t.ro && e.flow == t.flow && e.id < t.id) n_ido_behind++;
+      if (t.cls == CLS_P && t.ido && !t.ro && e.flow == t.flow && e.id < t.id)
+        check(e.plane == int'(r.plane),
+              $sformatf("A2a: %s granted on plane %0d while earlier %s of its requester is on plane %0d",
+                        kind(t), r.plane, kind(e), e.plane));
+      if (needs_acked && e.id < t.id)
+        check(1'b0, $sformatf("%s: %s granted while earlier %s is unacked", entry, kind(t), kind(e)));
+      if (t.cls == CLS_P && r.tag.on_bound && e.tag.on_bound)
+        check(e.plane == int'(r.plane),
+              $sformatf("%s on_bound plane %0d while earlier on_bound %s is unacked on plane %0d", kind(t),
+                        r.plane, kind(e), e.plane));
+      if (t.cls == CLS_P && (r.tag.off_ro || r.tag.off_ido) && e.tag.on_bound)
+        check(e.plane != int'(r.plane),
+              $sformatf("%s counted off the bound plane but sent on plane %0d, the bound plane of %s",
+                        kind(t), r.plane, kind(e)));
+    end
+    if (needs_acked && !busy) passed++;
+
+    // Pinned flow entries, shared by every port of the leaf
+    if (r.tag.flow_vld) begin
+      foreach (flow_inflight[k]) begin
+        Tlp e = flow_inflight[k];
+        if (e.tag.flow_idx != r.tag.flow_idx || !in_flight_at(e, c)) continue;
+        flow_busy = 1'b1;
+        flow_plane = e.plane;
+        check(e.plane == int'(r.plane),
+              $sformatf("%s: flow entry %0d granted on plane %0d while %s is in flight on plane %0d (%s)",
+                        (t.cls == CLS_CPL) ? "D5b" : "A2a", r.tag.flow_idx, r.plane, kind(e), e.plane,
+                        kind(t)));
+      end
+      if (last_flow_grant_cycle[r.tag.flow_idx] == now && last_flow_grant_port[r.tag.flow_idx] != t.port)
+        n_same_cycle_flow++;
+      if (last_flow_grant_cycle[r.tag.flow_idx] == now - 1 && last_flow_grant_port[r.tag.flow_idx] != t.port)
+        n_next_cycle_flow++;
+      last_flow_grant_cycle[r.tag.flow_idx] = int'(now);
+      last_flow_grant_port[r.tag.flow_idx] = t.port;
+    end
+
+    sva_grant[slot] = 1'b1;
+    sva_needs_flow[slot] = t.cls == CLS_CPL || (t.cls == CLS_P && t.ido && !t.ro);
+    sva_flow_idx[slot] = FLOW_IDX_W'(t.flow);
+    sva_flow_busy[slot] = flow_busy;
+    sva_flow_plane[slot] = PLANE_W'(flow_plane);
+    sva_needs_p_acked[slot] = needs_acked;
+    sva_stream_busy[slot] = busy;
+    sva_plain_p[slot] = plain;
+    sva_plain_plane_ok[slot] = plain_ok;
+    if (r.tag.off_ro) n_off_ro++;
+    if (r.tag.off_ido) n_off_ido++;
+    if (plain && t.denies > 0) n_waited_plain++;
+  endtask
+
+  // Responses of this cycle
+  task automatic take_responses();
+    sva_grant = '0;
+    sva_needs_flow = '0;
+    sva_flow_idx = '0;
+    sva_flow_busy = '0;
+    sva_flow_plane = '0;
+    sva_needs_p_acked = '0;
+    sva_stream_busy = '0;
+    sva_plain_p = '0;
+    sva_plain_plane_ok = '1;
+    for (int i = 0; i < PPL; i++) begin
+      bit due = pending[i].size() > 0 && pending[i][0].at == now - PS_LAT;
+      check(rsp_valid[i] == due, $sformatf("port %0d: response valid %0b, expected %0b (PS_LAT %0d)",
+                                           global_port(i), rsp_valid[i], due, PS_LAT));
+      if (!due) continue;
+      begin
+        Tlp t = pending[i][0].tlp;
+        pending[i].pop_front();
+        t.requested = 1'b0;
+        if (!rsp_valid[i]) continue;
+        check(int'(rsp[i].desc) == t.desc, $sformatf("%s: response desc %0d, expected %0d", kind(t),
+                                                     rsp[i].desc, t.desc));
+        if (!rsp[i].grant) begin
+          t.denies++;
+          n_denies++;
+          continue;
+        end
+        n_grants++;
+        t.granted = 1'b1;
+        t.granted_at = now;
+        t.plane = int'(rsp[i].plane);
+        t.tag = rsp[i].tag;
+        t.ack_req = rsp[i].ack_req;
+        check(now - t.first_req <= WAIT_BOUND, $sformatf("%s waited %0d cycles", kind(t), now - t.first_req));
+        check_grant(t, rsp[i], i);
+        foreach (queue[i][k])
+          if (queue[i][k] == t) begin
+            queue[i].delete(k);
+            break;
+          end
+        if (t.remote && int'(rsp[i].plane) < NUM_PLANES) begin
+          for (int k = 0; k < t.cells; k++) up_queue[t.plane].push_back(t.dst);
+          if (rsp[i].ack_req) begin
+            t.ack_due = now + ACK_MIN_DELAY - PS_LAT + urand(0, 20);
+            inflight[i].push_back(t);
+            if (rsp[i].tag.flow_vld) flow_inflight.push_back(t);
+            fabric[t.plane][t.vc*NUM_CLASSES+int'(t.cls)].push_back(t);
+          end
+        end
+        desc_used[i][t.desc] = 1'b0;
+      end
+    end
+  endtask
+
+  // Reservations and their release
+  task automatic take_reservations();
+    for (int i = 0; i < PPL; i++) begin
+      if (rsv_valid[i] && rsv_grant[i]) begin
+        rsv_t r;
+        r.out = int'(rsv_out[i]);
+        r.ivc = rsv_ivc[i];
+        r.cells = int'(rsv_cells[i]);
+        r.at = now;
+        check(r.cells == 1 || r.cells == 2, $sformatf("port %0d: reservation of %0d cells", global_port(i), r.cells));
+        rsv_held[i].push_back(r);
+      end
+      if (rel_valid[i]) begin
+        int found = -1;
+        foreach (rsv_held[i][k])
+          if (found < 0 && rsv_held[i][k].out == int'(rel_out[i]) && rsv_held[i][k].ivc == rel_ivc[i] &&
+              rsv_held[i][k].cells == int'(rel_cells[i]))
+            found = k;
+        check(found >= 0, $sformatf("port %0d: release of output %0d cells %0d that was not reserved",
+                                    global_port(i), rel_out[i], rel_cells[i]));
+        if (found >= 0) rsv_held[i].delete(found);
+      end
+      foreach (rsv_held[i][k])
+        if (now - rsv_held[i][k].at == RSV_HOLD_LIMIT)
+          check(1'b0, $sformatf("port %0d: reservation on output %0d neither used nor released in %0d cycles",
+                                global_port(i), rsv_held[i][k].out, RSV_HOLD_LIMIT));
+    end
+  endtask
+
+  // Acks leave the fabric in order per plane and internal VC
+  task automatic drive_acks();
+    bit used[NUM_PORTS];
+    int order[$];
+    ack_valid = '0;
+    ack = '0;
+    for (int p = 0; p < NUM_PLANES * NUM_IVCS; p++) order.push_back(p);
+    order.shuffle();
+    foreach (order[n]) begin
+      int plane = order[n] / NUM_IVCS;
+      int ivc = order[n] % NUM_IVCS;
+      Tlp t;
+      if (fabric[plane][ivc].size() == 0 || plane_frozen[plane]) continue;
+      t = fabric[plane][ivc][0];
+      if (t.ack_due > now || used[t.dst] || !chance(plane_ack_pct[plane])) continue;
+      fabric[plane][ivc].pop_front();
+      used[t.dst] = 1'b1;
+      ack_valid[t.dst] = 1'b1;
+      ack[t.dst] = '{src_port: PORT_W'(global_port(t.port)), dst_port: PORT_W'(t.dst), vc: t.vc, cls: t.cls,
+                     plane: PLANE_W'(t.plane), tag: t.tag};
+      t.acked = 1'b1;
+      t.acked_at = now;
+    end
+
+    // Acks for other leaves, which must be ignored
+    for (int d = 0; d < NUM_PORTS; d++)
+      if (!used[d] && chance(5)) begin
+        ack_valid[d] = 1'b1;
+        ack[d] = '{src_port: PORT_W'(((LEAF_ID + 1 + urand(0, 2)) % NUM_LEAVES) * PPL + urand(0, PPL - 1)),
+                   dst_port: PORT_W'(d), vc: 1'(urand(0, 1)), cls: CLS_P, plane: PLANE_W'(urand(0, NUM_PLANES - 1)),
+                   tag: ack_tag_t'($urandom)};
+      end
+
+    // Forget acked TLPs once no request can still be checked against them
+    for (int i = 0; i < PPL; i++)
+      for (int k = inflight[i].size() - 1; k >= 0; k--)
+        if (inflight[i][k].acked && inflight[i][k].acked_at < now - 8) inflight[i].delete(k);
+    for (int k = flow_inflight.size() - 1; k >= 0; k--)
+      if (flow_inflight[k].acked && flow_inflight[k].acked_at < now - 8) flow_inflight.delete(k);
+  endtask
+
+  // One request per port per cycle
+  task automatic drive_requests();
+    req_valid = '0;
+    req = '0;
+    sva_idle_probe = '0;
+    flows_asked.delete();
+    for (int i = 0; i < PPL; i++) begin
+      int pick = -1;
+      int choices[$];
+      if (!chance(80)) continue;
+      foreach (queue[i][k])
+        if (eligible(i, k)) choices.push_back(k);
+      if (choices.size() == 0) continue;
+      pick = chance(50) ? choices[0] : choices[urand(0, choices.size() - 1)];
+      begin
+        Tlp t = queue[i][pick];
+        pend_t p;
+        t.requested = 1'b1;
+        t.req_at = now;
+        if (t.first_req < 0) t.first_req = now;
+        p.at = now;
+        p.tlp = t;
+        pending[i].push_back(p);
+        req_valid[i] = 1'b1;
+        sva_idle_probe[i] = sva_idle;
+        if (t.cls == CLS_CPL || t.ido) begin
+          if (flows_asked.exists(t.flow)) n_same_cycle_req++;
+          flows_asked[t.flow] = 1'b1;
+        end
+        req[i] = '{dst_port: PORT_W'(t.dst), dst_vc: t.vc, cls: t.cls, ro: t.ro, ido: t.ido, pass_p: t.pass_p,
+                   flow_idx: FLOW_IDX_W'(t.flow), cells: CELL_CNT_W'(t.cells), desc: DESC_IDX_W'(t.desc)};
+      end
+    end
+  endtask
+
+  // Credits and uplink cells
+  task automatic drive_credits();
+    if (credits_full) begin
+      tx_crd_avail = '1;
+      up_crd_avail = '1;
+    end else if (credit_rotate) begin
+      for (int p = 0; p < NUM_PLANES; p++)
+        for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[p][v] = FAB_CRD_W'(((p + now / 2) % NUM_PLANES == 0) ? 10 : 0);
+    end else if (now % 64 == 0) begin
+      for (int i = 0; i < PPL; i++)
+        for (int v = 0; v < NUM_IVCS; v++) tx_crd_avail[i][v] = FAB_CRD_W'(chance(15) ? 0 : urand(1, 10));
+      for (int p = 0; p < NUM_PLANES; p++)
+        for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[p][v] = FAB_CRD_W'(chance(20) ? 0 : urand(1, 10));
+    end
+    up_valid = '0;
+    up_cell = '0;
+    for (int p = 0; p < NUM_PLANES; p++)
+      if (up_queue[p].size() > 0 && chance(70)) begin
+        up_valid[p] = 1'b1;
+        up_cell[p].sop = 1'b1;
+        up_cell[p].eop = 1'b1;
+        up_cell[p].sb.dst_port = PORT_W'(up_queue[p].pop_front());
+      end
+  endtask
+
+  // Per-cycle model, one process so that its tasks are elaborated once
+  always @(negedge clk) begin
+    now++;
+    if (now > MAX_CYCLES) $fatal(1, "cycle watchdog: %0d cycles", now);
+    if (!rst_n) begin
+      if (in_reset++ > 0) check(rsp_valid == '0, "response valid during reset");
+      sva_grant = '0;
+      sva_needs_flow = '0;
+      sva_idle_probe = '0;
+    end else if (running) begin
+      in_reset = 0;
+      drive_requests();
+      drive_acks();
+      drive_credits();
+      rsv_grant = '0;
+      #1;
+      for (int i = 0; i < PPL; i++) rsv_grant[i] = rsv_valid[i] && (rsv_always || chance(75));
+      #1;
+      take_reservations();
+      take_responses();
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+  endtask
+
+  // Waits must end while acks flow
+  task automatic check_waits();
+    for (int i = 0; i < PPL; i++)
+      foreach (queue[i][k])
+        if (queue[i][k].first_req >= 0 && now - queue[i][k].first_req == WAIT_BOUND + 1)
+          check(1'b0, $sformatf("%s still waits after %0d cycles (%0d denies)", kind(queue[i][k]), WAIT_BOUND,
+                                queue[i][k].denies));
+  endtask
+
+  task automatic clear_model();
+    for (int i = 0; i < PPL; i++) begin
+      queue[i].delete();
+      pending[i].delete();
+      inflight[i].delete();
+      rsv_held[i].delete();
+      for (int d = 0; d < PORT_DESCS; d++) desc_used[i][d] = 1'b0;
+    end
+    flow_inflight.delete();
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      up_queue[p].delete();
+      for (int v = 0; v < NUM_IVCS; v++) fabric[p][v].delete();
+    end
+  endtask
+
+  task automatic apply_reset(int length);
+    @(posedge clk);
+    rst_n = 1'b0;
+    req_valid = '0;
+    ack_valid = '0;
+    up_valid = '0;
+    rsv_grant = '0;
+    clear_model();
+    repeat (length) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic int queued_total();
+    int n = 0;
+    for (int i = 0; i < PPL; i++) n += queue[i].size() + pending[i].size();
+    return n;
+  endfunction
+
+  function automatic int fabric_total();
+    int n = 0;
+    for (int p = 0; p < NUM_PLANES; p++)
+      for (int v = 0; v < NUM_IVCS; v++) n += fabric[p][v].size();
+    return n;
+  endfunction
+
+  // Random traffic from every port
+  task automatic random_traffic(int length);
+    longint stop = now + length;
+    while (now < stop) begin
+      if (now % 500 == 0)
+        for (int p = 0; p < NUM_PLANES; p++) begin
+          plane_ack_pct[p] = urand(20, 100);
+          plane_frozen[p] = chance(10);
+        end
+      if (reset_at > 0 && now == reset_at) begin
+        $display("[%0d] reset in mid-traffic", now);
+        apply_reset(5);
+      end
+      for (int i = 0; i < PPL; i++)
+        if (generate_on && queue[i].size() < QUEUE_LIMIT && chance(30)) queue[i].push_back(random_tlp(i));
+      step();
+      check_waits();
+      if (now % 5000 == 0)
+        $display("[%0d] grants %0d denies %0d off_ro %0d off_ido %0d local %0d queued %0d in fabric %0d", now,
+                 n_grants, n_denies, n_off_ro, n_off_ido, n_local, queued_total(), fabric_total());
+    end
+  endtask
+
+  // Let everything be granted and acked
+  task automatic drain();
+    longint stop = now + 20000;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      plane_frozen[p] = 1'b0;
+      plane_ack_pct[p] = 100;
+    end
+    while (now < stop && (queued_total() > 0 || fabric_total() > 0)) begin
+      step();
+      check_waits();
+    end
+    check(queued_total() == 0 && fabric_total() == 0,
+          $sformatf("drain: %0d TLPs still queued and %0d unacked", queued_total(), fabric_total()));
+    repeat (20) step();
+    for (int i = 0; i < PPL; i++)
+      check(rsv_held[i].size() == 0, $sformatf("port %0d: %0d reservations left after drain", global_port(i),
+                                               rsv_held[i].size()));
+  endtask
+
+  // With nothing in flight, an NP and a plain P of every port go at once
+  task automatic idle_probe();
+    longint start;
+    credits_full = 1'b1;
+    rsv_always = 1'b1;
+    generate_on = 1'b0;
+    repeat (10) step();
+    for (int i = 0; i < PPL; i++) begin
+      int dst = ((LEAF_ID + 1) % NUM_LEAVES) * PPL + i % PPL;
+      queue[i].push_back(make_tlp(i, dst, 1'b0, CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1));
+      queue[i].push_back(make_tlp(i, dst, 1'b1, CLS_P, 1'b0, 1'b0, 1'b1, 7, 3));
+    end
+    start = now;
+    sva_idle = 1'b1;
+    while (now < start + IDLE_GRANT_LIMIT && queued_total() > 0) step();
+    sva_idle = 1'b0;
+    check(queued_total() == 0, $sformatf("idle: %0d requests not granted within %0d cycles with nothing in flight",
+                                         queued_total(), IDLE_GRANT_LIMIT));
+    credits_full = 1'b0;
+    rsv_always = 1'b0;
+    drain();
+  endtask
+
+  // Completions and IDO writes of every port on two shared flow entries
+  task automatic flow_collision(int length);
+    longint stop = now + length;
+    int flows[2] = '{11, 90};
+    generate_on = 1'b0;
+    // Move the credit around, so each port's best plane changes every few cycles
+    credit_rotate = 1'b1;
+    while (now < stop) begin
+      if (now % 200 == 0)
+        for (int p = 0; p < NUM_PLANES; p++) plane_ack_pct[p] = urand(30, 100);
+      for (int i = 0; i < PPL; i++)
+        if (queue[i].size() < 6 && chance(60)) begin
+          int dst = ((LEAF_ID + 1 + i % (NUM_LEAVES - 1)) % NUM_LEAVES) * PPL + (i / (NUM_LEAVES - 1)) % PPL;
+          bit cpl = chance(70);
+          queue[i].push_back(make_tlp(i, dst, 1'b0, cpl ? CLS_CPL : CLS_P, cpl && chance(20), !cpl, 1'b1,
+                                      flows[urand(0, 1)], urand(1, 4)));
+        end
+      step();
+      check_waits();
+      if (now % 2000 == 0)
+        $display("[%0d] grants %0d denies %0d same-cycle flow requests %0d grants %0d, next-cycle grants %0d", now,
+                 n_grants, n_denies, n_same_cycle_req, n_same_cycle_flow, n_next_cycle_flow);
+    end
+    credit_rotate = 1'b0;
+    check(n_same_cycle_req > 0, "flow_collision: no two ports asked for one flow entry in one cycle");
+    check(n_next_cycle_flow > 0, "flow_collision: no two ports were granted one flow entry on consecutive cycles");
+  endtask
+
+  // RO writes onto a congested plane, then a non-RO write, a read and a completion
+  task automatic ro_burst(int rounds);
+    int dst = ((LEAF_ID + 2) % NUM_LEAVES) * PPL + 1;
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int order[$];
+      longint start;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        plane_frozen[p] = 1'b1;
+        plane_ack_pct[p] = 100;
+        order.push_back(p);
+      end
+      // Spray the RO writes while the uplink credit moves from plane to plane
+      credit_rotate = 1'b1;
+      for (int k = 0; k < 3 * NUM_PLANES; k++)
+        queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 5, urand(1, 4)));
+      repeat (60) step();
+      credit_rotate = 1'b0;
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 5, 2));
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1));
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 33, 2));
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 5, 1));
+      repeat (300) step();
+      order.shuffle();
+      foreach (order[n]) begin
+        plane_frozen[order[n]] = 1'b0;
+        repeat (80) step();
+      end
+      start = now;
+      while (queued_total() > 0 && now < start + 4000) step();
+      check_waits();
+      $display("[%0d] ro_burst round %0d: off_ro %0d, plain writes that waited %0d", now, round, n_off_ro,
+               n_waited_plain);
+    end
+    check(n_off_ro > 0, "ro_burst: no RO write went off the bound plane");
+    check(n_waited_plain > 0, "ro_burst: no non-RO write had to wait");
+  endtask
+
+  // A write, then an IDO write of the same requester while the bound plane is slow
+  task automatic ido_bound(int rounds);
+    int dst = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int bound;
+      longint start;
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 21, urand(1, 3)));
+      start = now;
+      while (queue[0].size() > 0 && now < start + 200) step();
+      bound = inflight[0].size() > 0 ? inflight[0][inflight[0].size()-1].plane : 0;
+      plane_frozen[bound] = 1'b1;
+      credit_rotate = 1'b1;
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b0, 1'b1, 1'b1, 21, urand(1, 3)));
+      queue[0].push_back(make_tlp(0, dst, 1'b0, CLS_P, 1'b0, 1'b1, 1'b1, 64, urand(1, 3)));
+      repeat (300) step();
+      credit_rotate = 1'b0;
+      plane_frozen[bound] = 1'b0;
+      start = now;
+      while ((queued_total() > 0 || fabric_total() > 0) && now < start + 3000) step();
+    end
+    $display("[%0d] ido_bound: %0d rounds, off_ido %0d, IDO writes granted behind their requester's write %0d", now,
+             rounds, n_off_ido, n_ido_behind);
+    check(n_ido_behind > 0, "ido_bound: no IDO write was granted while its requester's earlier write was in flight");
+  endtask
+
+  // Two non-RO writes of an idle stream a few cycles apart while the credit moves
+  task automatic rebind_pending(int rounds);
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int dst = ((LEAF_ID + 1 + round % (NUM_LEAVES - 1)) % NUM_LEAVES) * PPL + round % 2;
+      int port = round % PPL;
+      longint start;
+      credit_rotate = 1'b1;
+      queue[port].push_back(make_tlp(port, dst, 1'(round % 2), CLS_P, 1'b0, 1'b0, 1'b1, 9, 1));
+      repeat (urand(1, 4)) step();
+      queue[port].push_back(make_tlp(port, dst, 1'(round % 2), CLS_P, 1'b0, 1'b0, 1'b1, 9, 1));
+      queue[port].push_back(make_tlp(port, dst, 1'(round % 2), CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1));
+      repeat (40) step();
+      credit_rotate = 1'b0;
+      start = now;
+      while ((queued_total() > 0 || fabric_total() > 0) && now < start + 3000) step();
+      repeat (urand(0, 5)) step();
+    end
+    $display("[%0d] rebind_pending: %0d rounds", now, rounds);
+  endtask
+
+  // Properties of the pinning proof, as run in simulation
+  for (genvar i = 0; i < PPL; i++) begin : g_props
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[i] |-> ##PS_LAT rsp_valid[i])
+    else $error("no response PS_LAT cycles after a request");
+    assert property (@(posedge clk) disable iff (!rst_n) !req_valid[i] |-> ##PS_LAT !rsp_valid[i])
+    else $error("response without a request");
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[i] |-> rsp[i].desc == $past(req[i].desc, PS_LAT))
+    else $error("response desc differs from its request");
+    assert property (@(posedge clk) disable iff (!rst_n) (sva_grant[i] && rsp[i].ack_req) |-> int'(rsp[i].plane) < NUM_PLANES)
+    else $error("plane out of range");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sva_grant[i] && sva_needs_flow[i]) |-> (rsp[i].tag.flow_vld && rsp[i].tag.flow_idx == sva_flow_idx[i]))
+    else $error("Cpl or IDO P not counted in its flow entry");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sva_grant[i] && rsp[i].tag.flow_vld && sva_flow_busy[i]) |-> (rsp[i].plane == sva_flow_plane[i]))
+    else $error("flow pinned to plane %0d granted on plane %0d", sva_flow_plane[i], rsp[i].plane);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sva_grant[i] && sva_needs_p_acked[i]) |-> !sva_stream_busy[i])
+    else $error("NP or Cpl granted with a P of its stream unacked");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sva_grant[i] && sva_plain_p[i]) |-> sva_plain_plane_ok[i])
+    else $error("plain P granted off the plane of an earlier unacked P");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sva_idle && sva_idle_probe[i]) |-> ##[0:IDLE_GRANT_LIMIT] (rsp_valid[i] && rsp[i].grant))
+    else $error("idle port not granted");
+    for (genvar j = i + 1; j < PPL; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sva_grant[i] && sva_grant[j] && rsp[i].tag.flow_vld && rsp[j].tag.flow_vld &&
+           rsp[i].tag.flow_idx == rsp[j].tag.flow_idx) |-> (rsp[i].plane == rsp[j].plane))
+      else $error("one flow entry granted on two planes in one cycle");
+    end
+  end
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($urandom(seed));
+    req_valid = '0;
+    req = '0;
+    ack_valid = '0;
+    ack = '0;
+    rsv_grant = '0;
+    tx_crd_avail = '1;
+    up_crd_avail = '1;
+    up_valid = '0;
+    up_cell = '0;
+    sva_grant = '0;
+    sva_idle = 1'b0;
+    sva_idle_probe = '0;
+    for (int f = 0; f < FLOW_ENTRIES; f++) last_flow_grant_cycle[f] = -10;
+    for (int p = 0; p < NUM_PLANES; p++) plane_ack_pct[p] = 80;
+    $display("tb_plsel: test %s seed %0d leaf %0d, %0d ports per leaf, %0d planes", test_name, seed, LEAF_ID, PPL,
+             NUM_PLANES);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    running = 1'b1;
+    case (test_name)
+      "random": random_traffic(cycles);
+      "flow_collision": flow_collision(cycles);
+      "ro_burst": ro_burst(cycles / 2000);
+      "ido_bound": ido_bound(cycles / 1000);
+      "rebind_pending": rebind_pending(cycles / 200);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    drain();
+    idle_probe();
+    $display("grants %0d denies %0d off_ro %0d off_ido %0d local %0d same-cycle flow %0d", n_grants, n_denies,
+             n_off_ro, n_off_ido, n_local, n_same_cycle_flow);
+    $finish;
+  end
+
+  // Print the summary after the simulator's own finish message
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule
