@@ -96,7 +96,8 @@ def main():
         futures = {}
         for bname in needed:
             if bname not in builds:
-                built[bname] = (False, f"build {bname} is not defined")
+                built[bname] = (False, os.path.join(opts.out, f"{bname}.undefined"))
+                print(f"build {bname} is not defined in any tests.txt", flush=True)
                 continue
             print(f"building {bname}", flush=True)
             futures[pool.submit(build, bname, builds[bname], opts.out)] = bname
@@ -108,8 +109,13 @@ def main():
         for t in tests:
             ok, log = built[t[1]]
             if not ok:
-                print(f"FAIL {t[0]}: build {t[1]} failed, see {os.path.relpath(log, ROOT)}", flush=True)
-                (known_failed if t[0] in known else failed).append(t[0])
+                why = f"build {t[1]} failed, see {os.path.relpath(log, ROOT)}"
+                if t[0] in known:
+                    known_failed.append(t[0])
+                    print(f"KNOWN {t[0]}: {why} (known issue: {known[t[0]]})", flush=True)
+                else:
+                    failed.append(t[0])
+                    print(f"FAIL {t[0]}: {why}", flush=True)
                 continue
             futures[pool.submit(run, t, opts.out, opts.timeout)] = t[0]
         for fut in cf.as_completed(futures):
