@@ -18,7 +18,7 @@ test:
 	python3 scripts/run_tests.py --out $(BUILD)/sim
 
 # Units whose own tests pass; their mutants run on every change
-MUTANT_UNITS ?= buf fab leaf spine tx rx route cfg err ordq
+MUTANT_UNITS ?= buf fab leaf spine tx rx route cfg err ordq plsel
 
 mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
