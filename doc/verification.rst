@@ -197,13 +197,11 @@ of every row.
      - Rows
    * - killed
      - M01, M03, M04, M06, M08, M09, M10, M12, M18, M19, M20, M21, M24, M25,
-       M26, M28, M29, M33
+       M26, M28, M29, M33, M35
    * - survived, listed as known issues
      - M05, M07, M14, M22, M23, M27, M30, M31, M32, M34
    * - dropped because they do not build
      - M02, M11, M13, M15, M16, M17
-   * - not yet run
-     - M35
 
 Every survivor needs a new test or a proof of equivalence. Until then it is
 in the known-issues list, so it does not fail ``make mutants``.
@@ -341,7 +339,7 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 18 killed, 10 survivors listed as known issues
+     - 19 killed, 10 survivors listed as known issues
      - ``make mutants``
    * - Formal proof
      - fails (task ``pins``), not yet analysed
