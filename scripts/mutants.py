@@ -8,6 +8,8 @@ import shutil
 import subprocess
 import sys
 
+from run_tests import known_issues
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 HEADER = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
@@ -69,18 +71,6 @@ def candidates():
                         break
 
 
-def known_issues():
-    path = os.path.join(ROOT, "dv", "known_issues.txt")
-    known = {}
-    if os.path.exists(path):
-        for line in open(path):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
-
-
 def read_table():
     rows = []
     if os.path.exists(TABLE):
@@ -129,6 +119,7 @@ def run_one(r, out):
     lines = open(path).read().split("\n")
     num = int(r["line"]) - 1
     if num >= len(lines) or lines[num].strip() != r["old"]:
+        shutil.rmtree(work, ignore_errors=True)
         return False, f"line {r['file']}:{r['line']} no longer matches its old text"
     indent = lines[num][: len(lines[num]) - len(lines[num].lstrip())]
     lines[num] = indent + r["new"]
