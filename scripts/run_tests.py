@@ -55,7 +55,8 @@ def build(name, spec, outdir, coverage=False):
     # Compile the top-level builds on every core, one object per output file.
     # Grouping the output into as many files as build jobs, Verilator's default,
     # leaves a few huge files that take far longer than the rest together.
-    jobs = (os.cpu_count() or 2) if name.startswith("top_") else 2
+    jobs = int(os.environ.get("BPSW_BUILD_JOBS", 0)) or (os.cpu_count() or 2)
+    jobs = jobs if name.startswith("top_") else 2
     cmd = ["verilator", *VFLAGS, *cover, "--top-module", top, "-f", flist, "--Mdir", mdir,
            "-o", "sim", "-j", "2", "--build-jobs", str(jobs), "--output-groups", "0", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
