@@ -225,9 +225,9 @@ class bpsw_port_state;
     return addr[63:20] >= base && addr[63:20] <= limit;
   endfunction
 
-  // A window claims an address only while Memory Space Enable is set
+  // Windows decode whatever the Command register holds
   function bit in_window(bit [63:0] addr);
-    return mem_en() && (in_mem_window(addr) || in_pf_window(addr));
+    return in_mem_window(addr) || in_pf_window(addr);
   endfunction
 
   function bit in_bus_range(bit [7:0] bus);
@@ -297,6 +297,11 @@ class bpsw_expect;
   // Alternative outcomes: one side of the group must arrive, the other never
   int group;
   int side;
+
+  // Cover points settled when the TLP leaves
+  int path = -1;
+  bit rebind_occasion;
+  bit flow_collision;
 endclass
 
 typedef enum int {
@@ -420,29 +425,34 @@ class bpsw_model;
     return port[p].vc_of_tc(tc);
   endfunction
 
-  // Route a memory-addressed request or message; messages ignore Bus Master Enable
+  // Route a memory-addressed request or message
   function outcome_e route_mem(bpsw_tlp tlp, int ingress, output int egress);
     int target;
     bit gated;
     gated = !tlp.is_msg();
     target = mem_target(tlp.addr);
     egress = -1;
+
+    // Find the egress by the windows alone
     if (ingress == 0) begin
       if (target < 0) return OUT_UR;
-      egress = target;
-      return OUT_FWD;
-    end
-    if (target == ingress) return OUT_UR;
-    if (gated && !port[ingress].bus_master()) return OUT_UR;
-    if (target > 0) begin
-      if (port[ingress].req_redirect()) target = 0;
     end else begin
-      if (port[0].in_window(tlp.addr)) return OUT_UR;
-      target = 0;
+      if (target == ingress) return OUT_UR;
+      if (target < 0 && port[0].in_window(tlp.addr)) return OUT_UR;
+      if (target < 0 || port[ingress].req_redirect()) target = 0;
     end
-    if (gated && target == 0 && !port[0].bus_master()) return OUT_UR;
+
+    // Apply the enables of the bridges the request crosses
+    if (gated && !enables_pass(ingress, target)) return OUT_UR;
     egress = target;
     return OUT_FWD;
+  endfunction
+
+  // Memory Space Enable gates primary to secondary, Bus Master Enable the reverse
+  function bit enables_pass(int ingress, int egress);
+    if (ingress == 0) return port[0].mem_en() && port[egress].mem_en();
+    if (egress == 0) return port[ingress].bus_master() && port[0].bus_master();
+    return port[ingress].bus_master() && port[egress].mem_en();
   endfunction
 
   // Route by the bus number of an ID
