@@ -3,21 +3,28 @@
 import argparse
 import concurrent.futures as cf
 import glob
+import hashlib
+import heapq
+import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
+VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+          "--x-assign", "unique", "--x-initial", "unique", "-Irtl"]
 # Optimize only the code that runs every cycle. The constructors, which hold
 # tens of thousands of coverage point registrations at the top level, take
 # minutes per file at -O1 and seconds at the default -O0.
-VFLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "--x-assign", "unique", "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O1",
-          "-Irtl"]
+MAKE_VARS = ["OPT_FAST=-O1"]
+BUILD_STAMP = "bpsw_build.json"
+DURATIONS = "durations.json"
 
 
 def parse_lists():
@@ -48,7 +55,20 @@ def known_issues():
     return known
 
 
+def generated_files(mdir):
+    """Content hash and times of the sources that Verilator wrote into an object folder."""
+    found = {}
+    if os.path.isdir(mdir):
+        for entry in os.scandir(mdir):
+            if entry.is_file() and entry.name.endswith((".cpp", ".h", ".fast", ".slow")):
+                with open(entry.path, "rb") as f:
+                    digest = hashlib.sha1(f.read()).hexdigest()
+                found[entry.name] = (digest, entry.stat().st_atime_ns, entry.stat().st_mtime_ns)
+    return found
+
+
 def build(name, spec, outdir, coverage=False):
+    start = time.monotonic()
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
     cover = ["--coverage-line", "--coverage-user"] if coverage else []
@@ -57,12 +77,44 @@ def build(name, spec, outdir, coverage=False):
     # leaves a few huge files that take far longer than the rest together.
     jobs = int(os.environ.get("BPSW_BUILD_JOBS", 0)) or (os.cpu_count() or 2)
     jobs = jobs if name.startswith("top_") else 2
-    cmd = ["verilator", *VFLAGS, *cover, "--top-module", top, "-f", flist, "--Mdir", mdir,
-           "-o", "sim", "-j", "2", "--build-jobs", str(jobs), "--output-groups", "0", *extra]
+    options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", "2",
+               "--output-groups", "0", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
+
+    # Reuse the objects of an earlier build with the same options. Sources that
+    # Verilator writes again unchanged get their old times back, so that make
+    # compiles only the files that differ; any change of options starts afresh.
+    stamp = {"options": options, "make": MAKE_VARS,
+             "verilator": subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout}
+    stamp_file = os.path.join(mdir, BUILD_STAMP)
+    try:
+        reuse = json.load(open(stamp_file)) == stamp
+    except (OSError, ValueError):
+        reuse = False
+    if not reuse:
+        shutil.rmtree(mdir, ignore_errors=True)
+    before = generated_files(mdir)
     with open(log, "w") as f:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
-    return rc == 0, log
+        f.write(f"{'reusing' if reuse else 'no'} earlier objects in {os.path.relpath(mdir, ROOT)}\n")
+        f.flush()
+        rc = subprocess.call(["verilator", *options, "--Mdir", mdir], cwd=ROOT, stdout=f,
+                             stderr=subprocess.STDOUT)
+        if rc == 0:
+            kept = 0
+            for fname, (digest, atime, mtime) in generated_files(mdir).items():
+                if before.get(fname, ("",))[0] == digest:
+                    os.utime(os.path.join(mdir, fname), ns=before[fname][1:])
+                    kept += 1
+            f.write(f"{kept} generated files unchanged\n")
+            f.flush()
+            rc = subprocess.call(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS],
+                                 cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    if rc == 0:
+        with open(stamp_file, "w") as f:
+            json.dump(stamp, f)
+    elif os.path.exists(stamp_file):
+        os.remove(stamp_file)
+    return rc == 0, log, time.monotonic() - start
 
 
 def run(test, outdir, timeout, coverage=False):
@@ -89,6 +141,20 @@ def run(test, outdir, timeout, coverage=False):
     return True, last, log
 
 
+def expected_seconds(test, builds, durations):
+    """Run time from the last run in this folder, else a guess from the build and the cycle count."""
+    name, bname, args = test
+    if name in durations:
+        return durations[name]
+    cycles = next((int(a.split("=", 1)[1]) for a in args if re.fullmatch(r"\+cycles=\d+", a)), 20000)
+    params = " ".join(builds.get(bname, ("", "", []))[2])
+    if bname.startswith("top_"):
+        scale = 0.02 if "PORTS_PER_LEAF=8" in params else 0.002
+    else:
+        scale = 0.001
+    return cycles * scale
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--filter", default="", help="regex on test names")
@@ -97,72 +163,122 @@ def main():
     ap.add_argument("--timeout", type=int, default=1200)
     ap.add_argument("--coverage", action="store_true",
                     help="build with line and user coverage and keep one data file per test")
+    ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
+                    help="build this one without coverage instrumentation even with --coverage")
     opts = ap.parse_args()
     builds, tests = parse_lists()
     tests = [t for t in tests if re.search(opts.filter, t[0])]
     if not tests:
         sys.exit("no tests selected")
+    unknown = [b for b in opts.plain_build if b not in builds]
+    if unknown:
+        sys.exit(f"--plain-build names builds that no tests.txt defines: {' '.join(unknown)}")
     os.makedirs(opts.out, exist_ok=True)
     if opts.coverage:
         os.makedirs(os.path.join(opts.out, "coverage"), exist_ok=True)
     known = known_issues()
+    durations_file = os.path.join(opts.out, DURATIONS)
+    durations = {}
+    if os.path.exists(durations_file):
+        try:
+            durations = json.load(open(durations_file))
+        except ValueError:
+            print(f"ignoring unreadable {os.path.relpath(durations_file, ROOT)}", flush=True)
     passed, failed, known_failed = [], [], []
-    # Start the top-level builds first, because they take longest
-    needed = sorted({t[1] for t in tests}, key=lambda name: (not name.startswith("top_"), name))
+    lock = threading.Lock()
+    start = time.monotonic()
 
-    def report(name, ok, why, log):
-        if ok:
-            passed.append(name)
-            print(f"PASS {name}: {why}", flush=True)
-        elif name in known:
-            known_failed.append(name)
-            print(f"KNOWN {name}: {why} (known issue: {known[name]})", flush=True)
-        else:
-            failed.append(name)
-            print(f"FAIL {name}: {why}, see {os.path.relpath(log, ROOT)}", flush=True)
+    def report(name, ok, why, log=None, seconds=None):
+        spent = f" ({seconds:.0f} s)" if seconds is not None else ""
+        with lock:
+            if ok:
+                passed.append(name)
+                print(f"PASS {name}: {why}{spent}", flush=True)
+            elif name in known:
+                known_failed.append(name)
+                print(f"KNOWN {name}: {why}{spent} (known issue: {known[name]})", flush=True)
+            else:
+                failed.append(name)
+                where = f", see {os.path.relpath(log, ROOT)}" if log else ""
+                print(f"FAIL {name}: {why}{spent}{where}", flush=True)
 
-    # Start each build's tests as soon as that build is done, so short tests
-    # run while the long builds compile
-    with cf.ThreadPoolExecutor(opts.jobs) as build_pool, \
-            cf.ThreadPoolExecutor(opts.jobs) as run_pool:
+    # Start the builds whose tests run longest first: the top level, then the rest
+    needed = {t[1] for t in tests}
+    def build_weight(bname):
+        return -sum(expected_seconds(t, builds, durations) for t in tests if t[1] == bname)
+    needed = sorted(needed, key=lambda b: (not b.startswith("top_"), build_weight(b), b))
+
+    # Tests wait in one queue, longest expected run first, so that a long
+    # top-level test does not queue behind short unit tests when its build ends
+    queue = []
+    queue_ready = threading.Condition(lock)
+    builds_left = [0]
+
+    def worker():
+        while True:
+            with queue_ready:
+                while not queue and builds_left[0]:
+                    queue_ready.wait()
+                if not queue:
+                    return
+                _, _, test = heapq.heappop(queue)
+            began = time.monotonic()
+            try:
+                ok, why, log = run(test, opts.out, opts.timeout, opts.coverage)
+            except Exception as error:  # A runner error fails its test rather than vanishing
+                ok, why, log = False, f"runner error {error!r}", None
+            seconds = time.monotonic() - began
+            with lock:
+                durations[test[0]] = round(seconds, 1)
+            report(test[0], ok, why, log, seconds)
+
+    with cf.ThreadPoolExecutor(opts.jobs) as build_pool:
         builds_due = {}
         for bname in needed:
             if bname not in builds:
                 print(f"build {bname} is not defined in any tests.txt", flush=True)
                 for t in tests:
                     if t[1] == bname:
-                        report(t[0], False, f"build {bname} is not defined", bname)
+                        report(t[0], False, f"build {bname} is not defined in any tests.txt")
                 continue
-            print(f"building {bname}", flush=True)
-            builds_due[build_pool.submit(build, bname, builds[bname], opts.out, opts.coverage)] = bname
-        lock = threading.Lock()
+            covered = opts.coverage and bname not in opts.plain_build
+            note = "" if covered or not opts.coverage else " without coverage instrumentation"
+            print(f"building {bname}{note}", flush=True)
+            builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered)] = bname
+        builds_left[0] = len(builds_due)
+        workers = [threading.Thread(target=worker) for _ in range(opts.jobs)]
+        for thread in workers:
+            thread.start()
 
-        # A runner error fails its test rather than vanishing inside the callback
-        def finished(name, fut):
-            error = fut.exception()
-            with lock:
-                if error is None:
-                    report(name, *fut.result())
-                else:
-                    report(name, False, f"runner error {error!r}", opts.out)
-
-        runs_due = []
         for fut in cf.as_completed(builds_due):
             bname = builds_due[fut]
-            ok, log = fut.result()
+            try:
+                ok, log, seconds = fut.result()
+                why = f"{'ok' if ok else 'FAILED'} in {seconds:.0f} s"
+            except Exception as error:
+                ok, log, why = False, None, f"FAILED, runner error {error!r}"
             with lock:
-                print(f"built {bname}: {'ok' if ok else 'FAILED'}", flush=True)
-            for t in tests:
-                if t[1] != bname:
-                    continue
+                print(f"built {bname}: {why}", flush=True)
+            own = [t for t in tests if t[1] == bname]
+            if not ok:
+                for t in own:
+                    report(t[0], False, f"build {bname} failed", log)
+            with queue_ready:
                 if ok:
-                    job = run_pool.submit(run, t, opts.out, opts.timeout, opts.coverage)
-                    job.add_done_callback(lambda done, name=t[0]: finished(name, done))
-                    runs_due.append(job)
-                else:
-                    with lock:
-                        report(t[0], False, f"build {bname} failed", log)
-        cf.wait(runs_due)
+                    for order, t in enumerate(own):
+                        heapq.heappush(queue, (-expected_seconds(t, builds, durations), order, t))
+                builds_left[0] -= 1
+                queue_ready.notify_all()
+        for thread in workers:
+            thread.join()
+
+    # Keep this run's times, so that the next run in this folder orders its tests by them
+    try:
+        with open(durations_file, "w") as f:
+            json.dump(durations, f, indent=1, sort_keys=True)
+    except OSError as error:
+        print(f"could not write {durations_file}: {error}", flush=True)
+    print(f"all tests done in {time.monotonic() - start:.0f} s", flush=True)
     if known_failed:
         print(f"{len(known_failed)} failing tests are listed as known issues: {' '.join(sorted(known_failed))}")
     print(f"{len(passed)} passed, {len(failed)} failed")
