@@ -3,13 +3,15 @@
 import argparse
 import concurrent.futures as cf
 import difflib
+import glob
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
-from run_tests import known_issues
+from run_tests import known_issues, parse_lists
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -156,7 +158,24 @@ def sync(base, to):
     print(f"table has {len(kept)} mutants")
 
 
-def equiv(ident, out):
+def apply_row(row, tree):
+    """Apply one row to the copy of rtl/ under tree; None when its line no longer holds the old text."""
+    path = os.path.join(tree, row["file"])
+    lines = open(path).read().split("\n")
+    num = int(row["line"]) - 1
+    if num >= len(lines) or lines[num].strip() != row["old"]:
+        return None
+    indent = lines[num][: len(lines[num]) - len(lines[num].lstrip())]
+    lines[num] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    return path
+
+
+def flist_sources(flist):
+    return [l.split("#")[0].strip() for l in open(flist) if l.split("#")[0].strip()]
+
+
+def equiv(ident, out, top=None, nomatch=(), jobs=2):
     """Prove with eqy that one mutant's module matches the original."""
     row = next((r for r in read_table() if r["id"] == ident), None)
     if row is None:
@@ -165,30 +184,40 @@ def equiv(ident, out):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for side in ("gold", "gate"):
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, side))
-    path = os.path.join(work, "gate", os.path.basename(row["file"]))
-    lines = open(path).read().split("\n")
-    num = int(row["line"]) - 1
-    if lines[num].strip() != row["old"]:
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, side, "rtl"))
+    if apply_row(row, os.path.join(work, "gate")) is None:
         sys.exit(f"{ident}: {row['file']}:{row['line']} no longer matches its old text")
-    lines[num] = lines[num][: len(lines[num]) - len(lines[num].lstrip())] + row["new"]
-    open(path, "w").write("\n".join(lines))
 
-    # Read the unit's file list on both sides, with the mutated module on top
-    top = os.path.basename(row["file"])[:-3]
-    flist = os.path.join(ROOT, "rtl", f"bpsw_{row['unit']}.f")
-    names = [os.path.basename(l.split("#")[0].strip()) for l in open(flist) if l.split("#")[0].strip()]
-    if os.path.basename(row["file"]) not in names:
-        names.append(os.path.basename(row["file"]))
+    # Read the module's own file list, else its unit's, else one that lists the mutated file
+    top = top or os.path.basename(row["file"])[:-3]
+    lists = [os.path.join(ROOT, "rtl", f"{top}.f"), os.path.join(ROOT, "rtl", f"bpsw_{row['unit']}.f")]
+    lists += sorted(f for f in glob.glob(os.path.join(ROOT, "rtl", "*.f")) if row["file"] in flist_sources(f))
+    flist = next((f for f in lists if os.path.exists(f)), None)
+    if flist is None:
+        sys.exit(f"{ident}: no file list holds {row['file']}")
+    sources = flist_sources(flist)
+    if row["file"] not in sources:
+        sources.append(row["file"])
+
+    # Leave the assigned signal and the named ones unmatched, so that each stays in
+    # one partition with the logic that reads it
+    signal = re.match(r"\s*(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
+    keywords = {"for", "if", "else", "begin", "end", "return", "case", "unique", "priority"}
+    names = ([signal.group(1)] if signal and signal.group(1) not in keywords else []) + list(nomatch)
     with open(os.path.join(work, f"{ident}.eqy"), "w") as f:
         for side in ("gold", "gate"):
-            files = " ".join(os.path.join(work, side, n) for n in names)
-            f.write(f"[{side}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n\n")
-        f.write("[strategy sat]\nuse sat\ndepth 10\n\n")
+            files = " ".join(os.path.join(work, side, n) for n in sources)
+            f.write(f"[{side}]\nread_slang -D SYNTHESIS --ignore-assertions --top {top} {files}\n"
+                    f"prep -top {top}\nmemory_map\n\n")
+        f.write("[match *]\n")
+        for name in names:
+            f.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
+        f.write("\n[strategy sat]\nuse sat\ndepth 10\n\n")
         f.write("[strategy pdr]\nuse sby\nengine abc pdr\n")
-    print(f"{ident}: eqy on {top} ({row['file']}:{row['line']}), work folder {work}", flush=True)
-    res = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "job"), os.path.join(work, f"{ident}.eqy")],
-                         capture_output=True, text=True)
+    print(f"{ident}: eqy on {top} ({row['file']}:{row['line']}), unmatched {' '.join(names) or 'none'},"
+          f" work folder {work}", flush=True)
+    res = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "job"),
+                          os.path.join(work, f"{ident}.eqy")], capture_output=True, text=True)
     text = res.stdout + res.stderr
     open(os.path.join(work, "eqy.log"), "w").write(text)
     for line in text.splitlines():
@@ -199,66 +228,191 @@ def equiv(ident, out):
     sys.exit(0 if proved else 1)
 
 
-def run_one(r, out):
-    """Apply one mutant to a copy of the tree and run its test; return (killed, message)."""
-    work = os.path.join(out, r["id"])
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     for d in ("rtl", "dv", "scripts"):
         shutil.copytree(os.path.join(ROOT, d), os.path.join(work, d))
-    path = os.path.join(work, r["file"])
-    lines = open(path).read().split("\n")
-    num = int(r["line"]) - 1
-    if num >= len(lines) or lines[num].strip() != r["old"]:
-        shutil.rmtree(work, ignore_errors=True)
-        return False, f"line {r['file']}:{r['line']} no longer matches its old text"
-    indent = lines[num][: len(lines[num]) - len(lines[num].lstrip())]
-    lines[num] = indent + r["new"]
-    open(path, "w").write("\n".join(lines))
-    res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", f"^{r['test']}$",
+
+
+def run_tests_in(work, names):
+    """Run the named tests in a copy of the tree; return the runner output."""
+    pattern = "^(" + "|".join(re.escape(n) for n in names) + ")$"
+    res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
                           "--jobs", "1", "--out", os.path.join(work, "sim")],
                          cwd=work, capture_output=True, text=True)
-    text = res.stdout + res.stderr
+    return res.stdout + res.stderr
+
+
+def run_base(bench, names, out):
+    """Build a bench from the unchanged tree and check that its mutants' tests pass there."""
+    work = os.path.join(out, f"base_{bench}")
+    copy_tree(work)
+    began = time.monotonic()
+    text = run_tests_in(work, names)
+    open(os.path.join(out, f"base_{bench}.log"), "w").write(text)
+    for name in names:
+        verdict = re.search(rf"^(PASS|FAIL|KNOWN) {re.escape(name)}: (.*)$", text, re.M)
+        if not verdict or verdict.group(1) != "PASS":
+            why = verdict.group(2) if verdict else "no result"
+            return None, f"{name} does not pass without a mutant ({why})"
+    mdir = os.path.join(work, "sim", bench)
+    return mdir, f"bench {bench} built and {' '.join(names)} passed in {time.monotonic() - began:.0f} s"
+
+
+def run_one(r, out, bench=None, base=None):
+    """Apply one mutant to a copy of the tree and run its test; return (outcome, message).
+
+    The outcome is killed, survived, timeout, or error for a row that cannot be
+    judged: a line that no longer holds its old text, a missing test, a mutant
+    that does not build or a runner failure. The copy starts from the objects of
+    the unchanged bench, so that only the C++ files that the mutant changes are
+    compiled again.
+    """
+    work = os.path.join(out, r["id"])
+    copy_tree(work)
+    if apply_row(r, work) is None:
+        shutil.rmtree(work, ignore_errors=True)
+        return "error", f"line {r['file']}:{r['line']} no longer holds its old text; follow it with sync"
+    if base:
+        shutil.copytree(base, os.path.join(work, "sim", bench), symlinks=True)
+    began = time.monotonic()
+    text = run_tests_in(work, [r["test"]])
+    spent = f"after {time.monotonic() - began:.0f} s"
+
+    # Keep the runner output and the logs, drop the copy and the build
+    logs = os.path.join(out, f"{r['id']}.logs")
+    shutil.rmtree(logs, ignore_errors=True)
+    os.makedirs(logs)
+    open(os.path.join(logs, "run_tests.log"), "w").write(text)
+    for name in glob.glob(os.path.join(work, "sim", "*.log")):
+        shutil.copy(name, logs)
     shutil.rmtree(work, ignore_errors=True)
-    if re.search(r"build \S+ failed", text):
-        return False, "mutant does not build, which is no kill"
-    if "wall-clock time-out" in text:
-        return False, "wall-clock time-out, which is no kill"
-    if res.returncode != 0 and re.search(r"^FAIL ", text, re.M):
-        return True, "killed"
-    return False, "SURVIVED"
+
+    verdict = re.search(rf"^(PASS|FAIL|KNOWN) {re.escape(r['test'])}: (.*)$", text, re.M)
+    if not verdict:
+        last = text.strip().splitlines()[-1:] or ["no output"]
+        return "error", f"no result for {r['test']} ({last[0]}), see {logs}"
+    kind, why = verdict.groups()
+    if kind == "PASS":
+        return "survived", f"SURVIVED {spent}"
+    if kind == "KNOWN":
+        return "error", f"{r['test']} is a known failing test and cannot judge a mutant"
+    if re.search(r"build \S+ failed", why):
+        return "error", f"mutant does not build, which is no kill, see {logs}"
+    if "wall-clock time-out" in why:
+        return "timeout", f"wall-clock time-out, which is no kill, see {logs}"
+    if "runner error" in why or "is not defined" in why:
+        return "error", f"{why}, see {logs}"
+    return "killed", f"killed {spent}: {re.sub(r' [(][0-9]+ s[)]$', '', why.split(', see ')[0])}"
 
 
-def run(out, only_units, jobs):
+def bench_weight(r, builds, tests):
+    """Rough build cost of a row's bench: source bytes, doubled unless it is a two-port build."""
+    test = next((t for t in tests if t[0] == r["test"]), None)
+    if test is None or test[1] not in builds:
+        return 0
+    _, flist, params = builds[test[1]]
+
+    def list_bytes(path):
+        total = 0
+        for source in flist_sources(os.path.join(ROOT, path)):
+            if source.startswith("-f "):
+                total += list_bytes(source[3:].strip())
+            elif os.path.isfile(os.path.join(ROOT, source)):
+                total += os.path.getsize(os.path.join(ROOT, source))
+        return total
+
+    try:
+        size = list_bytes(flist)
+    except OSError:
+        return 0
+    two_port = any(p.endswith("PORTS_PER_LEAF=2") for p in params)
+    return size if two_port else 2 * size
+
+
+def run(out, only_units, only_ids, jobs):
     rows = read_table()
     if not rows:
         sys.exit("no mutants in the table")
+    missing = sorted(set(only_ids) - {r["id"] for r in rows})
+    if missing:
+        sys.exit(f"no such mutant in the table: {' '.join(missing)}")
     todo = []
     for r in rows:
         if only_units and r["unit"] not in only_units:
+            continue
+        if only_ids and r["id"] not in only_ids:
             continue
         if r["note"].startswith("waived") or r["note"].startswith("equivalent"):
             print(f"{r['id']} not run, {r['note']}")
             continue
         todo.append(r)
+    if not todo:
+        sys.exit("no mutants selected")
     known = known_issues()
-    killed = survived = listed = 0
+    builds, tests = parse_lists()
+
+    # Group the rows by bench; a row whose test is unknown fails at once
+    by_test = {t[0]: t[1] for t in tests}
+    known_ids = set(known)
+    killed = failed = listed = 0
+
+    def tally(r, outcome, msg):
+        nonlocal killed, failed, listed
+        # A stale row, a missing test, a failing base or a build failure is never excused
+        if outcome == "killed":
+            killed += 1
+        elif outcome in ("survived", "timeout") and r["id"] in known_ids:
+            msg += f" (known issue: {known[r['id']]})"
+            listed += 1
+        else:
+            failed += 1
+        print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
+
+    benches = {}
+    for r in todo:
+        bench = by_test.get(r["test"])
+        if bench is None or bench not in builds:
+            tally(r, "error", f"test {r['test']} or its build is not defined in any tests.txt")
+            continue
+        benches.setdefault(bench, []).append(r)
+
+    # Build each bench once from the unchanged tree, the largest first, then run
+    # its mutants from copies of those objects
+    order = sorted(benches, key=lambda b: -bench_weight(benches[b][0], builds, tests))
+    print(f"running {sum(len(v) for v in benches.values())} mutants on {len(benches)} benches,"
+          f" {jobs} at a time", flush=True)
     with cf.ThreadPoolExecutor(jobs) as pool:
-        futures = {pool.submit(run_one, r, out): r for r in todo}
-        for fut in cf.as_completed(futures):
-            r = futures[fut]
-            ok, msg = fut.result()
-            if not ok and r["id"] in known:
-                msg += f" (known issue: {known[r['id']]})"
-                listed += 1
-            elif ok:
-                killed += 1
-            else:
-                survived += 1
-            print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
+        pending = {}
+        for bench in order:
+            names = sorted({r["test"] for r in benches[bench]})
+            pending[pool.submit(run_base, bench, names, out)] = ("base", bench)
+        while pending:
+            done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
+            for fut in done:
+                kind, item = pending.pop(fut)
+                try:
+                    result = fut.result()
+                except Exception as error:  # A runner crash fails the rows
+                    result = (None, f"runner error {error!r}") if kind == "base" else \
+                        ("error", f"runner error {error!r}")
+                if kind == "base":
+                    mdir, msg = result
+                    print(f"base {item}: {msg}", flush=True)
+                    for r in benches[item]:
+                        if mdir is None:
+                            tally(r, "error", msg)
+                        else:
+                            pending[pool.submit(run_one, r, out, item, mdir)] = ("row", (r, item))
+                else:
+                    r, bench = item
+                    tally(r, *result)
+                    if not any(k == "row" and v[1] == bench for k, v in pending.values()):
+                        shutil.rmtree(os.path.join(out, f"base_{bench}"), ignore_errors=True)
     if listed:
         print(f"{listed} mutants not killed are listed as known issues")
-    print(f"{killed} passed, {survived} failed")
-    sys.exit(1 if survived else 0)
+    print(f"{killed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
 
 
 def main():
@@ -271,6 +425,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--unit", action="append", default=[])
+    r.add_argument("--id", action="append", default=[], help="run only this mutant (repeatable)")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     y = sub.add_parser("sync", help="follow the rows' lines from one revision to another")
     y.add_argument("--base", required=True, help="revision at which the table's line numbers hold")
@@ -278,15 +433,19 @@ def main():
     e = sub.add_parser("equiv", help="prove one mutant equivalent with eqy")
     e.add_argument("id")
     e.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
+    e.add_argument("--top", help="module to compare, when it is not the one the mutated file holds")
+    e.add_argument("--nomatch", action="append", default=[], metavar="SIGNAL",
+                   help="also leave this signal unmatched, with the one the mutant assigns")
+    e.add_argument("--jobs", type=int, default=2)
     opts = ap.parse_args()
     if opts.cmd == "draw":
         draw(opts.count, opts.total, dict(t.split("=", 1) for t in opts.test))
     elif opts.cmd == "sync":
         sync(opts.base, opts.to)
     elif opts.cmd == "equiv":
-        equiv(opts.id, opts.out)
+        equiv(opts.id, opts.out, opts.top, opts.nomatch, opts.jobs)
     else:
-        run(opts.out, set(opts.unit), opts.jobs)
+        run(opts.out, set(opts.unit), set(opts.id), opts.jobs)
 
 
 if __name__ == "__main__":
