@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 root=$(pwd)
 
-mode=${1:?usage: syn/run.sh synth|report|summary|floorplan|pnr OUT [UNIT...]}
+mode=${1:?usage: syn/run.sh synth|report|summary|floorplan|pnr OUT [UNIT...|FOLDER...]}
 out=$(realpath -m "${2:?output folder missing}")
 shift 2
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow directory}"
@@ -143,7 +143,12 @@ case $mode in
     [ "$fails" -eq 0 ]
     ;;
   summary)
-    python3 syn/storage.py summary --work "$out"
+    # Further folders fill in the units that the first one lacks
+    works=(--work "$out")
+    for extra in "$@"; do
+      works+=(--work "$(realpath -m "$extra")")
+    done
+    python3 syn/storage.py summary "${works[@]}"
     ;;
   floorplan)
     [ $# -gt 0 ] && pnr_units=("$@")

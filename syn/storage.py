@@ -25,26 +25,33 @@ INSTANCES = {
     "bpsw_err": 4,
 }
 
-# Lines of the storage table in the architecture document, in bits for all
-# instances. Units that share a line are checked together.
-CAP_LINES = (
-    ("leaf buffer SRAM and unit links", ("bpsw_buf",), 4_194_304 + 73_728),
-    ("tx staging, front buffers, per-TLP arrays", ("bpsw_tx",), 524_288 + 34_304 + 32_768),
-    ("fabric input buffers and other fabric", ("bpsw_leaf", "bpsw_spine"), 172_000 + 16_000),
-    ("ordq descriptors and read-port contexts", ("bpsw_ordq",), 121_856),
-    ("plsel stream and flow tables", ("bpsw_plsel",), 40_960),
-    ("error logs and queues, configuration", ("bpsw_err", "bpsw_cfg"), 12_000),
-    ("receive ports (no line)", ("bpsw_rx",), 0),
-    ("routing lanes (no line)", ("bpsw_route",), 0),
+# Copy of the storage table of the Architecture document (Storage): each row's
+# planned bits over all instances and the units that hold its arrays. A unit
+# without a row has a cap of zero. Units that share a row are checked together.
+STORAGE_TABLE = (
+    ("Leaf buffer SRAM, 4 x 128 KiB", 4_194_304, ("bpsw_buf",)),
+    ("Buffer unit links, nullify marks and done bits", 73_728, ("bpsw_buf",)),
+    ("Fabric input buffers, 64 x 10 cells", 172_000, ("bpsw_leaf", "bpsw_spine")),
+    ("Other leaf and spine arrays", 16_000, ("bpsw_leaf", "bpsw_spine")),
+    ("Tx staging SRAM, 32 x 2 KiB", 524_288, ("bpsw_tx",)),
+    ("Tx front buffers and per-TLP arrays, 32 ports", 67_072, ("bpsw_tx",)),
+    ("Ordq descriptors, scheduler arrays and read-port contexts", 121_856, ("bpsw_ordq",)),
+    ("Plsel stream and flow tables, 4 units", 40_960, ("bpsw_plsel",)),
+    ("Error logs and queues, configuration arrays", 12_000, ("bpsw_err", "bpsw_cfg")),
 )
+CLOCK_PERIOD_PS = 1667.0
 
 
-def cap_text(unit):
-    """Cap of the table line that covers a unit, marked when the line is shared."""
-    for _, units, cap in CAP_LINES:
-        if unit in units:
-            return str(cap) if len(units) == 1 else f"{cap} shared"
-    return "none"
+def cap_groups():
+    """Units checked together, each with the table rows they share and the summed cap."""
+    groups = []
+    for unit in INSTANCES:
+        if any(unit in units for units, _, _ in groups):
+            continue
+        rows = [row for row in STORAGE_TABLE if unit in row[2]]
+        units = tuple(sorted({u for row in rows for u in row[2]} | {unit}, key=list(INSTANCES).index))
+        groups.append((units, [row[0] for row in rows], sum(row[1] for row in rows)))
+    return groups
 
 
 def macro_bits(name):
@@ -415,88 +422,126 @@ def run_unit(args):
 
 
 def slack_of(report):
-    """Worst setup path and slack of a timing report, or None when the report cannot be read."""
+    """Worst setup slack, its path and the clock period of a timing report, or a reason it cannot be read."""
     if not os.path.exists(report):
-        return None
+        return None, "timing report missing"
     with open(report) as handle:
         text = handle.read()
     start = re.search(r"^Startpoint: (\S+)", text, re.M)
     end = re.search(r"^Endpoint: (\S+)", text, re.M)
-    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:VIOLATED|MET)\)", text, re.M)
-    if not (start and end and slack):
-        return None
-    return start.group(1), end.group(1), float(slack.group(1))
+    wns = re.search(r"^wns (-?[\d.]+)\s*$", text, re.M)
+    period = re.search(r"^\s*([\d.]+)\s+([\d.]+)\s+clock core_clock \(rise edge\)\s*$", text, re.M)
+    edges = [float(m.group(1)) for m in re.finditer(
+        r"^\s*([\d.]+)\s+[\d.]+\s+clock core_clock \(rise edge\)\s*$", text, re.M)]
+    if not (start and end and wns and period):
+        return None, "timing report not parsed"
+    if max(edges) != CLOCK_PERIOD_PS:
+        return None, f"timed at a {max(edges)} ps clock, not {CLOCK_PERIOD_PS:.0f} ps"
+    return (start.group(1), end.group(1), float(wns.group(1))), ""
+
+
+def unit_folder(unit, works):
+    """First of the work folders that holds a run of the unit."""
+    for work in works:
+        if os.path.isdir(os.path.join(work, unit)):
+            return os.path.join(work, unit)
+    return os.path.join(works[0], unit)
 
 
 def run_summary(args):
+    works = [os.path.normpath(work) for work in args.work]
     rows = []
     counted = {}
-    total = 0
-    other_total = 0
     problems = []
+    other_total = 0
+    caps = {unit: group for group in cap_groups() for unit in group[0]}
     for unit, count in INSTANCES.items():
-        work = os.path.join(args.work, unit)
+        work = unit_folder(unit, works)
         status_file = os.path.join(work, "status")
         status = open(status_file).read().strip() if os.path.exists(status_file) else "not run"
-        storage_file = os.path.join(work, "storage.json")
+        units, _, cap = caps[unit]
+        cap_text = f"{cap:,}" if len(units) == 1 else f"{cap:,} with {'+'.join(u[5:] for u in units if u != unit)}"
         if status != "done":
             problems.append(f"{unit} {status}")
-        if not os.path.exists(storage_file):
-            problems.append(f"{unit} has no storage count")
-            rows.append((unit, count, status, "", "", "", "", "", cap_text(unit), "", ""))
-            continue
-        with open(storage_file) as handle:
-            result = json.load(handle)
-        timing = None
+
+        # Storage from the netlist, or from elaboration when synthesis failed
+        result = None
+        storage_file = os.path.join(work, "storage.json")
+        try:
+            with open(storage_file) as handle:
+                result = json.load(handle)
+            bits = count * (result["macro_bits"] + result["array_bits"])
+            other = count * result["pipeline_bits"]
+        except FileNotFoundError:
+            if status != "not run":
+                problems.append(f"{unit} has no storage count")
+            result = None
+        except (OSError, ValueError, KeyError, TypeError) as error:
+            problems.append(f"{unit} storage count not parsed ({type(error).__name__})")
+            result = None
+        if result is not None:
+            counted[unit] = bits
+            other_total += other
+
+        # Worst setup slack of the synthesized netlist
+        slack_text, path_text = "", ""
         if status == "done":
-            timing = slack_of(os.path.join(work, "timing.rpt"))
+            timing, why = slack_of(os.path.join(work, "timing.rpt"))
             if timing is None:
-                problems.append(f"{unit} timing report not parsed")
-            elif timing[2] < 0:
-                problems.append(f"{unit} setup slack {timing[2]:.1f} ps")
-        if timing is None:
-            timing = ("", "", "")
-        scaled = count * (result["macro_bits"] + result["array_bits"])
-        counted[unit] = scaled
-        total += scaled
-        other_total += count * result["pipeline_bits"]
-        rows.append((unit, count, status, result["cells"] or "", result["macro_bits"], result["array_bits"],
-                     result["pipeline_bits"], scaled, cap_text(unit), timing[2],
-                     f"{timing[0]} -> {timing[1]}" if timing[0] else ""))
+                problems.append(f"{unit} {why}")
+            else:
+                slack_text = f"{timing[2]:.1f}"
+                path_text = f"{timing[0]} -> {timing[1]}"
+                if timing[2] < 0:
+                    problems.append(f"{unit} setup slack {timing[2]:.1f} ps")
+        source = ""
+        if result is not None:
+            source = "netlist" if result.get("source") == "netlist" else "elaboration"
+        margin = f"{cap - counted[unit]:,}" if unit in counted and len(units) == 1 else ""
+        rows.append((unit, count, status, (result or {}).get("cells") or "",
+                     f"{counted[unit]:,}" if unit in counted else "", source, cap_text, margin,
+                     slack_text, path_text) + ((work,) if len(works) > 1 else ()))
 
-    header = ("unit", "inst", "status", "cells", "macro bits", "array bits", "other bits", "x inst", "cap",
-              "WC slack ps", "worst path")
+    header = ("unit", "inst", "status", "cells", "storage bits", "counted from", "cap", "margin",
+              "WC slack ps", "worst path") + (("results",) if len(works) > 1 else ())
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
-    lines = ["  ".join(str(value).ljust(widths[i]) for i, value in enumerate(row)) for row in [header] + rows]
+    lines = ["  ".join(str(value).ljust(widths[i]) for i, value in enumerate(row)).rstrip()
+             for row in [header] + rows]
 
-    # Compare each line of the storage table with the units that it covers
+    # Check every cap, shared rows once for the units that share them
     lines.append("")
-    lines.append("storage table line                          units                cap        counted")
-    for name, units, cap in CAP_LINES:
+    lines.append(f"{'units':16s}  {'cap':>11s}  {'counted':>11s}  {'margin':>11s}  verdict")
+    for units, names, cap in cap_groups():
         missing = [unit for unit in units if unit not in counted]
         value = sum(counted.get(unit, 0) for unit in units)
         if missing:
-            verdict = "incomplete"
+            verdict = "INCOMPLETE"
         elif value <= cap:
             verdict = "within"
         else:
             verdict = "OVER"
-            problems.append(f"{name} over its cap by {value - cap} bits")
-        lines.append(f"{name:42s}  {'+'.join(u[5:] for u in units):19s}  {cap:9d}  {value:9d}  {verdict}")
+            problems.append(f"{'+'.join(units)} over the storage table's {cap:,} bits by {value - cap:,}")
+        label = " + ".join(names) if names else "no row in the storage table"
+        margin = "" if missing else f"{cap - value:,}"
+        lines.append(f"{'+'.join(u[5:] for u in units):16s}  {cap:11,}  {value:11,}  {margin:>11s}"
+                     f"  {verdict} ({label})")
 
+    total = sum(counted.values())
     verdict = "within" if total <= BUDGET_BITS else "OVER"
     if total > BUDGET_BITS:
-        problems.append(f"total storage over {BUDGET_BITS} bits")
+        problems.append(f"total storage {total:,} bits over {BUDGET_BITS:,}")
     if len(counted) < len(INSTANCES):
-        verdict += ", INCOMPLETE: not every unit counted"
-    lines.append(f"total storage {total} bits against {BUDGET_BITS}: {verdict}")
-    lines.append(f"other multi-entry registers, not counted: {other_total} bits")
+        verdict = "INCOMPLETE, not every unit counted"
+    lines.append(f"total storage {total:,} bits against {BUDGET_BITS:,} (table plans "
+                 f"{sum(row[1] for row in STORAGE_TABLE):,}): {verdict}")
+    lines.append(f"multi-entry registers with fixed indices, not counted: {other_total:,} bits")
     for problem in problems:
         lines.append(f"FAIL: {problem}")
     lines.append("synth: " + ("pass" if not problems else f"{len(problems)} problems"))
+    lines.append(f"{0 if problems else 1} passed, {1 if problems else 0} failed")
     text = "\n".join(lines)
     print(text)
-    with open(os.path.join(args.work, "summary.txt"), "w") as handle:
+    with open(os.path.join(works[0], "summary.txt"), "w") as handle:
         handle.write(text + "\n")
     return 0 if not problems else 1
 
@@ -510,7 +555,8 @@ def main():
     unit.add_argument("--netlist", default="")
     unit.add_argument("--work", required=True)
     summary = sub.add_parser("summary")
-    summary.add_argument("--work", required=True)
+    summary.add_argument("--work", required=True, action="append",
+                         help="folder of unit results; when repeated, each unit is taken from the first that has it")
     args = parser.parse_args()
     return run_unit(args) if args.mode == "unit" else run_summary(args)
 
