@@ -60,7 +60,7 @@ def generated_files(mdir):
     found = {}
     if os.path.isdir(mdir):
         for entry in os.scandir(mdir):
-            if entry.is_file() and entry.name.endswith((".cpp", ".h", ".fast", ".slow")):
+            if entry.is_file() and entry.name.endswith((".cpp", ".h", ".mk")):
                 with open(entry.path, "rb") as f:
                     digest = hashlib.sha1(f.read()).hexdigest()
                 found[entry.name] = (digest, entry.stat().st_atime_ns, entry.stat().st_mtime_ns)
@@ -224,7 +224,8 @@ def main():
                 _, _, test = heapq.heappop(queue)
             began = time.monotonic()
             try:
-                ok, why, log = run(test, opts.out, opts.timeout, opts.coverage)
+                covered = opts.coverage and test[1] not in opts.plain_build
+                ok, why, log = run(test, opts.out, opts.timeout, covered)
             except Exception as error:  # A runner error fails its test rather than vanishing
                 ok, why, log = False, f"runner error {error!r}", None
             seconds = time.monotonic() - began
