@@ -9,13 +9,15 @@ export TMPDIR ?= /tmp
 all: lint test elab
 
 lint:
-	scripts/lint.sh
+	scripts/lint.sh $(BUILD)/lint
 
 elab:
 	scripts/elab.sh $(BUILD)/elab
 
+# Build the full-size top level without coverage to shorten the longest build.
+# Coverage is taken from the unit benches and the small top level.
 test:
-	python3 scripts/run_tests.py --coverage --out $(BUILD)/sim
+	python3 scripts/run_tests.py --coverage --plain-build top_full --out $(BUILD)/sim
 
 # Reads the coverage data that make test leaves
 coverage:
