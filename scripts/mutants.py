@@ -415,6 +415,35 @@ def run(out, only_units, only_ids, jobs):
     sys.exit(1 if failed else 0)
 
 
+def check():
+    """Check every row against the tree without building: its line, its test and its fault."""
+    builds, tests = parse_lists()
+    known = known_issues()
+    by_test = {t[0]: t[1] for t in tests}
+    good = bad = 0
+    for r in read_table():
+        path = os.path.join(ROOT, r["file"])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        num = int(r["line"]) - 1
+        problems = []
+        if num >= len(lines) or lines[num].strip() != r["old"]:
+            problems.append(f"{r['file']}:{r['line']} no longer holds its old text")
+        if r["old"] == r["new"]:
+            problems.append("old and new text are the same")
+        if by_test.get(r["test"]) not in builds:
+            problems.append(f"test {r['test']} or its build is not defined")
+        elif r["test"] in known:
+            problems.append(f"test {r['test']} is a known failing test")
+        if problems:
+            bad += 1
+            print(f"{r['id']} FAIL: {'; '.join(problems)}")
+        else:
+            good += 1
+            print(f"{r['id']} ok: {r['file']}:{r['line']} against {r['test']}")
+    print(f"{good} passed, {bad} failed")
+    sys.exit(1 if bad else 0)
+
+
 def main():
     ap = argparse.ArgumentParser()
     sub = ap.add_subparsers(dest="cmd", required=True)
@@ -430,6 +459,7 @@ def main():
     y = sub.add_parser("sync", help="follow the rows' lines from one revision to another")
     y.add_argument("--base", required=True, help="revision at which the table's line numbers hold")
     y.add_argument("--to", default="HEAD")
+    sub.add_parser("check", help="check every row's line, test and fault without building")
     e = sub.add_parser("equiv", help="prove one mutant equivalent with eqy")
     e.add_argument("id")
     e.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
@@ -442,6 +472,8 @@ def main():
         draw(opts.count, opts.total, dict(t.split("=", 1) for t in opts.test))
     elif opts.cmd == "sync":
         sync(opts.base, opts.to)
+    elif opts.cmd == "check":
+        check()
     elif opts.cmd == "equiv":
         equiv(opts.id, opts.out, opts.top, opts.nomatch, opts.jobs)
     else:
