@@ -159,13 +159,16 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--filter", default="", help="regex on test names")
     ap.add_argument("--out", default=os.path.join(ROOT, "build", "sim"))
-    ap.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("--jobs", type=int, help="builds and tests at a time (default: half the cores"
+                    " for builds, every core for tests)")
     ap.add_argument("--timeout", type=int, default=1200)
     ap.add_argument("--coverage", action="store_true",
                     help="build with line and user coverage and keep one data file per test")
     ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
                     help="build this one without coverage instrumentation even with --coverage")
     opts = ap.parse_args()
+    build_jobs = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
+    run_jobs = opts.jobs or (os.cpu_count() or 2)
     builds, tests = parse_lists()
     tests = [t for t in tests if re.search(opts.filter, t[0])]
     if not tests:
@@ -233,7 +236,7 @@ def main():
                 durations[test[0]] = round(seconds, 1)
             report(test[0], ok, why, log, seconds)
 
-    with cf.ThreadPoolExecutor(opts.jobs) as build_pool:
+    with cf.ThreadPoolExecutor(build_jobs) as build_pool:
         builds_due = {}
         for bname in needed:
             if bname not in builds:
@@ -247,7 +250,7 @@ def main():
             print(f"building {bname}{note}", flush=True)
             builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered)] = bname
         builds_left[0] = len(builds_due)
-        workers = [threading.Thread(target=worker) for _ in range(opts.jobs)]
+        workers = [threading.Thread(target=worker) for _ in range(run_jobs)]
         for thread in workers:
             thread.start()
 
