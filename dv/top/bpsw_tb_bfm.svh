@@ -464,6 +464,8 @@ class bpsw_tx_bfm;
       in_tlp = 0;
       return;
     end
+    if (in_tlp && vif.tx_valid[port] !== 1'b1)
+      cover_hit(cover_point_e'(CV_GAP_VC0_P + NUM_CLASSES * charge_vc + charge_cls));
     if (vif.tx_valid[port] !== 1'b1 || vif.tx_ready[port] !== 1'b1) return;
     data = vif.tx_data[port];
     dw_cnt = vif.tx_eop[port] ? int'(vif.tx_dw_cnt[port]) : 8;
@@ -497,7 +499,7 @@ class bpsw_tx_bfm;
       if (vif.tx_nullify[port]) begin
         nullified++;
         nullified_cls[charge_cls]++;
-        env.on_nullified(port);
+        env.on_nullified(port, beats[0][127:0]);
         return;
       end
       commit_charge(cycle);
@@ -510,7 +512,7 @@ class bpsw_tx_bfm;
       end
       tlps++;
       tlps_cls[charge_cls]++;
-      env.on_egress(port, tlp);
+      env.on_egress(port, tlp, beats.size());
     end
   endfunction
 

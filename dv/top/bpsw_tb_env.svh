@@ -26,9 +26,18 @@ class bpsw_env;
   bit trace;
 
   // Configuration before and after a routing write, while that write is in flight
+  bit track_next_write;
+  int tracked_serial = -1;
   bpsw_model before_write;
   bpsw_model write_in_flight;
   int either_count;
+
+  // Cover state: headers of TLPs that may leave nullified, streams seen, last TLP out per port
+  int nullify_cause[bit [127:0]];
+  bit aborted_serial[int];
+  bit stream_used[int];
+  bpsw_expect last_out[];
+  longint last_eop[];
 
   // Latency probe: serial of the TLP whose delivery is timed
   int probe_serial = -1;
@@ -46,6 +55,8 @@ class bpsw_env;
     link = new[num_ports];
     link_age = new[num_ports];
     optional_ingress = new[num_ports];
+    last_out = new[num_ports];
+    last_eop = new[num_ports];
     foreach (rx[p]) begin
       rx[p] = new(p, this, vif);
       tx[p] = new(p, this, vif);
@@ -123,6 +134,8 @@ class bpsw_env;
     bit relaxed;
     if (trace) $display("[%0d] in  port %0d: %s", cycle, port, tlp.describe());
     if (model.malformed(tlp, port)) begin
+      if (tlp.body_dw >= 0 && tlp.body_dw != tlp.payload_dw_field())
+        nullify_cause[header_bits(tlp)] = CV_NULLIFY_LENGTH;
       release_tag(tlp);
       if (tlp.kind == TK_UNKNOWN && port != 0 && rst_n) contain_fatal(port);
       return;
@@ -134,9 +147,18 @@ class bpsw_env;
       release_tag(tlp);
       return;
     end
-    predict(model, tlp, port, items, 1);
+    // Open the window of a tracked write at its first beat, with the model on both sides of it
+    if (track_next_write && port == 0 && tlp.kind inside {TK_CFGWR0, TK_CFGWR1}) begin
+      track_next_write = 0;
+      tracked_serial = tlp.serial;
+      before_write = model.clone();
+      predict(model, tlp, port, items, 1);
+      write_in_flight = model.clone();
+    end else begin
+      predict(model, tlp, port, items, 1);
+    end
 
-    // A routing write in flight: either value may route the TLP, whenever it entered
+    // A routing write in flight: either value may route the TLP
     if (write_in_flight != null && !tlp.is_cfg() &&
         !(tlp.is_msg() && tlp.msg_route inside {MRT_LOCAL, MRT_GATHER})) begin
       items = {};
@@ -164,6 +186,7 @@ class bpsw_env;
       end
     end
     foreach (items[i]) begin
+      if (!relaxed && !optional_ingress[port]) mark_cover(items[i]);
       sb.pending[items[i].egress].push_back(items[i]);
       by_serial[tlp.serial].push_back(items[i]);
     end
@@ -241,6 +264,107 @@ class bpsw_env;
     endcase
   endfunction
 
+  // First 128 bits of a TLP as sent, which identify it at a nullified end beat
+  static function bit [127:0] header_bits(bpsw_tlp tlp);
+    beat_t beats[$];
+    int last;
+    tlp.to_beats(beats, last);
+    return beats[0][127:0];
+  endfunction
+
+  function bit p_ahead(bpsw_expect item);
+    foreach (sb.pending[item.egress][i]) begin
+      bpsw_expect other;
+      other = sb.pending[item.egress][i];
+      if (other.ingress == item.ingress && other.tlp.tc == item.tlp.tc && !other.optional &&
+          other.tlp.cls() == CLS_P && other.serial < item.serial)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Note the path rule, rebind occasion and flow entry that a TLP meets as it enters
+  function void mark_cover(bpsw_expect item);
+    bpsw_tlp tlp;
+    bit remote;
+    bit behind;
+    bit pass_p;
+    int stream;
+    tlp = item.tlp;
+    if (item.ingress < 0 || item.group != 0) return;
+    remote = item.ingress / ports_per_leaf != item.egress / ports_per_leaf;
+    behind = p_ahead(item);
+    pass_p = item.ro_honored && (tlp.is_cpl() || (tlp.cls() == CLS_NP && tlp.has_data()));
+    if (behind) begin
+      if (!remote) item.path = tlp.cls() != CLS_P && !pass_p ? CV_PATH_LOCAL : -1;
+      else if (tlp.cls() != CLS_P) item.path = pass_p ? CV_PATH_PASS_P : CV_PATH_WAIT;
+      else if (item.ro_honored) item.path = CV_PATH_RO_P;
+      else if (item.ido_honored) item.path = CV_PATH_IDO_P;
+      else item.path = CV_PATH_PLAIN_P;
+    end
+
+    // A plain remote P that finds its stream empty after earlier traffic may rebind
+    stream = (item.ingress * MAX_PORTS + item.egress) * 8 + int'(tlp.tc);
+    if (remote && tlp.cls() == CLS_P && !item.ro_honored && !item.ido_honored) begin
+      item.rebind_occasion = stream_used.exists(stream) && !behind;
+      stream_used[stream] = 1;
+    end
+
+    // Two flows of one leaf on one flow-table entry, checked until first seen
+    if (remote && tlp.is_cpl() && cover_hits[CV_FLOW_COLLISION] == 0)
+      item.flow_collision = shares_flow_entry(item);
+  endfunction
+
+  function bit [FLOW_IDX_W-1:0] flow_of(bpsw_expect item);
+    return flow_hash(PORT_W'(item.ingress), PORT_W'(item.egress),
+                     1'(model.vc_of(item.egress, item.tlp.tc)), item.tlp.req_id, item.tlp.tag);
+  endfunction
+
+  function bit shares_flow_entry(bpsw_expect item);
+    bit [FLOW_IDX_W-1:0] flow;
+    flow = flow_of(item);
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (sb.pending[e][i]) begin
+        bpsw_expect other;
+        other = sb.pending[e][i];
+        if (other.optional || !other.tlp.is_cpl() || other.ingress < 0) continue;
+        if (other.ingress / ports_per_leaf != item.ingress / ports_per_leaf) continue;
+        if (other.ingress / ports_per_leaf == e / ports_per_leaf) continue;
+        if (other.ingress == item.ingress && e == item.egress &&
+            other.tlp.req_id == item.tlp.req_id && other.tlp.tag == item.tlp.tag)
+          continue;
+        if (flow_of(other) == flow) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Count the cover points of a TLP that left as predicted
+  function void cover_delivery(int port, bpsw_expect item, bpsw_tlp tlp, int beats);
+    if (item.path >= 0) cover_hit(cover_point_e'(item.path));
+    if (item.rebind_occasion) cover_hit(CV_REBIND_IDLE_STREAM);
+    if (item.flow_collision) cover_hit(CV_FLOW_COLLISION);
+    if (item.tlp.from_switch) begin
+      if (item.cfg_cpl && tlp.status != CPL_SC) cover_hit(CV_GEN_CFG_UR);
+      else if (item.cfg_cpl) cover_hit(tlp.kind == TK_CPLD ? CV_GEN_CFG_READ : CV_GEN_CFG_WRITE);
+      else if (tlp.is_cpl()) cover_hit(CV_GEN_UR);
+      else if (tlp.kind == TK_MWR) cover_hit(CV_GEN_MSI);
+      else if (tlp.msg_code == MSG_PME_TO_ACK) cover_hit(CV_GEN_PME_TO_ACK);
+      else if (tlp.msg_code[7:2] == 6'b001000) cover_hit(CV_GEN_ASSERT_INTX);
+      else if (tlp.msg_code[7:2] == 6'b001001) cover_hit(CV_GEN_DEASSERT_INTX);
+    end
+
+    // Two multi-beat TLPs of one class from different ports, the second right behind the first
+    if (last_out[port] != null && beats > 1 && item.ingress >= 0 &&
+        last_out[port].ingress >= 0 && last_out[port].ingress != item.ingress &&
+        last_out[port].tlp.cls() == tlp.cls() && last_out[port].tlp.payload_dw() > 4 &&
+        model.vc_of(port, last_out[port].tlp.tc) == model.vc_of(port, tlp.tc) &&
+        tlp.out_cycle == last_eop[port] + 1)
+      cover_hit(cover_point_e'(CV_BACK_TO_BACK_P + tlp.cls()));
+    last_out[port] = item;
+    last_eop[port] = cycle;
+  endfunction
+
   function bit same_prediction(bpsw_expect a[$], bpsw_expect b[$]);
     if (a.size() != b.size()) return 0;
     foreach (a[i]) if (a[i].egress != b[i].egress || !a[i].tlp.same(b[i].tlp)) return 0;
@@ -257,10 +381,18 @@ class bpsw_env;
   endfunction
 
   // Handle a TLP delivered by the switch
-  function void on_egress(int port, bpsw_tlp tlp);
+  function void on_egress(int port, bpsw_tlp tlp, int beats);
     bpsw_expect item;
     if (trace) $display("[%0d] out port %0d: %s", cycle, port, tlp.describe());
     item = sb.deliver(port, tlp);
+    if (item != null) cover_delivery(port, item, tlp, beats);
+
+    // Close the window when the completion of the tracked write leaves
+    if (item != null && item.serial == tracked_serial && item.cfg_cpl) begin
+      tracked_serial = -1;
+      before_write = null;
+      write_in_flight = null;
+    end
     if (item != null && by_serial.exists(item.serial)) begin
       foreach (by_serial[item.serial][i]) begin
         if (by_serial[item.serial][i] == item) begin
@@ -287,8 +419,22 @@ class bpsw_env;
     end
   endfunction
 
-  function void on_nullified(int port);
+  // Name the cause of a nullified TLP from its header
+  function void on_nullified(int port, bit [127:0] header);
     sb.nullified++;
+    if (nullify_cause.exists(header)) begin
+      cover_hit(cover_point_e'(nullify_cause[header]));
+      return;
+    end
+    foreach (sb.pending[port][i]) begin
+      bpsw_expect item;
+      item = sb.pending[port][i];
+      if (item.ingress < 0 || header_bits(item.tlp) != header) continue;
+      if (aborted_serial.exists(item.serial)) cover_hit(CV_NULLIFY_LINK_DOWN);
+      else if (model.port[item.ingress].contained || optional_ingress[item.ingress])
+        cover_hit(CV_NULLIFY_CONTAIN);
+      return;
+    end
   endfunction
 
   // Tags
@@ -325,8 +471,15 @@ class bpsw_env;
     foreach (by_serial[serial][i]) by_serial[serial][i].optional = 1;
   endfunction
 
+  // Note what reset meets before the testbench forgets it
+  function void note_reset();
+    if (sb.outstanding() != 0) cover_hit(CV_RESET_TLPS_INSIDE);
+    foreach (rx[p]) if (rx[p].current != null && rst_n) cover_hit(CV_RESET_OPEN_TLP);
+  endfunction
+
   // Reset
   task apply_reset(int cycles);
+    note_reset();
     rst_n = 0;
     for (int p = 0; p < num_ports; p++) begin
       rx[p].flush();
@@ -386,7 +539,14 @@ class bpsw_env;
     if (!up) begin
       bpsw_tlp open;
       open = rx[port].abort();
-      if (open != null) relax_serial(open.serial);
+      if (open != null) begin
+        relax_serial(open.serial);
+        aborted_serial[open.serial] = 1;
+      end
+      for (int e = 0; e < num_ports; e++)
+        foreach (sb.pending[e][i])
+          if (sb.pending[e][i].ingress == port && !sb.pending[e][i].optional)
+            cover_hit(CV_RESTART_STORED);
       link[port] = 0;
       model.port[port].link_up = 0;
       tx[port].in_tlp = 0;

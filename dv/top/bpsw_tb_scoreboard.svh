@@ -89,6 +89,59 @@ class bpsw_scoreboard;
     return "";
   endfunction
 
+  // Ordering table cell that a later and an earlier TLP meet in, as its kept point
+  function cover_point_e cell_of(bpsw_expect later, bpsw_expect earlier);
+    bpsw_tlp y;
+    bpsw_tlp x;
+    bit relaxed;
+    y = later.tlp;
+    x = earlier.tlp;
+    if (y.is_cpl()) relaxed = later.ido_honored && y.cpl_id != x.req_id;
+    else relaxed = later.ido_honored && y.req_id != x.req_id;
+    relaxed |= later.ro_honored;
+    if (x.cls() == CLS_P) begin
+      if (y.cls() == CLS_P) return relaxed ? CV_A2B_KEPT : CV_A2A_KEPT;
+      if (y.cls() == CLS_NP && !y.has_data()) return CV_B2A_KEPT;
+      if (y.cls() == CLS_NP) return relaxed ? CV_C2B_KEPT : CV_C2A_KEPT;
+      return relaxed || later.cpl_io_cfg ? CV_D2B_KEPT : CV_D2A_KEPT;
+    end
+    if (x.is_cpl()) begin
+      if (y.cls() == CLS_P) return CV_A5_KEPT;
+      if (y.cls() == CLS_NP) return y.has_data() ? CV_C5_KEPT : CV_B5_KEPT;
+      return x.req_id == y.req_id && x.tag == y.tag ? CV_D5B_KEPT : CV_D5A_KEPT;
+    end
+    if (x.has_data()) begin
+      if (y.cls() == CLS_P) return CV_A4_KEPT;
+      if (y.cls() == CLS_NP) return y.has_data() ? CV_C4_KEPT : CV_B4_KEPT;
+      return CV_D4_KEPT;
+    end
+    if (y.cls() == CLS_P) return CV_A3_KEPT;
+    if (y.cls() == CLS_NP) return y.has_data() ? CV_C3_KEPT : CV_B3_KEPT;
+    return CV_D3_KEPT;
+  endfunction
+
+  // Cells where the table never lets the later TLP pass have no passed point
+  static function bit never_passes(cover_point_e kept);
+    return kept inside {CV_A2A_KEPT, CV_B2A_KEPT, CV_C2A_KEPT, CV_D2A_KEPT, CV_D5B_KEPT};
+  endfunction
+
+  // Count the cells met by a TLP leaving while others of its stream are still pending
+  function void cover_cells(int egress, int found, bpsw_expect item);
+    foreach (pending[egress][i]) begin
+      bpsw_expect other;
+      cover_point_e kept;
+      other = pending[egress][i];
+      if (i == found || other.ingress != item.ingress || other.tlp.tc != item.tlp.tc) continue;
+      if (other.optional || other.group != 0) continue;
+      if (other.serial < item.serial) begin
+        kept = cell_of(item, other);
+        if (!never_passes(kept)) cover_hit(cover_point_e'(kept + 1));
+      end else if (other.serial > item.serial) begin
+        cover_hit(cell_of(other, item));
+      end
+    end
+  endfunction
+
   // Match a TLP seen at an egress port
   function bpsw_expect deliver(int egress, bpsw_tlp tlp);
     int found;
@@ -130,6 +183,7 @@ class bpsw_scoreboard;
     end
 
     // Check order against earlier TLPs of the same ingress and TC
+    if (item.ingress >= 0 && !item.optional && item.group == 0) cover_cells(egress, found, item);
     if (item.ingress >= 0) begin
       for (int i = 0; i < found; i++) begin
         bpsw_expect earlier;

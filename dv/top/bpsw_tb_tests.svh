@@ -259,6 +259,7 @@ class bpsw_tests;
     end
     env.wait_cycles(300);
     $display("[%0d] reset asserted with %0d TLPs outstanding", env.cycle, env.sb.outstanding());
+    env.note_reset();
     env.rst_n = 0;
     foreach (env.rx[p]) begin
       env.rx[p].flush();
@@ -1423,6 +1424,7 @@ class bpsw_tests;
     start();
     env.enumerate();
     env.drain(2000, "idle before reset");
+    env.note_reset();
     env.rst_n = 0;
     foreach (env.rx[p]) env.rx[p].delay = 1;
     env.wait_cycles(4);
@@ -1716,15 +1718,9 @@ class bpsw_tests;
       value = command[p] ^ ($urandom_range(1) ? 32'h2 : 32'h4);
       $display("[%0d] round %0d: port %0d Command %0h -> %0h", env.cycle, round, p, command[p],
                value);
-      env.before_write = env.model.clone();
-      env.write_in_flight = env.model.clone();
-      env.write_in_flight.port[p].write(CFG_COMMAND, 4'h3, value);
-
-      // Open the window early, because a TLP that entered just before the write can be routed after it
-      env.wait_cycles(32);
+      env.track_next_write = 1;
       env.cfg_write(p, CFG_COMMAND, value, 4'h3);
-      env.write_in_flight = null;
-      env.before_write = null;
+      env.check(env.write_in_flight == null, "Command write completed but its window is still open");
       command[p] = value;
       env.wait_cycles(200 + $urandom_range(400));
     end

@@ -44,6 +44,8 @@ module tb_bpsw_top;
       .i_link_up(dll.link_up[NUM_PORTS-1:0])
   );
 
+  bpsw_tb_cover u_cover (.clk(clk));
+
   bpsw_env env;
 
   // Cycle watchdog
