@@ -295,7 +295,10 @@ up to 1, 2, 4 or 8). A class takes the largest of its whole gap, a half, a
 quarter, an eighth or a sixteenth of it that fits its share, with headers
 and data scaled together. No top-up is applied in a round in which a VC is
 enabled. Advertised credit is never taken back, so a class that goes idle
-keeps what it was given.
+keeps what it was given until the partner uses it. The other classes of the
+port can meanwhile grow only into what remains of the reservation. For
+example, with VC1 disabled and VC0 P left at its ceiling, at most 76 half
+cells remain above the minimums of the other classes.
 
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
@@ -418,7 +421,10 @@ Routing
 
 TLPs are routed as a PCI-to-PCI bridge hierarchy routes them, by the
 Type 1 headers of the port functions. A TLP is routed by the values in
-force when its header is looked up, and it keeps that egress afterwards.
+force when its header is looked up, two cycles after its first beat is
+received, and it keeps that egress afterwards. This holds for the windows,
+the bus numbers, the Command register enables, the redirect and source
+validation bits alike.
 
 .. list-table::
    :header-rows: 1
@@ -743,11 +749,15 @@ must accept either outcome.
        in the switch
      - Each TLP is routed by the values in force when its header is looked
        up. TLPs already routed keep their egress.
-   * - A configuration write changes a value that routes a request arriving
-       at another port at the same time
-     - The write takes effect when the switch executes it. The request may
-       be routed by either value, and the order is free. A request that arrives
-       after the write's completion has left port 0 uses the new value.
+   * - A configuration write changes a value that routes requests arriving
+       at any port, a Command register enable included
+     - The write takes effect when the switch executes it, which is after
+       its first beat is received on port 0 and before the first beat of its
+       completion leaves port 0. A request whose first beat is received
+       before the write's first beat is routed by the old value. A request
+       whose first beat is received after the completion's first beat has
+       left port 0 is routed by the new value. A request received in between
+       may be routed by either value, and the order is free.
    * - A TC-to-VC map is changed while TLPs of the moved TCs are in the switch
      - Each TLP keeps the ingress VC it took when its header was decoded and
        the egress VC it took when it was routed. TLPs of one TC before and
@@ -789,8 +799,7 @@ must accept either outcome.
      - The port may count or not, which is free.
    * - A Command register enable is cleared while requests that it gates
        are in the switch
-     - As for a window: each request is routed by the value in force when
-       its header is looked up.
+     - Requests already looked up keep the egress they were given.
    * - Two ingress ports send to one egress port
      - Round robin. The order between them is free.
 

@@ -428,7 +428,8 @@ Configuration writes and traffic in flight
 ------------------------------------------
 
 A TLP's egress port and VC are decided from the register values in force when
-its header is looked up at its ingress port, and a TLP that has been routed
+its header is looked up at its ingress port (section "Routing" of the
+Interface document gives the cycle), and a TLP that has been routed
 keeps its egress port and VC whatever you write afterwards. Likewise the
 relaxation enables of the ingress port are applied when a TLP is queued. A
 write to a window, a bus number, an enable, a TC/VC map or a redirect bit

@@ -1222,6 +1222,47 @@ module bpsw_rx_tb;
   endtask
 
 
+  // A Command enable counts for a TLP as it stands two cycles after the
+  // TLP's first beat, when the header is looked up
+  task automatic run_enable_lookup();
+    for (int d = 0; d < 4; d++) begin
+      bit late;
+      late = d >= 2;
+
+      // Clear port 0's Memory Space Enable d cycles after the first beat
+      consume(0, 0, CLS_NP, 0);
+      send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
+      repeat (d) @(posedge clk);
+      @(negedge clk);
+      cfg[0].mem_en = 1'b0;
+      settle();
+      if (late) expect_tlp(0, $sformatf("MSE cleared %0d cycles after the first beat", d), 1, 0,
+                           DISP_FWD, 3);
+      else
+        expect_tlp(0, $sformatf("MSE cleared %0d cycles after the first beat", d), 1, 0,
+                   DISP_DISCARD, -1, -1, EV_UR_NP);
+      cfg[0].mem_en = 1'b1;
+
+      // Set port 1's Bus Master Enable d cycles after the first beat
+      cfg[1].bus_master = 1'b0;
+      settle();
+      consume(1, 0, CLS_NP, 0);
+      send(1, mem_hdr(0, 64'h0300_0000, 1, 16'h0400), 0);
+      repeat (d) @(posedge clk);
+      @(negedge clk);
+      cfg[1].bus_master = 1'b1;
+      settle();
+      if (late)
+        expect_tlp(1, $sformatf("BME set %0d cycles after the first beat", d), 1, 0, DISP_DISCARD,
+                   -1, -1, EV_UR_NP);
+      else
+        expect_tlp(1, $sformatf("BME set %0d cycles after the first beat", d), 1, 0, DISP_FWD, 3);
+    end
+    settle(100);
+    expect_credits(0, "port 0 credits after the enable changes", 0);
+    expect_credits(1, "port 1 credits after the enable changes", 0);
+  endtask
+
   // Random traffic on both ports with faults, link-down, containment and injection
   typedef enum int {
     EXP_STORED,
@@ -1660,6 +1701,7 @@ module bpsw_rx_tb;
     if (test == "directed") run_directed();
     else if (test == "random") run_random();
     else if (test == "credit") run_credit();
+    else if (test == "enable_lookup") run_enable_lookup();
     else $fatal(1, "unknown test %s", test);
 
     settle();
