@@ -104,6 +104,7 @@ module bpsw_tx
   logic [ADDR_W-1:0] succ_addr_r[NUM_IVCS];
   logic [NUM_IVCS-1:0] arrive;
   logic [NUM_IVCS-1:0] depart;
+  logic [NEED_W-1:0] succ_need_r[NUM_IVCS];
   logic [NUM_IVCS-1:0] remaining;
   logic [NUM_IVCS-1:0] load_arrive;
   logic [NUM_IVCS-1:0] load_link;
@@ -150,6 +151,9 @@ module bpsw_tx
   logic sel_valid;
   logic sel_drop;
   logic [IVC_W-1:0] sel_ivc;
+  logic [NUM_IVCS-1:0] drop_first;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] send_first;
+  logic pick_vc;
   logic [ADDR_W-1:0] sel_addr;
   event_e sel_event;
   logic sel_free;
@@ -184,6 +188,18 @@ module bpsw_tx
   logic rd_cell;
   logic rd_end;
   logic [ADDR_W-1:0] rd_cell_addr;
+  logic pick_eop;
+  logic pick_link;
+  logic [ADDR_W-1:0] pick_next;
+  logic [NEED_W-1:0] pick_next_need;
+  logic cur_eop;
+  logic cur_link;
+  logic [ADDR_W-1:0] cur_next;
+  logic [NEED_W-1:0] cur_next_need;
+  logic cell_eop;
+  logic cell_link;
+  logic [ADDR_W-1:0] cell_next;
+  logic [NEED_W-1:0] cell_next_need;
   logic rd_cell_drop;
   logic free_valid;
   logic [ADDR_W-1:0] free_addr;
@@ -208,6 +224,7 @@ module bpsw_tx
   logic beat_valid;
   logic beat_take;
   logic beat_room;
+  logic beat_room_r;
   logic queue_valid;
   logic [BEAT_W-1:0] queue_data;
   logic [1:0] queue_count;
@@ -352,7 +369,8 @@ module bpsw_tx
   // Find departures and the classes left with queued TLPs
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      depart[c] = sel_valid && sel_ivc == IVC_W'(c);
+      depart[c] = sel_valid && (sel_drop ? drop_first[c] :
+          pick_vc == 1'(c / NUM_CLASSES) && send_first[c/NUM_CLASSES][c%NUM_CLASSES]);
       remaining[c] = count_r[c] > CNT_W'(1) || (count_r[c] == CNT_W'(1) && !depart[c]);
     end
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -365,9 +383,9 @@ module bpsw_tx
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       load_arrive[c] = arrive[c] && !remaining[c];
-      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && link_r[rd_cell_addr];
+      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && cell_link;
       load[c] = load_arrive[c] || load_link[c];
-      load_addr[c] = load_link[c] ? next_r[rd_cell_addr] : alloc_r;
+      load_addr[c] = load_link[c] ? cell_next : alloc_r;
     end
   end
 
@@ -396,7 +414,15 @@ module bpsw_tx
       if (wr_succ && tail_whole_r[wr_ivc]) next_r[tail_end_r[wr_ivc]] <= alloc_r;
       if (wr_end && !wr_start) next_r[alloc_r] <= succ_addr_r[wr_ivc];
     end
-    if (wr_start) need_r[alloc_r] <= wr_need;
+  end
+
+  // Keep the link data credits of a TLP at the end cell of the TLP before it in its class, where
+  // the reader finds them together with the link
+  always_ff @(posedge i_clk) begin
+    if (wr_valid) begin
+      if (wr_succ && tail_whole_r[wr_ivc]) need_r[tail_end_r[wr_ivc]] <= wr_need;
+      if (wr_end && !wr_start) need_r[alloc_r] <= succ_need_r[wr_ivc];
+    end
   end
 
   // Track class tails and open TLPs
@@ -426,7 +452,10 @@ module bpsw_tx
   always_ff @(posedge i_clk) begin
     if (wr_start) tail_end_r[wr_ivc] <= alloc_r;
     else if (wr_end && tail_lane_r[wr_ivc] == wr_lane) tail_end_r[wr_ivc] <= alloc_r;
-    if (wr_succ && !tail_whole_r[wr_ivc]) succ_addr_r[wr_ivc] <= alloc_r;
+    if (wr_succ && !tail_whole_r[wr_ivc]) begin
+      succ_addr_r[wr_ivc] <= alloc_r;
+      succ_need_r[wr_ivc] <= wr_need;
+    end
     for (int v = 0; v < NUM_VCS; v++) begin
       if (arrive[v*NUM_CLASSES]) p_tail_r[v] <= alloc_r;
     end
@@ -456,7 +485,7 @@ module bpsw_tx
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (load[c]) begin
         head_addr_r[c] <= load_addr[c];
-        head_need_r[c] <= load_link[c] ? need_r[load_addr[c]] : wr_need;
+        head_need_r[c] <= load_link[c] ? cell_next_need : wr_need;
       end
     end
   end
@@ -468,14 +497,15 @@ module bpsw_tx
       .i_arrive     (wr_start),
       .i_arrive_ivc (wr_ivc),
       .i_arrive_addr(alloc_r),
-      .i_depart     (sel_valid),
-      .i_depart_ivc (sel_ivc),
+      .i_depart     (depart),
       .i_p_head     (p_head),
       .i_p_tail     (p_tail_r),
       .i_p_left     (p_left),
       .i_load       (load),
       .i_load_arrive(load_arrive),
-      .i_load_addr  (load_addr),
+      .i_load_pick  (pick_take),
+      .i_pick_next  (pick_next),
+      .i_cur_next   (cur_next),
       .o_blocked    (blocked)
   );
 
@@ -533,22 +563,44 @@ module bpsw_tx
     for (int v = 0; v < NUM_VCS; v++) vc_ok[v] = |send_pick[v*NUM_CLASSES+:NUM_CLASSES];
   end
 
-  // Pick the first wanted entry at or after the pointer, wrapping round
-  function automatic logic [IVC_W-1:0] first_from(logic [NUM_IVCS-1:0] want, logic [IVC_W-1:0] ptr);
+  // Pick the first wanted entry at or after the pointer, wrapping round, as a one-hot vector
+  function automatic logic [NUM_IVCS-1:0] first_from(logic [NUM_IVCS-1:0] want,
+                                                     logic [IVC_W-1:0] ptr);
     logic [NUM_IVCS-1:0] upper;
-    logic [NUM_IVCS-1:0] first;
     upper = want & ~((NUM_IVCS'(1) << ptr) - NUM_IVCS'(1));
-    first = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
-    first_from = '0;
-    for (int i = 0; i < NUM_IVCS; i++) if (first[i]) first_from = IVC_W'(i);
+    first_from = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
   endfunction
+
+  // Pick the first wanted class of a VC at or after the pointer, as a one-hot vector
+  function automatic logic [NUM_CLASSES-1:0] first_class(logic [NUM_CLASSES-1:0] want,
+                                                         logic [1:0] ptr);
+    logic [NUM_CLASSES-1:0] upper;
+    upper = want & ~((NUM_CLASSES'(1) << ptr) - NUM_CLASSES'(1));
+    first_class = upper != '0 ? upper & (~upper + NUM_CLASSES'(1)) :
+        want & (~want + NUM_CLASSES'(1));
+  endfunction
+
+  // Encode a one-hot vector
+  function automatic logic [IVC_W-1:0] index_of(logic [NUM_IVCS-1:0] onehot);
+    index_of = '0;
+    for (int i = 0; i < NUM_IVCS; i++) if (onehot[i]) index_of = IVC_W'(i);
+  endfunction
+
+  // Find the first drop and the first send of each VC
+  always_comb begin
+    drop_first = first_from(|drop_whole ? drop_whole : drop_ok, drop_rr_r);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      send_first[v] = first_class(send_pick[v*NUM_CLASSES+:NUM_CLASSES], cls_rr_r[v]);
+    end
+    pick_vc = !vc_ok[vc_r] || (turn_r >= weight_r[vc_r] && vc_ok[!vc_r]) ? !vc_r : vc_r;
+  end
 
   // Pick one TLP: drops first, then weighted round robin between VCs
   always_comb begin
-    logic pick_vc;
     logic [1:0] cls;
     logic [IVC_W-1:0] drop_pick;
-    drop_pick = first_from(|drop_whole ? drop_whole : drop_ok, drop_rr_r);
+    drop_pick = index_of(drop_first);
+    cls = 2'(index_of(NUM_IVCS'(send_first[pick_vc])));
     sel_valid = 1'b0;
     sel_drop = 1'b0;
     sel_ivc = '0;
@@ -557,9 +609,6 @@ module bpsw_tx
     turn_nxt = turn_r;
     cls_rr_nxt = cls_rr_r;
     drop_rr_nxt = drop_rr_r;
-    pick_vc = !vc_ok[vc_r] || (turn_r >= weight_r[vc_r] && vc_ok[!vc_r]) ? !vc_r : vc_r;
-    cls = 2'(first_from(IVC_W'(send_pick[int'(pick_vc)*NUM_CLASSES+:NUM_CLASSES]),
-                        IVC_W'(cls_rr_r[pick_vc])));
     if (sel_free && |drop_ok && !flushing) begin
       sel_valid = 1'b1;
       sel_drop = 1'b1;
@@ -581,16 +630,32 @@ module bpsw_tx
     end
   end
 
-  assign sel_addr = head_addr_r[sel_ivc];
+  assign sel_addr  = head_addr_r[sel_ivc];
 
   // Register the choice. The reader starts the TLP in the next cycle, once the output has room for
   // a send.
   assign pick_take = pick_valid_r && (pick_drop_r || beat_room);
 
+  // Look up both cells the reader can take, so the late start decision only selects between them
+  always_comb begin
+    pick_eop = eop_r[pick_addr_r];
+    pick_link = link_r[pick_addr_r];
+    pick_next = next_r[pick_addr_r];
+    pick_next_need = need_r[pick_addr_r];
+    cur_eop = eop_r[rd_addr_r];
+    cur_link = link_r[rd_addr_r];
+    cur_next = next_r[rd_addr_r];
+    cur_next_need = need_r[rd_addr_r];
+    cell_eop = pick_take ? pick_eop : cur_eop;
+    cell_link = pick_take ? pick_link : cur_link;
+    cell_next = pick_take ? pick_next : cur_next;
+    cell_next_need = pick_take ? pick_next_need : cur_next_need;
+  end
+
   // Choose again only when the reader is sure to be free next cycle
   assign sel_free = !pick_valid_r && !rd_busy_r ||
-      pick_valid_r && (pick_drop_r || beat_room) && eop_r[pick_addr_r] ||
-      !pick_valid_r && rd_busy_r && rd_known_r && eop_r[rd_addr_r] && (rd_drop_r || beat_room);
+      pick_valid_r && (pick_drop_r || beat_room) && pick_eop ||
+      !pick_valid_r && rd_busy_r && rd_known_r && cur_eop && (rd_drop_r || beat_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -665,16 +730,16 @@ module bpsw_tx
       free_addr = rd_last_r;
     end
 
-    rd_end = rd_cell && eop_r[rd_cell_addr];
+    rd_end = rd_cell && cell_eop;
     if (rd_cell) begin
-      if (eop_r[rd_cell_addr]) begin
+      if (cell_eop) begin
         rd_busy_nxt = 1'b0;
         free_valid  = 1'b1;
         free_addr   = rd_cell_addr;
-      end else if (link_r[rd_cell_addr]) begin
+      end else if (cell_link) begin
         rd_busy_nxt = 1'b1;
         rd_known_nxt = 1'b1;
-        rd_addr_nxt = next_r[rd_cell_addr];
+        rd_addr_nxt = cell_next;
         free_valid = 1'b1;
         free_addr = rd_cell_addr;
       end else begin
@@ -718,7 +783,7 @@ module bpsw_tx
       rd_last_r    <= rd_last_nxt;
       rsp_push_r   <= rd_cell && !rd_cell_drop;
       rsp_sop_r    <= pick_take;
-      rsp_eop_r    <= eop_r[rd_cell_addr];
+      rsp_eop_r    <= cell_eop;
       rsp_nul_r    <= nul_r[rd_cell_addr];
       rsp_ivc_r    <= rd_ivc_nxt;
       rsp_credit_r <= rd_credit_nxt;
@@ -755,9 +820,19 @@ module bpsw_tx
   assign queue_pop = queue_valid && beat_take;
   assign queue_push = rsp_push_r && (queue_valid || !beat_take);
 
-  // Judge the output room from registers alone, as if no beat left this cycle, so the reader does
-  // not wait on the link's ready. The third queue entry covers the beat this can cost.
-  assign beat_room = 2'(queue_count + 2'(rsp_push_r)) < 2'd3;
+  // Judge the output room as if no beat left this cycle, so the reader does not wait on the link's
+  // ready. The third queue entry covers the beat this can cost. The flag is registered from the
+  // next queue count to keep the count add off the choice path.
+  assign beat_room = beat_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_room_r <= 1'b1;
+    end else begin
+      beat_room_r <= 3'(queue_count) + 3'(queue_push) - 3'(queue_pop) +
+          3'(rd_cell && !rd_cell_drop) < 3'd3;
+    end
+  end
 
   bpsw_tx_ofifo #(
       .WIDTH(BEAT_W)
@@ -952,6 +1027,10 @@ module bpsw_tx
   a_free_sure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sel_free |-> !rd_busy_nxt && (!pick_valid_r || pick_take));
+  // The one-hot departures match the encoded choice
+  a_depart_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      depart == (sel_valid ? NUM_IVCS'(1) << sel_ivc : NUM_IVCS'(0)));
   a_send_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sel_valid && !sel_drop |-> send_ok[sel_ivc]);

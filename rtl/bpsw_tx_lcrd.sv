@@ -52,27 +52,52 @@ module bpsw_tx_lcrd
   logic [CAND_W-1:0] rr_r;
   logic [CAND_W-1:0] rr_nxt;
   logic [TX_LANES-1:0][NUM_IVCS-1:0] crd_nxt;
+  logic guard_grant_r;
 
+  logic [NUM_IVCS-1:0] granted;
+  logic [NUM_IVCS-1:0] own_below;
+  logic [NUM_IVCS-1:0] take_own;
+  logic [NUM_IVCS-1:0] take_shared;
+  logic [NUM_IVCS-1:0] take_guard;
+  logic [NUM_IVCS-1:0] guard_held;
   logic [NUM_IVCS-1:0] oldest_lane;
   logic [NUM_IVCS-1:0] has_open;
   logic [NUM_IVCS-1:0] room;
   logic [NUM_IVCS-1:0] guard_want;
   logic [NUM_CANDS-1:0] normal_want;
+  logic [NUM_CANDS-1:0] normal_first;
+  logic [NUM_IVCS-1:0] guard_first;
   logic [LANE_W-1:0] aux_total;
   logic [LANE_W-1:0] aux_parked;
   logic aux_ok;
-  logic grant_valid;
-  logic grant_lane;
-  logic [IVC_W-1:0] grant_ivc;
   logic grant_guard;
 
-  // Oldest open packet per class
+  // Split the grant of the last cycle, which the cell counters take in this cycle. The grant is
+  // counted a cycle late to keep the counter adds off the arbitration path, so every room check
+  // below treats it as already used.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
+      granted[c] = o_crd[0][c] | o_crd[1][c];
+      own_below[c] = own_r[c] < CNT_W'(OWN);
+      take_guard[c] = granted[c] && guard_grant_r;
+      take_own[c] = granted[c] && !guard_grant_r && own_below[c];
+      take_shared[c] = granted[c] && !guard_grant_r && !own_below[c];
+      guard_held[c] = guard_r[c] || take_guard[c];
+    end
+  end
+
+  // Find the oldest open packet and the room of each class
+  always_comb begin
+    logic shared_free;
+    shared_free = |take_shared ? shr_total_r < CNT_W'(SHARED - 1) : shr_total_r < CNT_W'(SHARED);
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic own_free;
+      logic np_free;
       has_open[c] = open_r[0][c] | open_r[1][c];
       oldest_lane[c] = (open_r[0][c] & open_r[1][c]) ? older_r[c] : open_r[1][c];
-      room[c] = own_r[c] < CNT_W'(OWN) || (shr_total_r < CNT_W'(SHARED) &&
-          (c % NUM_CLASSES != int'(CLS_NP) || shr_r[c] < CNT_W'(NP_SHARED)));
+      own_free = take_own[c] ? own_r[c] < CNT_W'(OWN - 1) : own_below[c];
+      np_free = take_shared[c] ? shr_r[c] < CNT_W'(NP_SHARED - 1) : shr_r[c] < CNT_W'(NP_SHARED);
+      room[c] = own_free || (shared_free && (c % NUM_CLASSES != int'(CLS_NP) || np_free));
     end
   end
 
@@ -98,7 +123,7 @@ module bpsw_tx_lcrd
   // Find classes whose oldest open packet needs the guard cell
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      guard_want[c] = has_open[c] && !room[c] && !guard_r[c] &&
+      guard_want[c] = has_open[c] && !room[c] && !guard_held[c] &&
           out_r[oldest_lane[c]][c] == '0 && (!oldest_lane[c] || aux_ok);
     end
   end
@@ -113,34 +138,29 @@ module bpsw_tx_lcrd
   end
 
   // Pick one grant a cycle, guard first, then the first wanted lane and class at or after the
-  // round-robin pointer
+  // round-robin pointer. The choice stays one-hot so the counters never decode an index.
   always_comb begin
     logic [NUM_CANDS-1:0] upper;
-    logic [NUM_CANDS-1:0] first;
-    logic [NUM_IVCS-1:0] guard_first;
-    logic [CAND_W-1:0] idx;
     upper = normal_want & ~((NUM_CANDS'(1) << rr_r) - NUM_CANDS'(1));
-    first = upper != '0 ? upper & (~upper + NUM_CANDS'(1)) :
+    normal_first = upper != '0 ? upper & (~upper + NUM_CANDS'(1)) :
         normal_want & (~normal_want + NUM_CANDS'(1));
     guard_first = guard_want & (~guard_want + NUM_IVCS'(1));
-    idx = '0;
-    for (int i = 0; i < NUM_CANDS; i++) if (first[i]) idx = CAND_W'(i);
-    grant_valid = |guard_want || |normal_want;
     grant_guard = |guard_want;
-    grant_lane  = 1'b0;
-    grant_ivc   = '0;
-    rr_nxt      = rr_r;
+    crd_nxt = '0;
     if (grant_guard) begin
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        if (guard_first[c]) begin
-          grant_lane = oldest_lane[c];
-          grant_ivc  = IVC_W'(c);
-        end
+      for (int c = 0; c < NUM_IVCS; c++) crd_nxt[oldest_lane[c]][c] = guard_first[c];
+    end else begin
+      crd_nxt = normal_first;
+    end
+  end
+
+  // Move the round-robin pointer past a normal grant
+  always_comb begin
+    rr_nxt = rr_r;
+    if (!grant_guard) begin
+      for (int i = 0; i < NUM_CANDS; i++) begin
+        if (normal_first[i]) rr_nxt = i == NUM_CANDS - 1 ? '0 : CAND_W'(i + 1);
       end
-    end else if (grant_valid) begin
-      grant_lane = idx >= CAND_W'(NUM_IVCS);
-      grant_ivc  = IVC_W'(idx >= CAND_W'(NUM_IVCS) ? idx - CAND_W'(NUM_IVCS) : idx);
-      rr_nxt     = idx == CAND_W'(NUM_CANDS - 1) ? '0 : idx + CAND_W'(1);
     end
   end
 
@@ -151,7 +171,6 @@ module bpsw_tx_lcrd
     out_nxt = out_r;
     open_nxt = open_r;
     older_nxt = older_r;
-    crd_nxt = '0;
     for (int l = 0; l < TX_LANES; l++) begin
       if (i_valid[l]) begin
         ivc = ivc_index(i_cell[l].ivc);
@@ -165,57 +184,55 @@ module bpsw_tx_lcrd
         if (i_cell[l].eop) open_nxt[l][ivc] = 1'b0;
       end
     end
-    if (grant_valid) begin
-      out_nxt[grant_lane][grant_ivc] = out_nxt[grant_lane][grant_ivc] + OUT_W'(1);
-      crd_nxt[grant_lane][grant_ivc] = 1'b1;
+    for (int l = 0; l < TX_LANES; l++) begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        out_nxt[l][c] = out_nxt[l][c] + OUT_W'(crd_nxt[l][c]);
+      end
     end
   end
 
-  // Account cells per class, release the guard first
+  // Count the last grant, then the freed cell, guard first
   always_comb begin
-    own_nxt = own_r;
-    shr_nxt = shr_r;
-    shr_total_nxt = shr_total_r;
-    guard_nxt = guard_r;
-    if (grant_valid) begin
-      if (grant_guard) guard_nxt[grant_ivc] = 1'b1;
-      else if (own_r[grant_ivc] < CNT_W'(OWN)) own_nxt[grant_ivc] = own_r[grant_ivc] + CNT_W'(1);
-      else begin
-        shr_nxt[grant_ivc] = shr_r[grant_ivc] + CNT_W'(1);
-        shr_total_nxt = shr_total_nxt + CNT_W'(1);
-      end
+    logic [NUM_IVCS-1:0] free_guard;
+    logic [NUM_IVCS-1:0] free_shared;
+    logic [NUM_IVCS-1:0] free_own;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic freed;
+      freed = i_free_valid && i_free_ivc == IVC_W'(c);
+      free_guard[c] = freed && guard_held[c];
+      free_shared[c] = freed && !guard_held[c] && (shr_r[c] != '0 || take_shared[c]);
+      free_own[c] = freed && !guard_held[c] && !(shr_r[c] != '0 || take_shared[c]);
+      guard_nxt[c] = guard_held[c] && !free_guard[c];
+      own_nxt[c] = own_r[c] + CNT_W'(take_own[c]) - CNT_W'(free_own[c]);
+      shr_nxt[c] = shr_r[c] + CNT_W'(take_shared[c]) - CNT_W'(free_shared[c]);
     end
-    if (i_free_valid) begin
-      if (guard_nxt[i_free_ivc]) guard_nxt[i_free_ivc] = 1'b0;
-      else if (shr_nxt[i_free_ivc] != '0) begin
-        shr_nxt[i_free_ivc] = shr_nxt[i_free_ivc] - CNT_W'(1);
-        shr_total_nxt = shr_total_nxt - CNT_W'(1);
-      end else own_nxt[i_free_ivc] = own_nxt[i_free_ivc] - CNT_W'(1);
-    end
+    shr_total_nxt = shr_total_r + CNT_W'(|take_shared) - CNT_W'(|free_shared);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_r[0]    <= {NUM_IVCS{OUT_W'(TX_LANE_CRD_INIT)}};
-      out_r[1]    <= {NUM_IVCS{OUT_W'(TX_LANE1_CRD_INIT)}};
-      open_r      <= '0;
-      older_r     <= '0;
-      own_r       <= {NUM_IVCS{CNT_W'(INIT_OWN)}};
-      shr_r       <= {NUM_IVCS{CNT_W'(INIT_SHARED)}};
-      shr_total_r <= CNT_W'(NUM_IVCS * INIT_SHARED);
-      guard_r     <= '0;
-      rr_r        <= '0;
-      o_crd       <= '0;
+      out_r[0]      <= {NUM_IVCS{OUT_W'(TX_LANE_CRD_INIT)}};
+      out_r[1]      <= {NUM_IVCS{OUT_W'(TX_LANE1_CRD_INIT)}};
+      open_r        <= '0;
+      older_r       <= '0;
+      own_r         <= {NUM_IVCS{CNT_W'(INIT_OWN)}};
+      shr_r         <= {NUM_IVCS{CNT_W'(INIT_SHARED)}};
+      shr_total_r   <= CNT_W'(NUM_IVCS * INIT_SHARED);
+      guard_r       <= '0;
+      rr_r          <= '0;
+      o_crd         <= '0;
+      guard_grant_r <= 1'b0;
     end else begin
-      out_r       <= out_nxt;
-      open_r      <= open_nxt;
-      older_r     <= older_nxt;
-      own_r       <= own_nxt;
-      shr_r       <= shr_nxt;
-      shr_total_r <= shr_total_nxt;
-      guard_r     <= guard_nxt;
-      rr_r        <= rr_nxt;
-      o_crd       <= crd_nxt;
+      out_r         <= out_nxt;
+      open_r        <= open_nxt;
+      older_r       <= older_nxt;
+      own_r         <= own_nxt;
+      shr_r         <= shr_nxt;
+      shr_total_r   <= shr_total_nxt;
+      guard_r       <= guard_nxt;
+      rr_r          <= rr_nxt;
+      o_crd         <= crd_nxt;
+      guard_grant_r <= grant_guard;
     end
   end
 

@@ -9,14 +9,15 @@ module bpsw_tx_order
     input  logic                                  i_arrive,
     input  logic [     IVC_W-1:0]                 i_arrive_ivc,
     input  logic [STG_ADDR_W-1:0]                 i_arrive_addr,
-    input  logic                                  i_depart,
-    input  logic [     IVC_W-1:0]                 i_depart_ivc,
+    input  logic [  NUM_IVCS-1:0]                 i_depart,
     input  logic [   NUM_VCS-1:0][STG_ADDR_W-1:0] i_p_head,
     input  logic [   NUM_VCS-1:0][STG_ADDR_W-1:0] i_p_tail,
     input  logic [   NUM_VCS-1:0]                 i_p_left,
     input  logic [  NUM_IVCS-1:0]                 i_load,
     input  logic [  NUM_IVCS-1:0]                 i_load_arrive,
-    input  logic [  NUM_IVCS-1:0][STG_ADDR_W-1:0] i_load_addr,
+    input  logic                                  i_load_pick,
+    input  logic [STG_ADDR_W-1:0]                 i_pick_next,
+    input  logic [STG_ADDR_W-1:0]                 i_cur_next,
     output logic [  NUM_IVCS-1:0]                 o_blocked
 );
 
@@ -41,6 +42,7 @@ module bpsw_tx_order
   logic [NUM_IVCS-1:0] head_group_r;
   logic [NUM_IVCS-1:0] head_group_nxt;
   logic [NUM_IVCS-1:0] blocked_nxt;
+  logic group_link;
 
   // Count marks and group starts
   always_comb begin
@@ -64,27 +66,40 @@ module bpsw_tx_order
             groups_nxt[v][k] = groups_nxt[v][k] + MG_W'(1);
           end
         end
-        if (i_depart && i_depart_ivc == IVC_W'(v * NUM_CLASSES) && head_mark[v][k])
+        if (i_depart[v*NUM_CLASSES] && head_mark[v][k])
           marks_nxt[v][k] = marks_nxt[v][k] - MG_W'(1);
-        if (i_depart && i_depart_ivc == c && head_group_r[c])
-          groups_nxt[v][k] = groups_nxt[v][k] - MG_W'(1);
+        if (i_depart[c] && head_group_r[c]) groups_nxt[v][k] = groups_nxt[v][k] - MG_W'(1);
       end
     end
   end
 
-  // Track whether each head starts a group, and whether it waits
+  // Look up the group flag of the TLP after the one the reader ends, for both cells it can take
+  always_comb begin
+    group_link = i_load_pick ? group_r[i_pick_next] : group_r[i_cur_next];
+  end
+
+  // Track whether each head starts a group, and whether it waits. An arrival adds to both counts
+  // alike, so only the departures decide whether they end up equal, and the three possible
+  // outcomes are compared from the registers ahead of the choice.
   always_comb begin
     head_group_nxt = head_group_r;
     blocked_nxt = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      int v;
-      int k;
+      int   v;
+      int   k;
+      logic mark_left;
+      logic group_left;
+      logic same;
       v = c / NUM_CLASSES;
       k = c % NUM_CLASSES - 1;
       if (c % NUM_CLASSES != int'(CLS_P)) begin
-        if (i_load[c])
-          head_group_nxt[c] = i_load_arrive[c] ? starts_group[v][k] : group_r[i_load_addr[c]];
-        blocked_nxt[c] = head_group_nxt[c] && marks_nxt[v][k] == groups_nxt[v][k];
+        if (i_load[c]) head_group_nxt[c] = i_load_arrive[c] ? starts_group[v][k] : group_link;
+        mark_left  = i_depart[v*NUM_CLASSES] && head_mark[v][k];
+        group_left = i_depart[c] && head_group_r[c];
+        if (mark_left == group_left) same = marks_r[v][k] == groups_r[v][k];
+        else if (mark_left) same = marks_r[v][k] == groups_r[v][k] + MG_W'(1);
+        else same = marks_r[v][k] + MG_W'(1) == groups_r[v][k];
+        blocked_nxt[c] = head_group_nxt[c] && same;
       end
     end
   end
@@ -132,8 +147,7 @@ module bpsw_tx_order
       assert property (@(posedge i_clk) disable iff (!i_rst_n) marks_r[v][k] <= groups_r[v][k]);
       // An NP or Cpl leaves only when no older P of its VC is queued
       a_depart_clear :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_depart && i_depart_ivc == IVC_W'(C) |-> !o_blocked[C]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_depart[C] |-> !o_blocked[C]);
     end
   end
 `endif

@@ -169,7 +169,7 @@ module tb_tx;
     if (u_dut.lost_np) flushed_nps++;
     if (u_dut.lost_np && !u_dut.out_sop) cut_nps++;
     if (link_up && u_dut.flush_r) held_cycles++;
-    if (u_dut.u_lcrd.grant_valid && u_dut.u_lcrd.grant_guard) guard_grants++;
+    if (u_dut.u_lcrd.grant_guard) guard_grants++;
   end
 
   function automatic void check(bit ok, string what);
@@ -861,7 +861,20 @@ module tb_tx;
       end
       pair_class = c;
       pair_hold = 0;
-      while (!(pair[0].delivered && pair[1].delivered)) step();
+      while (!(pair[0].delivered && pair[1].delivered)) begin
+        // Spend lane 1 credits parked on other idle classes while a start of the pair waits for
+        // lane 1, because a parked lane 1 credit keeps lane 1 from a credit of the pair's class
+        if (lane_tlp[0][c] < 0 && lane_crd[1][c] == 0 && pair_hold < 64) begin
+          for (int k = 0; k < NUM_IVCS; k++) begin
+            if (k != c && lane_crd[1][k] != 0 && lane_tlp[1][k] < 0 && pending[k].size() == 0) begin
+              Tlp t;
+              t = make_sized(k / NUM_CLASSES, cls_e'(k % NUM_CLASSES), 1);
+              pending[k].push_back(t.id);
+            end
+          end
+        end
+        step();
+      end
       pair_class = -1;
       $display("[%0d] round %0d: class %0d pair sent past stalled classes, %0d guard grants so far",
                cycle, round, c, guard_grants);
