@@ -150,11 +150,15 @@ goes through port 0 as configuration requests.
 The reference model routes every TLP with the configuration in force when
 its first beat enters. It predicts the egress port, the Type 1 to Type 0
 conversion, configuration and UR completions, MSI writes, drops and
-containment. While a test has a write to a Command register in flight, the
-model routes each TLP under both the old and the new value. Where the two
-differ, the scoreboard accepts either outcome, and exactly one of them must
-arrive. The model collapses INTx messages and gathers PME_TO_Ack messages
-as the section "Messages terminated by the switch" of the Interface
+containment. A memory request must pass the Command register enables of
+every bridge it crosses, while the windows decode whatever the Command
+register holds. A test can track one configuration write on port 0. From
+the cycle in which the write's first beat enters until the first beat of its
+completion leaves port 0, the model routes every TLP under both the old and
+the new value, and outside that span only under the value in force. Where
+the two differ, the scoreboard accepts either outcome, and exactly one of
+them must arrive. The model collapses INTx messages and gathers PME_TO_Ack
+messages as the section "Messages terminated by the switch" of the Interface
 document gives, and contains a downstream port that receives a reserved Fmt
 and Type.
 
@@ -187,11 +191,11 @@ prints its own counters for the same window in the same log.
 Top-level tests
 ---------------
 
-``bpsw_top`` does not yet build on the main line, so every test below is in
-the state "not yet run". The tests run at two ports per leaf and two planes
-(``top_small``), and those whose name ends in ``_full`` and the performance
-tests run the full build (``top_full``). The last column names the rows of
-the Design review document that the test is meant to check.
+The tests run at two ports per leaf and two planes (``top_small``), and
+those whose name ends in ``_full`` and the performance tests run the full
+build (``top_full``). The section Results gives which of them pass. The
+last column names the rows of the Design review document that the test is
+meant to check.
 
 .. list-table::
    :header-rows: 1
@@ -522,12 +526,68 @@ over instances and tests and reports, per RTL file and in total, the lines
 and branches hit, against 90% of each. RTL lines may be excluded only in
 ``dv/coverage_exclusions.txt``, one range per line with its reason. The
 cover points are the ``cover property`` statements of the testbenches, and
-every one of them must be hit. The cover points planned for the top level
-are every ordering table cell hit with both outcomes, every path rule of
-plane selection taken, bound-plane rebinds, flow-table collisions, each
-internal VC stalled in the middle of a TLP, both tx lanes carrying one
-class, nullified TLPs of every cause, credit restarts with TLPs still
-stored, every generated TLP kind, and reset in mid-traffic.
+every one of them must be hit.
+
+The top-level cover points are in ``bpsw_tb_cover``. The testbench classes
+count them from what the ports show and from their own transaction state,
+never from RTL signals. A plane, a fabric lane or an internal VC cannot be
+seen at the ports, so those points are written on the traffic in which the
+rule or event must occur, as the table gives. Two TLPs "meet" when they have
+one ingress port, egress port and TC and are both predicted and not yet
+delivered.
+
+.. list-table:: Top-level cover points
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Points
+     - Hit when
+   * - ``c_<entry>_kept``, 20 points from ``c_a2a_kept`` to ``c_d5b_kept``
+     - Two TLPs meet in that entry of the ordering table and the earlier
+       one leaves first.
+   * - ``c_<entry>_passed``, 15 points
+     - Two TLPs meet in an entry that lets the later one pass, and the
+       later one leaves first. A2a, B2a, C2a, D2a and D5b have no such
+       point, because the scoreboard fails that outcome.
+   * - ``c_path_ro_p``, ``c_path_plain_p``, ``c_path_ido_p``,
+       ``c_path_wait``, ``c_path_pass_p``
+     - A TLP of that row of the plane selection table (a P with RO, a plain
+       P, a P with IDO, an NP or Cpl without and with ``pass_p``) leaves a
+       port of another leaf, after it entered while a P of its stream was
+       still in the switch.
+   * - ``c_path_local``
+     - The same for an NP or Cpl without ``pass_p`` to a port of its own
+       leaf.
+   * - ``c_rebind_idle_stream``
+     - A P without RO or IDO to another leaf leaves after it entered a
+       stream that had carried P before and had none in the switch, which
+       is when plane selection may rebind.
+   * - ``c_flow_collision``
+     - A completion to another leaf leaves after it entered while a
+       completion of another transaction from the same leaf, with the same
+       ``flow_hash``, was pending.
+   * - ``c_gap_vc0_p`` to ``c_gap_vc1_cpl``, 6 points
+     - ``o_tx_valid`` is low between the first and last beat of a TLP of
+       that egress VC and class, which is how an internal VC stalled in mid
+       TLP shows at the port.
+   * - ``c_back_to_back_p``, ``c_back_to_back_np``, ``c_back_to_back_cpl``
+     - Two multi-beat TLPs of one egress VC and class from different
+       ingress ports leave back to back, the second starting in the cycle
+       after the first ends. This is the traffic that fills both tx lanes
+       of a class. Which lane carried a cell is not visible.
+   * - ``c_nullify_length``, ``c_nullify_contain``, ``c_nullify_link_down``
+     - A TLP leaves nullified because of a length fault, the containment of
+       its ingress port, or a link-down of its ingress port.
+   * - ``c_restart_stored``
+     - A link goes down while TLPs received on it, or the one it is
+       receiving, are still in the switch.
+   * - ``c_gen_cfg_read``, ``c_gen_cfg_write``, ``c_gen_cfg_ur``,
+       ``c_gen_ur``, ``c_gen_msi``, ``c_gen_assert_intx``,
+       ``c_gen_deassert_intx``, ``c_gen_pme_to_ack``
+     - A TLP of that kind, generated by the switch, leaves as predicted.
+   * - ``c_reset_tlps_inside``, ``c_reset_open_tlp``
+     - Reset is asserted while TLPs are in the switch, and while a port is
+       in the middle of a received TLP.
 
 Rules
 -----
@@ -553,12 +613,21 @@ Results
      - Every unit test passes except ``plsel_reset_p2``, which fails
        because of its testbench (a known issue)
      - ``make test``
-   * - Top-level tests
-     - not yet run, because the top level is not yet integrated
+   * - Top-level tests at two ports per leaf
+     - 35 of 38 pass. ``top_random``, ``top_fill_credits`` and
+       ``top_bcast_vc1_held`` fail and are known issues.
+     - ``make test``
+   * - Top-level tests at full size
+     - not yet run to a result on the current RTL
      - ``make test``
    * - Utilization and latency targets
      - not yet measured
      - ``make test``
+   * - Top-level cover points
+     - 61 of 66 hit by the tests at two ports per leaf. ``c_b4_passed``,
+       ``c_c3_passed``, ``c_c5_kept``, ``c_d4_passed`` and
+       ``c_back_to_back_np`` are not hit.
+     - ``make coverage``
    * - Ordering models
      - five models pass, eleven planted faults caught
      - ``make model``

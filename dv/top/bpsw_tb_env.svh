@@ -542,6 +542,7 @@ class bpsw_env;
       if (open != null) begin
         relax_serial(open.serial);
         aborted_serial[open.serial] = 1;
+        cover_hit(CV_RESTART_STORED);
       end
       for (int e = 0; e < num_ports; e++)
         foreach (sb.pending[e][i])
