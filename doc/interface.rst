@@ -303,9 +303,14 @@ cells remain above the minimums of the other classes.
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
 has not yet been sent, never exceed eight per port. NP header top-ups are
-limited to the room this leaves, split between the two VCs. An NP that the
-switch answers with UR keeps its header credit until that completion has
-been injected.
+limited to the room this leaves, split between the two VCs. The part of a
+top-up above the minimum also leaves one header of that room for each
+enabled VC whose NP class has none outstanding. While both VCs advertise,
+each therefore holds at most seven NP headers, and either can always get
+back to its minimum once its own NPs have left. If you enable VC1 while VC0
+holds all eight, VC1 steps to its minimum only after the partner has used
+one of them. An NP that the switch answers with UR keeps its header credit
+until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are
 returned to the class they were taken from. After the switch has drained,

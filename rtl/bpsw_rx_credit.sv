@@ -200,6 +200,7 @@ module bpsw_rx_credit
   logic [DESC_SUM_W-1:0] free_descs_r;
   logic [UR_CNT_W-1:0] ur_room_r;
   logic [NUM_VCS-1:0][UR_CNT_W-1:0] ur_share_r;
+  logic [NUM_VCS-1:0][UR_CNT_W-1:0] spare_share_r;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] want_r;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] share_want_r;
   logic [SHIFT_W-1:0] share_shift_r;
@@ -392,6 +393,12 @@ module bpsw_rx_credit
         data_restore_4_r <= data_restore_3_r;
       end
 
+      // An NP top-up above the minimum stays within the spare room
+      logic [HDR_GAP_W-1:0] hdr_fit_spare;
+
+      assign hdr_fit_spare = (cls == int'(CLS_NP) && 32'(spare_share_r[vc]) < 32'(hdr_fit_r)) ?
+          HDR_GAP_W'(spare_share_r[vc]) : hdr_fit_r;
+
       // Add the restore, then decide within the UR limit for NP
       logic [ HDR_GAP_W:0] hdr_grant_r;
       logic [DATA_GAP_W:0] data_grant_r;
@@ -400,7 +407,7 @@ module bpsw_rx_credit
       logic [DATA_GAP_W:0] top_data_r;
 
       always_ff @(posedge i_clk) begin
-        hdr_grant_r  <= (HDR_GAP_W + 1)'(hdr_restore_4_r) + (HDR_GAP_W + 1)'(hdr_fit_r);
+        hdr_grant_r  <= (HDR_GAP_W + 1)'(hdr_restore_4_r) + (HDR_GAP_W + 1)'(hdr_fit_spare);
         data_grant_r <= (DATA_GAP_W + 1)'(data_restore_4_r) + (DATA_GAP_W + 1)'(data_fit_r);
       end
 
@@ -635,6 +642,36 @@ module bpsw_rx_credit
     end
   end
 
+  // Count an enabled VC's NP class as holding at least its minimum header.
+  // Top-ups above the minimum are cut to the room that leaves, so one VC
+  // never holds the header that the other needs to get back to its minimum
+  // once its stored NPs leave.
+  logic [NUM_VCS-1:0] np_keep;
+  logic [NUM_VCS-1:0][FC_HDR_W-1:0] np_floor;
+  logic [FC_HDR_W:0] np_kept_r;
+  logic [FC_HDR_W+1:0] spare_used_r;
+  logic [UR_CNT_W-1:0] spare_room_r;
+
+  assign np_keep = {i_vc1_en, 1'b1};
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      np_floor[vc] = (np_keep[vc] && open_hdr[vc][CLS_NP] < FC_HDR_W'(MIN_HDR)) ?
+          FC_HDR_W'(MIN_HDR) : open_hdr[vc][CLS_NP];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    np_kept_r <= (FC_HDR_W + 1)'(np_floor[0]) + (FC_HDR_W + 1)'(np_floor[1]);
+    spare_used_r <= (FC_HDR_W + 2)'(np_kept_r) + (FC_HDR_W + 2)'(ur_wait_r);
+    spare_room_r <= (spare_used_r > (FC_HDR_W + 2)'(UR_QUEUE_DEPTH)) ? '0 :
+        UR_CNT_W'((FC_HDR_W + 2)'(UR_QUEUE_DEPTH) - spare_used_r);
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      spare_share_r[vc] <= (np_turn_r == 1'(vc)) ?
+          UR_CNT_W'(({1'b0, spare_room_r} + 1'b1) >> 1) : spare_room_r >> 1;
+    end
+  end
+
   // Check that a step of the VCs fits the free room
   always_ff @(posedge i_clk) begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -683,6 +720,12 @@ module bpsw_rx_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(open_hdr[0][CLS_NP]) + 32'(open_hdr[1][CLS_NP]) + 32'(pending_r) + 32'(held_r) <=
       UR_QUEUE_DEPTH);
+
+  // With both VCs on, neither NP class holds the other's minimum header
+  a_np_minimum_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vc_on_r[1] |-> 32'(open_hdr[0][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR &&
+      32'(open_hdr[1][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR);
 
   // Every routed NP was charged, and every completion done was held
   a_np_enq_pending :

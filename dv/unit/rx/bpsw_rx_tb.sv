@@ -1263,6 +1263,64 @@ module bpsw_rx_tb;
     expect_credits(1, "port 1 credits after the enable changes", 0);
   endtask
 
+  // One VC's NP class must never hold the header that the other VC needs
+  // for its minimum. UR answers fill the NP limit, and they are let go one
+  // a round at one phase of the top-up rounds, so in half of the phases
+  // every freed header comes up in VC1's turn.
+  task automatic run_np_minimum();
+    int sent, peak_np, base;
+    for (int phase = 0; phase < 32; phase += 8) begin
+      $display("cycle %0d: UR answers let go at phase %0d", cycle, phase);
+      reset_dut();
+      base = cycle;
+      cfg[0].vc1_en = 1'b1;
+      cfg[0].vc1_tc_map = 8'b1111_0000;
+      settle(40);
+
+      // Fill the NP limit with held UR answers of VC0
+      hold_ur = 1;
+      stream(0, 0, CLS_NP, mem_hdr(0, 64'h2000_0000, 1, 16'h0100), 0, 300, 3000, sent);
+      check(sent == UR_QUEUE_DEPTH - min_hdr(CLS_NP), $sformatf(
+            "%0d VC0 UR reads accepted beside the VC1 minimum, want %0d", sent,
+            UR_QUEUE_DEPTH - min_hdr(CLS_NP)));
+
+      // Use the VC1 header, then free one UR answer a round
+      while (((cycle - base) % 32) != phase) @(posedge clk);
+      consume(0, 1, CLS_NP, 0);
+      send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100, 3'd4), 0);
+      peak_np = 0;
+      for (int n = 0; n < 32 * (UR_QUEUE_DEPTH + 2); n++) begin
+        if (n % 32 == 31) ur_allow++;
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          if (out_hdr(0, vc, CLS_NP) > peak_np) peak_np = out_hdr(0, vc, CLS_NP);
+        end
+        @(posedge clk);
+      end
+      hold_ur = 0;
+
+      // Let every class go idle and drain
+      for (int n = 0; n < 1200; n++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          if (out_hdr(0, vc, CLS_NP) > peak_np) peak_np = out_hdr(0, vc, CLS_NP);
+        end
+        @(posedge clk);
+      end
+      check(peak_np <= UR_QUEUE_DEPTH - min_hdr(CLS_NP), $sformatf(
+            "phase %0d: NP headers outstanding on one VC peaked at %0d, want at most %0d", phase,
+            peak_np, UR_QUEUE_DEPTH - min_hdr(CLS_NP)));
+      check(ur_held[0] == 0, $sformatf("phase %0d: every UR answer done (%0d held)", phase,
+                                       ur_held[0]));
+      expect_credits(0, $sformatf("phase %0d: both VCs back within minimum and ceiling", phase), 1);
+      flush();
+    end
+
+    // Leave the port with VC1 off and its counters restarted
+    cfg[0].vc1_en = 1'b0;
+    cfg[0].vc1_tc_map = '0;
+    reset_dut();
+    settle();
+  endtask
+
   // Random traffic on both ports with faults, link-down, containment and injection
   typedef enum int {
     EXP_STORED,
@@ -1701,6 +1759,7 @@ module bpsw_rx_tb;
     if (test == "directed") run_directed();
     else if (test == "random") run_random();
     else if (test == "credit") run_credit();
+    else if (test == "np_minimum") run_np_minimum();
     else if (test == "enable_lookup") run_enable_lookup();
     else $fatal(1, "unknown test %s", test);
 
