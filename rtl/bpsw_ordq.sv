@@ -3,6 +3,7 @@
 module bpsw_ordq
   import bpsw_pkg::*;
   import bpsw_fab_pkg::*;
+  import bpsw_ordq_pkg::*;
 #(
     parameter int PORT_ID = 0,
     parameter int PORTS_PER_LEAF = 8,
@@ -11,10 +12,14 @@ module bpsw_ordq
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // The descriptor flags already carry the port's RO and IDO enables
+    // Every port's fields; only the TC-to-VC maps are used, by broadcast copies
     /* verilator lint_off UNUSEDSIGNAL */
-    input port_cfg_t i_cfg,
+    input port_cfg_t [MAX_PORTS-1:0] i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Route requests of this port, for the TC of each enqueued TLP
+    input logic             i_route_valid,
+    input logic [TC_W-1:0]  i_route_tc,
 
     // Enqueue from rx
     input logic  i_enq_valid,
@@ -70,6 +75,22 @@ module bpsw_ordq
   rel_t walk_rel;
   logic walk_idle;
   logic bcast_idle;
+  logic [ROUTE_LAT-1:0] route_valid_r;
+  logic [ROUTE_LAT-1:0][TC_W-1:0] route_tc_r;
+
+  // Delay each route request's TC to the enqueue, which rx makes in the
+  // cycle that the route answer arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      route_valid_r <= '0;
+    end else begin
+      route_valid_r <= {route_valid_r[ROUTE_LAT-2:0], i_route_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    route_tc_r <= {route_tc_r[ROUTE_LAT-2:0], i_route_tc};
+  end
 
   bpsw_ordq_sched #(
       .PORT_ID       (PORT_ID),
@@ -77,9 +98,11 @@ module bpsw_ordq
   ) u_sched (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
       .i_enq_valid   (i_enq_valid),
       .i_enq_vc      (i_enq_vc),
       .i_enq_desc    (i_enq_desc),
+      .i_enq_tc      (route_tc_r[ROUTE_LAT-1]),
       .o_ps_req_valid(o_ps_req_valid),
       .o_ps_req      (o_ps_req),
       .i_ps_rsp_valid(i_ps_rsp_valid),
@@ -154,6 +177,9 @@ module bpsw_ordq
       end
     end
   end
+  a_route_before_enqueue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid && !i_enq_desc.inj |-> route_valid_r[ROUTE_LAT-1]);
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rel_valid |-> stored_r[o_rel.vc][o_rel.cls] != '0);

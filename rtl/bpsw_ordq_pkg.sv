@@ -8,6 +8,7 @@ package bpsw_ordq_pkg;
   localparam int WIN_W = $clog2(SCHED_WINDOW);
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int QUEUE_W = $clog2(QUEUES);
+  localparam int TC_W = $clog2(NUM_TCS);
 
   // Class and relaxation in one code. NP and Cpl keep only whether they may
   // pass P, because plane selection and the queues use nothing else of them.

@@ -169,9 +169,10 @@ module bpsw_ordq_queue
       ivc.cls = CLS;
       ivc_idx = ivc_index(ivc);
       take_ok[s] = slot_valid[s] && local_take(mine.disp);
+      // The scheduler checks room and congestion of a broadcast per copy
       ask_ok[s] = slot_valid[s] && !local_take(mine.disp) && order_ok[s] && !in_flight[s] &&
-          i_ivc_free[ivc_idx] &&
-          (mine.disp == DISP_BCAST || !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]);
+          (mine.disp == DISP_BCAST || (i_ivc_free[ivc_idx]
+          && !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]));
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */

@@ -85,7 +85,7 @@ module bpsw_ordq_rdp
   } stage_t;
 
   // Packets per internal VC, oldest first; the issue slot may run ahead of the oldest
-  rdp_pkt_t                                  q_pkt_r        [NUM_IVCS][QD];
+  rdp_pkt_t [  NUM_IVCS-1:0][        QD-1:0] q_pkt_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] q_rd_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] q_wr_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] iss_slot_r;
@@ -158,8 +158,18 @@ module bpsw_ordq_rdp
   logic                                      bcast_end;
   logic                                      walk_idle;
 
+  // Step a queue pointer, toggling its wrap bit at the last slot
   function automatic logic [QP_W-1:0] ptr_inc(logic [QP_W-1:0] p);
-    return p + QP_W'(1);
+    if (p[QI_W-1:0] == QI_W'(QD - 1)) return {!p[QI_W], QI_W'(0)};
+    return {p[QI_W], p[QI_W-1:0] + QI_W'(1)};
+  endfunction
+
+  // Count the slots from one queue pointer up to another
+  function automatic logic [QP_W-1:0] ptr_dist(logic [QP_W-1:0] from, logic [QP_W-1:0] to);
+    logic [QP_W-1:0] span;
+    span = QP_W'(to[QI_W-1:0]) - QP_W'(from[QI_W-1:0]);
+    if (to[QI_W] != from[QI_W]) span = span + QP_W'(QD);
+    return span;
   endfunction
 
   // Look at each context
@@ -194,7 +204,7 @@ module bpsw_ordq_rdp
       tgt = $clog2(NUM_TGT)'(iss_pkt[c].out);
       stat = i_start_stat[tgt][c];
       start = iss_idx_r[c] == '0;
-      prev_index = iss_slot_r[c][QI_W-1:0] - QI_W'(1);
+      prev_index = (iss_slot_r[c][QI_W-1:0] == '0) ? QI_W'(QD - 1) : iss_slot_r[c][QI_W-1:0] - QI_W'(1);
       prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c]
           && (q_pkt_r[c][prev_index].out == iss_pkt[c].out);
       turn = !stat.named || (int'(stat.next) == LOCAL_INDEX);
@@ -490,7 +500,7 @@ module bpsw_ordq_rdp
 
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_room
     logic [QP_W-1:0] used;
-    assign used = q_wr_r[c] - q_rd_r[c];
+    assign used = ptr_dist(q_rd_r[c], q_wr_r[c]);
     assign o_ivc_room[c] = (used == '0) ? RDP_ROOM_W'(RDP_WAIT_DEPTH) : RDP_ROOM_W'(QD - int'(used));
   end
 
@@ -507,11 +517,9 @@ module bpsw_ordq_rdp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cell_rsp_valid == (s3_r.valid && !s3_r.walker && s3_r.shown));
   a_start_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> (q_wr_r[ivc_index(
-      i_start.ivc
-  )] - q_rd_r[ivc_index(
-      i_start.ivc
-  )]) != QP_W'(QD));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> ptr_dist(
+      q_rd_r[ivc_index(i_start.ivc)], q_wr_r[ivc_index(i_start.ivc)]
+  ) != QP_W'(QD));
   a_start_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_valid |-> i_start.cells != '0 && i_start.cells <= CELL_CNT_W'(MAX_TLP_CELLS));
@@ -538,7 +546,7 @@ module bpsw_ordq_rdp
         rsp_grant && s3_r.ctx == IVC_W'(c) && s3_r.eop |-> s3_r.slot == q_rd_r[c]);
     a_issue_within_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (iss_slot_r[c] - q_rd_r[c]) <= (q_wr_r[c] - q_rd_r[c]));
+        ptr_dist(q_rd_r[c], iss_slot_r[c]) <= ptr_dist(q_rd_r[c], q_wr_r[c]));
   end
 `endif
 

@@ -11,10 +11,14 @@ module bpsw_ordq_sched
     input logic i_clk,
     input logic i_rst_n,
 
-    // Enqueue from rx
-    input logic  i_enq_valid,
-    input logic  i_enq_vc,
-    input desc_t i_enq_desc,
+    // TC-to-VC maps of every port, for broadcast copies
+    input port_cfg_t [MAX_PORTS-1:0] i_cfg,
+
+    // Enqueue from rx, with the TLP's TC
+    input logic              i_enq_valid,
+    input logic              i_enq_vc,
+    input desc_t             i_enq_desc,
+    input logic [TC_W-1:0]   i_enq_tc,
 
     // Plane selection
     output logic    o_ps_req_valid,
@@ -45,6 +49,7 @@ module bpsw_ordq_sched
     logic valid;
     logic [QUEUE_W-1:0] queue_id;
     logic [DESC_IDX_W-1:0] idx;
+    logic vc;
     logic [IVC_W-1:0] ivc;
     logic [PORT_W-1:0] dst_port;
     logic bcast;
@@ -57,18 +62,20 @@ module bpsw_ordq_sched
   logic enq_valid_r;
   logic enq_vc_r;
   desc_t enq_desc_r;
+  logic [TC_W-1:0] enq_tc_r;
   ord_entry_t enq_entry;
   logic enq_p;
   logic [SEQ_W-1:0] seq_r;
 
   // Descriptor store
-  ord_entry_t entry_r[PORT_DESCS];
-  logic [DESC_IDX_W-1:0] next_r[PORT_DESCS];
+  // Flop arrays: every entry's stream is compared at once
+  ord_entry_t [PORT_DESCS-1:0] entry_r;
+  logic [PORT_DESCS-1:0][DESC_IDX_W-1:0] next_r;
   logic [PORT_DESCS-1:0] used_r;
   logic [PORT_DESCS-1:0] behind_p_r;
   logic [PORT_DESCS-1:0] dvc_r;
-  logic [AHEAD_W-1:0] p_all_r[PORT_DESCS];
-  logic [AHEAD_W-1:0] p_own_r[PORT_DESCS];
+  logic [PORT_DESCS-1:0][AHEAD_W-1:0] p_all_r;
+  logic [PORT_DESCS-1:0][AHEAD_W-1:0] p_own_r;
   logic [PORT_DESCS-1:0] pown_zero;
   logic alloc_ok;
   logic [DESC_IDX_W-1:0] alloc_idx;
@@ -135,7 +142,9 @@ module bpsw_ordq_sched
   logic [DESC_IDX_W-1:0] bc_idx_r;
   logic [NUM_PORTS-1:0] bc_mask_r;
   logic [NUM_PORTS-1:0] bc_mask_now;
-  logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_ready;
+  logic [QUEUES-1:0][NUM_PORTS-1:0] bc_vc;
+  logic [QUEUES-1:0][NUM_PORTS-1:0] bc_ready;
+  logic pick_vc;
 
   // Walker hand-over
   logic take;
@@ -179,9 +188,15 @@ module bpsw_ordq_sched
   always_ff @(posedge i_clk) begin
     enq_vc_r   <= i_enq_vc;
     enq_desc_r <= i_enq_desc;
+    enq_tc_r   <= i_enq_tc;
   end
 
-  assign enq_entry = entry_of(enq_desc_r, seq_r);
+  // Build the entry. A broadcast has no destination port of its own, so its
+  // entry keeps the TC in that field for the VC of each copy.
+  always_comb begin
+    enq_entry = entry_of(enq_desc_r, seq_r);
+    if (enq_desc_r.disp == DISP_BCAST) enq_entry.dst_port = PORT_W'(enq_tc_r);
+  end
   assign enq_p = enq_valid_r && alloc_ok && enq_desc_r.cls == CLS_P;
 
   // Allocate a descriptor slot
@@ -365,11 +380,14 @@ module bpsw_ordq_sched
       ivc_t ivc;
       ivc.vc = q_cand[q].key.dst_vc;
       ivc.cls = cls_of(QUEUE_W'(q));
-      ok[q] = q_cand_valid[q] && ivc_ok[ivc_index(ivc)] &&
-          !(req_valid_r && req_r.desc == q_cand[q].idx) &&
-          !(q_cand[q].key.disp == DISP_BCAST &&
-            ((bc_active_r && q_cand[q].idx != bc_idx_r) || (!bc_active_r && !i_bcast_idle)
-             || bc_ready[ivc.vc] == '0));
+      ok[q] = q_cand_valid[q] && !(req_valid_r && req_r.desc == q_cand[q].idx);
+      if (q_cand[q].key.disp == DISP_BCAST) begin
+        if ((bc_active_r && q_cand[q].idx != bc_idx_r) || (!bc_active_r && !i_bcast_idle)
+            || bc_ready[q] == '0)
+          ok[q] = 1'b0;
+      end else if (!ivc_ok[ivc_index(ivc)]) begin
+        ok[q] = 1'b0;
+      end
       fresh[q] = ok[q] && !q_cand[q].retry;
     end
     pool = (fresh != '0) ? fresh : ok;
@@ -394,26 +412,31 @@ module bpsw_ordq_sched
     pick_retry = fresh == '0;
   end
 
-  // Find the ports a broadcast copy may go to now
+  // Find the ports a broadcast copy may go to now, each on the VC its port maps the TC to
   always_comb begin
     bc_mask_now = bc_active_r ? bc_mask_r : OTHER_PORTS;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      ivc_t ivc;
-      ivc.vc  = 1'(v);
-      ivc.cls = CLS_P;
+    for (int q = 0; q < QUEUES; q++) begin
+      logic [TC_W-1:0] tc;
+      tc = TC_W'(q_cand[q].key.dst_port);
       for (int p = 0; p < NUM_PORTS; p++) begin
-        bc_ready[v][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)];
+        ivc_t ivc;
+        bc_vc[q][p] = i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[tc] && tc != '0;
+        ivc.vc = bc_vc[q][p];
+        ivc.cls = CLS_P;
+        bc_ready[q][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)] && ivc_ok[ivc_index(ivc)];
       end
     end
   end
 
-  // Choose the port of the next broadcast copy
+  // Choose the port and VC of the next broadcast copy
   always_comb begin
     pick_dst = pick.key.dst_port;
+    pick_vc  = pick.key.dst_vc;
     if (pick.key.disp == DISP_BCAST) begin
       for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-        if (bc_ready[pick.key.dst_vc][p]) pick_dst = PORT_W'(p);
+        if (bc_ready[pick_queue][p]) pick_dst = PORT_W'(p);
       end
+      pick_vc = bc_vc[pick_queue][port_bits(pick_dst)];
     end
   end
 
@@ -425,12 +448,13 @@ module bpsw_ordq_sched
       track_r <= '0;
     end else begin
       ivc_t ivc;
-      ivc.vc  = pick.key.dst_vc;
+      ivc.vc  = pick_vc;
       ivc.cls = cls_of(pick_queue);
       req_valid_r <= pick_valid;
       req_track_r.valid <= pick_valid;
       req_track_r.queue_id <= pick_queue;
       req_track_r.idx <= pick.idx;
+      req_track_r.vc <= pick_vc;
       req_track_r.ivc <= ivc_index(ivc);
       req_track_r.dst_port <= pick_dst;
       req_track_r.bcast <= pick.key.disp == DISP_BCAST;
@@ -442,7 +466,7 @@ module bpsw_ordq_sched
   // A broadcast copy is sent as a plain P of its own stream
   always_ff @(posedge i_clk) begin
     req_r.dst_port <= pick_dst;
-    req_r.dst_vc <= pick.key.dst_vc;
+    req_r.dst_vc <= pick_vc;
     req_r.cls <= cls_of(pick_queue);
     req_r.ro <= code_ro(pick.key.code) && pick.key.disp != DISP_BCAST;
     req_r.ido <= code_ido(pick.key.code) && pick.key.disp != DISP_BCAST;
@@ -491,7 +515,7 @@ module bpsw_ordq_sched
     o_start_valid = grant;
     o_start.head = due_entry.head;
     o_start.cells = due_entry.cells;
-    o_start.ivc.vc = due_entry.dst_vc;
+    o_start.ivc.vc = due.vc;
     o_start.ivc.cls = cls_of(due.queue_id);
     o_start.out = is_local(dst) ? LEAF_OUT_W'(dst[LOCAL_BITS-1:0]) :
         LEAF_OUT_W'(PORTS_PER_LEAF) + LEAF_OUT_W'(i_ps_rsp.plane);

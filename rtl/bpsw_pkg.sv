@@ -341,8 +341,10 @@ package bpsw_pkg;
   } rdp_pkt_t;
 
   // Granted packets a read port queues per internal VC behind its open
-  // packet, enough for one grant a cycle through the plsel round trip
-  localparam int RDP_WAIT_DEPTH = PS_LAT + 1;
+  // packet. A single-cell packet holds its place for PS_LAT + 5 cycles, from
+  // the cycle after the ordq picks it until the leaf answers its cell, so
+  // this many queued and one open keep one such packet a cycle going.
+  localparam int RDP_WAIT_DEPTH = PS_LAT + 5;
   localparam int RDP_ROOM_W = $clog2(RDP_WAIT_DEPTH + 1);
 
   // Error and message events. EV_MSG carries a message that the switch

@@ -413,7 +413,9 @@ module bpsw_top
       ) u_ordq (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
-          .i_cfg           (port_cfg[P]),
+          .i_cfg           (port_cfg),
+          .i_route_valid   (route_req_valid[P]),
+          .i_route_tc      (route_req[P].tc),
           .i_enq_valid     (enq_valid[P]),
           .i_enq_vc        (enq_vc[P]),
           .i_enq_desc      (enq_desc[P]),

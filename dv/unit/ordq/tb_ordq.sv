@@ -19,12 +19,15 @@ module tb_ordq;
   localparam int HEADS = GROUP_UNITS * UNIT_CELLS;
   // Plane selection refuses a P asked within this many cycles after a refused P of its stream
   localparam int CHAIN_CYCLES = 3;
+  // Cycles from a packet's last cell read to the leaf's answer, when the read port frees its place
+  localparam int ANSWER_LAG = 4;
 
   // One stored TLP and what has happened to it
   class Tlp;
     int id;
     int dst;
     bit vc;
+    int tc;
     cls_e cls;
     bit ro;
     bit ido;
@@ -88,6 +91,8 @@ module tb_ordq;
   logic walk_idle;
   logic bcast_idle;
   int bcast_hold;
+  port_cfg_t [MAX_PORTS-1:0] port_cfg;
+  logic [2:0] enq_tc;
 
   bpsw_ordq_sched #(
       .PORT_ID(PORT_ID),
@@ -95,9 +100,11 @@ module tb_ordq;
   ) dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cfg(port_cfg),
       .i_enq_valid(enq_valid),
       .i_enq_vc(enq_vc),
       .i_enq_desc(enq_desc),
+      .i_enq_tc(enq_tc),
       .o_ps_req_valid(ps_req_valid),
       .o_ps_req(ps_req),
       .i_ps_rsp_valid(ps_rsp_valid),
@@ -157,6 +164,7 @@ module tb_ordq;
   // Read-port model, one open packet and a waiting queue per internal VC
   held_t rdp_wait[NUM_IVCS][$];
   held_t rdp_open[NUM_IVCS][$];
+  longint rdp_answer_at[NUM_IVCS][$];
   longint ivc_stall_until[NUM_IVCS];
   int p_local_unsent[int];
   bit walk_busy = 1'b0;
@@ -184,6 +192,11 @@ module tb_ordq;
   int n_passed_held = 0;
   int n_chain_denies = 0;
   int n_follow_requests = 0;
+  int n_bcast_other_vc = 0;
+  int n_bcast_back_to_back = 0;
+  longint last_bcast_end = -1000;
+  // A broadcast that starts this soon after the previous one's last copy was waiting behind it
+  localparam int BACK_TO_BACK_CYCLES = 40;
   bit generate_on = 1'b1;
 
   function automatic void check(bit ok, string what, string rule = "other");
@@ -215,7 +228,7 @@ module tb_ordq;
   function automatic string kind(Tlp t);
     string s;
     s = $sformatf("%s#%0d ->%0d vc%0d", t.cls.name(), t.id, t.dst, t.vc);
-    if (t.disp == DISP_BCAST) s = $sformatf("bcast %s#%0d vc%0d", t.cls.name(), t.id, t.vc);
+    if (t.disp == DISP_BCAST) s = $sformatf("bcast %s#%0d vc%0d tc%0d", t.cls.name(), t.id, t.vc, t.tc);
     if (t.ro) s = {s, " RO"};
     if (t.ido) s = {s, " IDO"};
     if (t.pass_p) s = {s, " pass_p"};
@@ -254,9 +267,21 @@ module tb_ordq;
     return dst * 2 + int'(vc);
   endfunction
 
+  // Egress VC of a TLP's copy to a port: its own for a forward, the port's TC map for a broadcast
+  function automatic bit copy_vc(Tlp t, int dst);
+    if (t.disp != DISP_BCAST) return t.vc;
+    return port_cfg[dst].vc1_en && port_cfg[dst].vc1_tc_map[t.tc] && t.tc != 0;
+  endfunction
+
+  // Waiting copies per ingress VC and egress stream. TLPs of different ingress VCs differ in
+  // TC, so the ordering table does not apply between them.
+  function automatic int wait_key(int dst, bit out_vc, bit in_vc);
+    return (dst * 2 + int'(out_vc)) * 2 + int'(in_vc);
+  endfunction
+
   // Check a dispatched copy against every older copy of its stream not yet dispatched
   task automatic check_order(Tlp x, int dst);
-    int key = stream_key(dst, x.vc);
+    int key = wait_key(dst, copy_vc(x, dst), x.vc);
     int self = -1;
     foreach (stream_wait[key][k]) begin
       Tlp y = stream_wait[key][k];
@@ -289,16 +314,17 @@ module tb_ordq;
     end
     if (t.disp == DISP_FWD) begin
       t.copies = 1;
-      stream_wait[stream_key(t.dst, t.vc)].push_back(t);
+      stream_wait[wait_key(t.dst, t.vc, t.vc)].push_back(t);
     end else if (t.disp == DISP_BCAST) begin
       t.copies = NUM_PORTS - 1;
       for (int d = 0; d < NUM_PORTS; d++)
-        if (d != PORT_ID) stream_wait[stream_key(d, t.vc)].push_back(t);
+        if (d != PORT_ID) stream_wait[wait_key(d, copy_vc(t, d), t.vc)].push_back(t);
     end else if (t.disp == DISP_CFG) cfg_pending.push_back(t);
     enq_valid = 1'b1;
     enq_vc = t.vc;
+    enq_tc = 3'(t.tc);
     enq_desc = '{head: buf_ptr_t'(t.head), cells: CELL_CNT_W'(t.cells), dst_port: PORT_W'(t.dst),
-                 dst_vc: t.vc, cls: t.cls, ro: t.ro, ido: t.ido, pass_p: t.pass_p,
+                 dst_vc: t.vc && t.disp != DISP_BCAST, cls: t.cls, ro: t.ro, ido: t.ido, pass_p: t.pass_p,
                  flow_idx: FLOW_IDX_W'(t.flow), disp: t.disp, inj: t.inj, cfg_t0: t.cfg_t0};
     n_arrivals++;
   endtask
@@ -341,7 +367,11 @@ module tb_ordq;
     else if (chance(pct_cfg)) begin
       t = new_tlp(0, 1'b0, CLS_NP, 1'b0, 1'b0, chance(50), 0, 1, DISP_CFG);
     end else if (chance(pct_bcast)) begin
-      t = new_tlp(0, chance(50), CLS_P, chance(20), 1'b0, 1'b1, urand(0, 3) * 37 + 1, urand(1, 2), DISP_BCAST);
+      // Flow indexes of their own keep a copy's request apart from a forward P, and from the
+      // broadcast of the other ingress VC, both of which can share the copy's egress stream
+      t = new_tlp(0, chance(50), CLS_P, chance(20), 1'b0, 1'b1, 0, urand(1, 2), DISP_BCAST);
+      t.flow = urand(0, 1) * 74 + (t.vc ? 41 : 4);
+      t.tc = urand(0, 7);
     end
     return t;
   endfunction
@@ -418,6 +448,13 @@ module tb_ordq;
   endtask
 
 
+  // Only the oldest broadcast of an ingress VC with copies still to hand over can be asked for
+  function automatic bit bcast_at_head(Tlp t);
+    foreach (live[k])
+      if (live[k].disp == DISP_BCAST && live[k].vc == t.vc && !live[k].last_seen) return live[k] == t;
+    return 1'b0;
+  endfunction
+
   // Does a request name a TLP that is still waiting for this copy
   task automatic check_request();
     Tlp match = null;
@@ -426,15 +463,17 @@ module tb_ordq;
     ivc = ivc_of(ps_req.dst_vc, ps_req.cls);
     foreach (live[k]) begin
       Tlp t = live[k];
-      int key = stream_key(int'(ps_req.dst_port), ps_req.dst_vc);
+      int key = wait_key(int'(ps_req.dst_port), ps_req.dst_vc, t.vc);
       bit waits = 1'b0;
       if (t.disp != DISP_FWD && t.disp != DISP_BCAST) continue;
-      if (t.vc != ps_req.dst_vc || t.cls != ps_req.cls || t.pass_p != ps_req.pass_p) continue;
+      if (copy_vc(t, int'(ps_req.dst_port)) != ps_req.dst_vc || t.cls != ps_req.cls || t.pass_p != ps_req.pass_p)
+        continue;
       if (t.disp == DISP_BCAST && (ps_req.ro || ps_req.ido)) continue;
       if (t.disp != DISP_BCAST && (t.ro != ps_req.ro || t.ido != ps_req.ido)) continue;
       if (t.cls != CLS_NP && t.flow != int'(ps_req.flow_idx)) continue;
       if (t.disp == DISP_FWD && t.dst != int'(ps_req.dst_port)) continue;
       if (t.disp == DISP_BCAST && int'(ps_req.dst_port) == PORT_ID) continue;
+      if (t.disp == DISP_BCAST && !bcast_at_head(t)) continue;
       foreach (stream_wait[key][n])
         if (stream_wait[key][n] == t) waits = 1'b1;
       if (!waits) continue;
@@ -482,7 +521,8 @@ module tb_ordq;
     t = by_head[int'(start.head)];
     n_dispatched++;
     last_progress = now;
-    check(dst == int'(g.req.dst_port) && start.ivc.vc == t.vc && start.ivc.cls == t.cls && t.desc == int'(g.req.desc),
+    check(dst == int'(g.req.dst_port) && start.ivc.vc == copy_vc(t, dst) && start.ivc.cls == t.cls &&
+          t.desc == int'(g.req.desc),
           $sformatf("%s: start to port %0d ivc %0d does not match the grant to port %0d desc %0d", kind(t), dst, ivc,
                     g.req.dst_port, g.req.desc));
     check(int'(start.cells) == t.cells && start.cfg_t0 == t.cfg_t0 && start.plane == ps_rsp.plane &&
@@ -504,14 +544,19 @@ module tb_ordq;
     check(!(start.bcast && t.started.num() == 1) || bcast_hold == 0,
           $sformatf("%s: first copy handed over while the previous broadcast is being freed", kind(t)), "broadcast");
 
+    if (start.bcast && start.ivc.vc != t.vc) n_bcast_other_vc++;
+    if (start.bcast && t.started.num() == 1 && now - last_bcast_end <= BACK_TO_BACK_CYCLES) n_bcast_back_to_back++;
+
     // Hold the read port's broadcast tracker for a while after the last copy
     if (start.bcast_last) begin
+      last_bcast_end = now;
       t.last_seen = 1'b1;
       bcast_hold = $urandom_range(1, 24);
     end
     if (t.disp == DISP_BCAST) n_bcast_copies++;
     check_order(t, dst);
-    check(rdp_wait[ivc].size() < RDP_WAIT_DEPTH, $sformatf("%s: start on internal VC %0d with no room", kind(t), ivc));
+    check(rdp_held(ivc) < RDP_WAIT_DEPTH + 1,
+          $sformatf("%s: start on internal VC %0d with no room", kind(t), ivc));
     h.tlp = t;
     h.pkt = start;
     h.sent = 0;
@@ -544,7 +589,7 @@ module tb_ordq;
       if (rdp_open[v].size() > 0 && now >= ivc_stall_until[v] && chance(pct_send)) begin
         held_t h = rdp_open[v][0];
         if (h.sent == 0 && is_local(int'(h.pkt.dst_port)) && h.tlp.cls == CLS_P) begin
-          int key = stream_key(int'(h.pkt.dst_port), h.tlp.vc);
+          int key = stream_key(int'(h.pkt.dst_port), h.pkt.ivc.vc);
           p_local_unsent[key]--;
         end
         if (h.sent == 0) h.tlp.sent_at[int'(h.pkt.dst_port)] = now;
@@ -553,6 +598,7 @@ module tb_ordq;
         if (h.sent == int'(h.pkt.cells)) begin
           Tlp t = h.tlp;
           void'(rdp_open[v].pop_front());
+          rdp_answer_at[v].push_back(now + ANSWER_LAG);
           t.done_copies++;
           if (!h.pkt.bcast || (t.last_seen && t.done_copies == t.copies)) release_tlp(t);
         end
@@ -561,9 +607,18 @@ module tb_ordq;
     end
   endtask
 
-  // Room as a registered report, one cycle behind the starts
+  // Packets that hold a place at the read port: waiting, open, or read and not yet answered
+  function automatic int rdp_held(int v);
+    return rdp_wait[v].size() + rdp_open[v].size() + rdp_answer_at[v].size();
+  endfunction
+
+  // Room as a registered report, one cycle behind the starts. A place is free again once the
+  // leaf has answered the packet's last cell.
   task automatic read_port_room();
-    for (int v = 0; v < NUM_IVCS; v++) ivc_room[v] = RDP_ROOM_W'(RDP_WAIT_DEPTH - rdp_wait[v].size());
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      while (rdp_answer_at[v].size() > 0 && rdp_answer_at[v][0] <= now) void'(rdp_answer_at[v].pop_front());
+      ivc_room[v] = RDP_ROOM_W'((rdp_held(v) == 0) ? RDP_WAIT_DEPTH : RDP_WAIT_DEPTH + 1 - rdp_held(v));
+    end
   endtask
 
   // Walker model for discards and configuration requests
@@ -689,6 +744,7 @@ module tb_ordq;
     for (int v = 0; v < NUM_IVCS; v++) begin
       rdp_wait[v].delete();
       rdp_open[v].delete();
+      rdp_answer_at[v].delete();
       ivc_stall_until[v] = 0;
       ivc_room[v] = RDP_ROOM_W'(RDP_WAIT_DEPTH);
     end
@@ -751,7 +807,7 @@ module tb_ordq;
                                           live[k].copies);
     foreach (stream_wait[key])
       check(stream_wait[key].size() == 0, $sformatf("drain: %0d copies to port %0d vc%0d never dispatched",
-                                                    stream_wait[key].size(), key / 2, key % 2));
+                                                    stream_wait[key].size(), key / 4, (key / 2) % 2));
     check(cfg_pending.size() == 0, $sformatf("drain: %0d configuration requests never delivered", cfg_pending.size()));
   endtask
 
@@ -915,6 +971,7 @@ module tb_ordq;
     enq_valid = 1'b0;
     enq_vc = 1'b0;
     enq_desc = '0;
+    enq_tc = '0;
     ps_rsp_valid = 1'b0;
     ps_rsp = '0;
     cong = '0;
@@ -922,6 +979,13 @@ module tb_ordq;
     bcast_hold = 0;
     bcast_idle = 1'b1;
     clear_model();
+
+    // Map the upper TCs of most ports to VC1, each port its own way
+    port_cfg = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p].vc1_en = chance(75);
+      port_cfg[p].vc1_tc_map = {7'($urandom), 1'b0};
+    end
     if (PORT_ID == 0) begin
       pct_cfg = 5;
       pct_bcast = 4;
@@ -934,6 +998,12 @@ module tb_ordq;
       "random": random_traffic(arrivals_target);
       "bcast": begin
         pct_bcast = 25;
+        random_traffic(arrivals_target);
+      end
+      "bcast_burst": begin
+        pct_bcast = 85;
+        pct_discard = 1;
+        pct_cfg = 1;
         random_traffic(arrivals_target);
       end
       "seq_wrap": seq_wrap(1'b0, arrivals_target);
@@ -949,6 +1019,12 @@ module tb_ordq;
              n_dispatched, n_pairs, n_bcast_copies, n_loc);
     $display("P requests behind a P of their stream in flight %0d, refused by the chain rule %0d", n_follow_requests,
              n_chain_denies);
+    $display("broadcast copies on a VC other than the ingress VC %0d, broadcasts started right behind another %0d",
+             n_bcast_other_vc, n_bcast_back_to_back);
+    if (test_name == "bcast" || test_name == "bcast_burst")
+      check(n_bcast_other_vc > 0, "no broadcast copy left on a VC other than its ingress VC");
+    if (test_name == "bcast_burst")
+      check(n_bcast_back_to_back > 0, "no broadcast was queued behind another one");
     foreach (fail_count[rule]) $display("failed checks of %s: %0d", rule, fail_count[rule]);
     $finish;
   end
