@@ -564,19 +564,23 @@ TLP links to the next TLP of its class, so each class is one queue of TLPs
 in the order their start cells were staged. When a TLP starts before the
 TLP ahead of it in its class has ended, the link is written when that end
 cell arrives. The reader learns the next head of a class as it reads the
-end cell of the TLP before it. Per TLP, tx keeps only the link data credits
-at the start cell, with one code for a TLP above the egress port's Max
-Payload Size.
+end cell of the TLP before it. Per TLP, tx keeps only the link data credits,
+with one code for a TLP above the egress port's Max Payload Size. They are
+stored at the end cell of the TLP before it in its class, or in a register
+of the class while that end cell has not arrived, so the reader finds them
+together with the link and a new head loads in one step.
 
 Per port, the front-buffer slots hold 4 x 263 bits (1,052). The per-TLP
 arrays hold 1,000 bits: cell and class links (384), link data credits
 (384), the last cell written per lane and class (72), the start-cell
-sideband queue (80) and the NP ingress-port queues (80). Six further
-arrays of one flag per staging cell (384 bits) stay below the 64-bit
-threshold of the storage count. ``make synth`` counts 1,629 bits of flop
-arrays over 64 bits in ``bpsw_tx`` beside its four macros, against the
-2,096 bits per port that the storage table allows the front buffer and
-the per-TLP arrays together.
+sideband queue (80) and the NP ingress-port queues (80). Together they
+stay within the 2,096 bits per port that the storage table allows the
+front buffer and the per-TLP arrays, and ``make synth`` counts 1,629 bits
+of flop arrays over 64 bits in ``bpsw_tx`` beside its four macros. Seven
+vectors of one bit per staging cell (448 bits: the link, end and nullify
+flags, the free map, the two P marks and the group flag) are exactly 64
+bits each, so the count, which takes arrays over 64 bits, leaves them
+out. With them a port holds 2,500 bits, above the line of the table.
 
 Each internal VC owns three cells and one guard cell, and the other 40
 cells are shared by all six. An NP class takes at most four shared cells,
@@ -598,8 +602,12 @@ two outstanding credits of an idle class and eight of a class with a TLP in
 progress on it. Lane 1 receives credits mainly for a class that already has
 a TLP in progress on it, and its credits and the front buffer's cells
 together are limited so that both lanes at once cannot overflow the front
-buffer. A class counts as congested while it holds more than 16
-staged cells, or more than four for NP.
+buffer. While lane 1 holds a credit of a class with no TLP in progress on
+it, it receives no credit of another such class. The cell counters of a
+class take a grant in the cycle after it is given, and the room check
+counts that grant as used, so the arbitration does not wait on a counter
+update. A class counts as congested while it holds more than 16 staged
+cells, or more than four for NP.
 
 Tx sends the ack when a start cell with ``ack_req`` is written. Within a VC
 it applies the ordering rules of the section "Egress" of the Transaction
