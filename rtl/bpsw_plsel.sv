@@ -51,6 +51,9 @@ module bpsw_plsel
   logic [NPL-1:0][NUM_IVCS-1:0] up_crd_r;
   logic [NPL-1:0][NUM_LEAVES-1:0][DEPTH_W-1:0] depth_r;
 
+  // Planes of least score per destination leaf and internal VC
+  logic [NUM_LEAVES-1:0][NUM_IVCS-1:0][NPL-1:0] least_r;
+
   // Ack application
   ack_app_t [ACK_SLOTS-1:0] app;
   logic [ACK_SLOTS-1:0][REMOTE_W-1:0] app_remote;
@@ -66,12 +69,10 @@ module bpsw_plsel
   logic [PPL-1:0][REMOTE_W-1:0] s1_dst;
   stream_key_t [PPL-1:0] s1_key;
   logic [PPL-1:0] s1_touch_flow;
-  logic [PPL-1:0] s1_need_ack;
-  logic [PPL-1:0] s1_lose;
   stream_t [PPL-1:0] s1_entry;
   logic [PPL-1:0][CNT_W-1:0] s1_local;
   logic [PPL-1:0][PLANE_W-1:0] s1_best;
-  logic [PPL-1:0] s1_better;
+  logic [PPL-1:0][NPL-1:0] s1_least;
   logic [LOCAL_BITS-1:0] rr_r;
 
   // Decision stage
@@ -81,13 +82,16 @@ module bpsw_plsel
   logic [PPL-1:0][REMOTE_W-1:0] s2_dst_r;
   stream_key_t [PPL-1:0] s2_key_r;
   logic [PPL-1:0] s2_touch_flow_r;
-  logic [PPL-1:0] s2_lose_r;
+  logic [LOCAL_BITS-1:0] s2_rr_r;
+  logic [PPL-1:0] s2_need_ack;
+  logic [PPL-1:0] s2_lose;
   stream_t [PPL-1:0] s2_entry_r;
   logic [PPL-1:0][CNT_W-1:0] s2_local_r;
   logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt_r;
   logic [PPL-1:0][PLANE_W-1:0] s2_flow_plane_r;
   logic [PPL-1:0][PLANE_W-1:0] s2_best_r;
-  logic [PPL-1:0] s2_better_r;
+  logic [PPL-1:0][NPL-1:0] s2_least_r;
+  logic [PPL-1:0] s2_better;
   stream_t [PPL-1:0] s2_entry;
   logic [PPL-1:0][CNT_W-1:0] s2_local;
   logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt;
@@ -163,6 +167,36 @@ module bpsw_plsel
     end
   end
 
+  // Rank the planes a cycle ahead of the requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      least_r <= '1;
+    end else begin
+      for (int l = 0; l < NUM_LEAVES; l++) begin
+        logic [NPL-1:0][NPL-1:0] shallower;
+
+        // Compare depths once per leaf and share them among the internal VCs
+        for (int k = 0; k < NPL; k++) begin
+          for (int j = 0; j < NPL; j++) shallower[k][j] = depth_r[j][l] < depth_r[k][l];
+        end
+
+        // Let a plane with credit beat one without, then the shallower one
+        for (int v = 0; v < NUM_IVCS; v++) begin
+          for (int k = 0; k < NPL; k++) begin
+            logic least;
+            least = 1'b1;
+            for (int j = 0; j < NPL; j++) begin
+              if ((up_crd_r[j][v] && !up_crd_r[k][v])
+                  || (up_crd_r[j][v] == up_crd_r[k][v] && shallower[k][j]))
+                least = 1'b0;
+            end
+            least_r[l][v][k] <= least;
+          end
+        end
+      end
+    end
+  end
+
   // Ack queues
   bpsw_plsel_ackq #(
       .LEAF_ID       (LEAF_ID),
@@ -176,10 +210,11 @@ module bpsw_plsel
       .o_app_remote(app_remote)
   );
 
-  // Read the tables and settle conflicts
+  // Read the tables and the ranking
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       ivc_t ivc;
+      logic [LEAF_W-1:0] leaf;
       s1_valid[p] = i_req_valid[p];
       s1_remote[p] = is_remote(i_req[p].dst_port);
       s1_dst[p] = s1_remote[p] ? remote_of(i_req[p].dst_port) : '0;
@@ -188,47 +223,38 @@ module bpsw_plsel
           : STREAM_IDX_W'({i_req[p].dst_port[LOCAL_BITS-1:0], i_req[p].dst_vc});
       s1_touch_flow[p] = s1_valid[p] && s1_remote[p] && (i_req[p].cls == CLS_CPL
           || (i_req[p].cls == CLS_P && i_req[p].ido && !i_req[p].ro));
-      s1_need_ack[p] = s1_valid[p] && s1_remote[p] && i_req[p].cls != CLS_NP;
       ivc.vc = i_req[p].dst_vc;
       ivc.cls = i_req[p].cls;
+      leaf = LEAF_W'(i_req[p].dst_port >> LOCAL_BITS);
+      s1_least[p] = least_r[leaf][ivc_index(ivc)];
 
-      // Choose the least loaded plane with credit, rotating from the port
-      begin
-        logic [NPL-1:0][SCORE_W-1:0] score;
-        logic [SCORE_W-1:0] best_score;
-        logic [SCORE_W-1:0] bound_score;
-        logic [LEAF_W-1:0] leaf;
-        leaf = LEAF_W'(i_req[p].dst_port >> LOCAL_BITS);
-        for (int k = 0; k < NPL; k++) begin
-          score[k] = {!up_crd_r[k][ivc_index(ivc)], depth_r[k][leaf]};
-        end
-        best_score = score[0];
-        for (int k = 1; k < NPL; k++) begin
-          if (score[k] < best_score) best_score = score[k];
-        end
-        s1_best[p] = '0;
-        for (int n = NPL - 1; n >= 0; n--) begin
-          int k;
-          k = (p + n) % NPL;
-          if (score[k] == best_score) s1_best[p] = PLANE_W'(k);
-        end
-        bound_score  = score[PLANE_BITS'(s1_entry[p].plane)];
-        s1_better[p] = best_score < bound_score;
+      // Take the first least loaded plane, rotating from the port
+      s1_best[p] = '0;
+      for (int n = NPL - 1; n >= 0; n--) begin
+        if (s1_least[p][(p + n) % NPL]) s1_best[p] = PLANE_W'((p + n) % NPL);
       end
     end
+  end
 
-    // One dispatch per flow entry and per egress port each cycle
+  // Settle conflicts: one dispatch per flow entry and per egress port each cycle
+  always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      s1_lose[p] = 1'b0;
+      s2_need_ack[p] = s2_valid_r[p] && s2_remote_r[p] && s2_req_r[p].cls != CLS_NP;
+    end
+    for (int p = 0; p < PPL; p++) begin
+      s2_lose[p] = 1'b0;
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
-        earlier = LOCAL_BITS'(q - int'(rr_r)) < LOCAL_BITS'(p - int'(rr_r));
-        if (q != p && earlier && s1_touch_flow[p] && s1_touch_flow[q]
-            && i_req[q].flow_idx == i_req[p].flow_idx)
-          s1_lose[p] = 1'b1;
-        if (q != p && earlier && s1_need_ack[p] && s1_need_ack[q] && s1_dst[q] == s1_dst[p])
-          s1_lose[p] = 1'b1;
+        earlier = LOCAL_BITS'(q - int'(s2_rr_r)) < LOCAL_BITS'(p - int'(s2_rr_r));
+        if (q != p && earlier && s2_touch_flow_r[p] && s2_touch_flow_r[q]
+            && s2_req_r[q].flow_idx == s2_req_r[p].flow_idx)
+          s2_lose[p] = 1'b1;
+        if (q != p && earlier && s2_need_ack[p] && s2_need_ack[q] && s2_dst_r[q] == s2_dst_r[p])
+          s2_lose[p] = 1'b1;
       end
+
+      // The bound plane is worse when it is not among the least loaded
+      s2_better[p] = !s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)];
     end
   end
 
@@ -346,7 +372,7 @@ module bpsw_plsel
       end
     end
 
-    assign s2_no_room[p] = s2_lose_r[p]
+    assign s2_no_room[p] = s2_lose[p]
         || (s2_remote_r[p] && s2_req_r[p].cls != CLS_NP
             && ack_cnt_r[s2_dst_r[p]] == CNT_W'(ACK_DEPTH))
         || (s2_touch_flow_r[p] && s2_flow_cnt[p] == FLOW_CNT_MAX)
@@ -366,7 +392,7 @@ module bpsw_plsel
         .i_flow_cnt   (s2_flow_cnt[p]),
         .i_flow_plane (s2_flow_plane[p]),
         .i_best_plane (s2_best_r[p]),
-        .i_best_better(s2_better_r[p]),
+        .i_best_better(s2_better[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
         .o_grant      (grant[p]),
@@ -400,6 +426,7 @@ module bpsw_plsel
     if (!i_rst_n) begin
       s2_valid_r <= '0;
       rr_r <= '0;
+      s2_rr_r <= '0;
       last_stream_wr_r <= '0;
       last_flow_wr_r <= '0;
       chain_r <= '0;
@@ -407,6 +434,7 @@ module bpsw_plsel
     end else begin
       s2_valid_r <= s1_valid;
       rr_r <= rr_r + LOCAL_BITS'(1);
+      s2_rr_r <= rr_r;
       for (int p = 0; p < PPL; p++) begin
         last_stream_wr_r[p] <= s2_valid_r[p] ? stream_wr[p] : '0;
         last_flow_wr_r[p] <= s2_valid_r[p] ? flow_wr[p] : '0;
@@ -425,14 +453,13 @@ module bpsw_plsel
       s2_remote_r[p] <= s1_remote[p];
       s2_dst_r[p] <= s1_dst[p];
       s2_key_r[p] <= s1_key[p];
-      s2_lose_r[p] <= s1_lose[p];
       s2_touch_flow_r[p] <= s1_touch_flow[p];
       s2_entry_r[p] <= s1_entry[p];
       s2_local_r[p] <= s1_local[p];
       s2_flow_cnt_r[p] <= flow_cnt_r[i_req[p].flow_idx];
       s2_flow_plane_r[p] <= flow_plane_r[i_req[p].flow_idx];
       s2_best_r[p] <= s1_best[p];
-      s2_better_r[p] <= s1_better[p];
+      s2_least_r[p] <= s1_least[p];
       last_key_r[p] <= s2_key_r[p];
       o_rsp[p].grant <= grant[p];
       o_rsp[p].plane <= plane[p];
@@ -453,14 +480,19 @@ module bpsw_plsel
       for (int f = 0; f < FLOW_ENTRIES; f++) begin
         logic inc;
         logic [1:0] dec;
+        logic [PLANE_W-1:0] plane_in;
         inc = 1'b0;
         dec = '0;
+        plane_in = '0;
+
+        // Merge the writers with an OR, because at most one port dispatches on an entry
         for (int p = 0; p < PPL; p++) begin
           if (s2_valid_r[p] && flow_wr[p].valid && int'(flow_wr[p].idx) == f) begin
             inc = 1'b1;
-            flow_plane_r[f] <= flow_wr[p].plane;
+            plane_in = plane_in | flow_wr[p].plane;
           end
         end
+        if (inc) flow_plane_r[f] <= plane_in;
         for (int a = 0; a < ACK_SLOTS; a++) begin
           if (app[a].valid && app[a].tag.flow_vld && int'(app[a].tag.flow_idx) == f)
             dec = dec + 2'd1;

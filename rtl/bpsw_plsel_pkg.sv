@@ -18,7 +18,6 @@ package bpsw_plsel_pkg;
 
   // Depth estimate per plane and destination leaf, in TLPs
   localparam int DEPTH_W = 6;
-  localparam int SCORE_W = DEPTH_W + 1;
 
   // Waits one ingress port holds at once
   localparam int WAIT_SLOTS = 4;

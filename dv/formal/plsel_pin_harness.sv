@@ -135,6 +135,7 @@ module plsel_pin_harness
   logic traffic_seen;
   logic [GAP_W-1:0] ack_gap;
   logic [1:0][2:0] crd_d1;
+  logic [1:0][2:0] crd_d2;
 
   // Single requests after everything has drained
   logic idle;
@@ -234,12 +235,14 @@ module plsel_pin_harness
       traffic_seen <= 1'b0;
       ack_gap <= '0;
       crd_d1 <= '0;
+      crd_d2 <= '0;
     end else begin
       logic [NUM_SLOTS-1:0] taken;
       logic [1:0][CNT_W-1:0] cnt;
       req_valid_d1 <= req_valid;
       req_valid_d2 <= req_valid_d1;
       crd_d1 <= i_up_crd;
+      crd_d2 <= crd_d1;
       if (ack_ok) ack_gap <= '0;
       else if (ack_gap != GAP_W'(IDLE_GAP)) ack_gap <= ack_gap + GAP_W'(1);
 
@@ -336,9 +339,9 @@ module plsel_pin_harness
     idle = slot_valid == '0 && req_valid_d1 == '0 && req_valid_d2 == '0 && desc_busy == '0 &&
            ack_gap == GAP_W'(IDLE_GAP);
     probe_cls = i_req_cls[0];
-    probe_plane = crd_d1[1][probe_cls];
+    probe_plane = crd_d2[1][probe_cls];
     probe = idle && req_valid == 2'b01 && !i_req_ro[0] && !i_req_ido[0] && i_req_cls[0] != 2'd3 &&
-            crd_d1[0][probe_cls] != crd_d1[1][probe_cls];
+            crd_d2[0][probe_cls] != crd_d2[1][probe_cls];
   end
 
   always_ff @(posedge i_clk) begin

@@ -17,6 +17,8 @@ module tb_plsel;
   localparam int WAIT_BOUND = 6000;
   localparam int IDLE_GRANT_LIMIT = 24;
   localparam int QUEUE_LIMIT = 24;
+  // Width of the depth estimate per plane and destination leaf
+  localparam int DEPTH_BITS = 6;
 
   // One TLP offered by a port
   class Tlp;
@@ -46,7 +48,17 @@ module tb_plsel;
     bit ack_req;
     longint ack_due;
     int denies;
+    bit start_sent;
+    int expect_plane = -1;
   endclass
+
+  // Cell waiting for its uplink
+  typedef struct {
+    int dst;
+    bit start;
+    bit ack_req;
+    Tlp tlp;
+  } up_cell_t;
 
   // A P decision, for the refusal chain
   typedef struct {
@@ -129,7 +141,7 @@ module tb_plsel;
   Tlp inflight[PPL][$];
   Tlp flow_inflight[$];
   Tlp fabric[NUM_PLANES][NUM_IVCS][$];
-  int up_queue[NUM_PLANES][$];
+  up_cell_t up_queue[NUM_PLANES][$];
   Tlp loc_inflight[PPL][$];
   p_decision_t p_decisions[PPL][$];
   longint loc_hold_until[PPL];
@@ -140,6 +152,9 @@ module tb_plsel;
   bit generate_on = 1'b1;
   bit credits_full = 1'b0;
   bit credit_rotate = 1'b0;
+  bit credits_held = 1'b0;
+  // Hold each ack until its start cell has left on the uplink, which keeps the depth estimate exact
+  bit acks_after_start = 1'b0;
 
   // Coverage of the scenarios the directed tests must reach
   int n_grants = 0;
@@ -156,6 +171,7 @@ module tb_plsel;
   int n_local_waited = 0;
   int n_follow = 0;
   int n_chained = 0;
+  int n_choice_checked = 0;
   int last_flow_grant_cycle[FLOW_ENTRIES];
   int last_flow_grant_port[FLOW_ENTRIES];
 
@@ -342,6 +358,11 @@ module tb_plsel;
       return;
     end
     check(int'(r.plane) < NUM_PLANES, $sformatf("%s: plane %0d out of range", kind(t), r.plane));
+    if (t.expect_plane >= 0) begin
+      check(int'(r.plane) == t.expect_plane, $sformatf("%s: plane %0d, expected plane %0d from credits and depths",
+                                                       kind(t), r.plane, t.expect_plane));
+      n_choice_checked++;
+    end
     if (t.cls != CLS_NP) check_tag(t, r);
 
     foreach (inflight[t.port][k]) begin
@@ -461,7 +482,9 @@ module tb_plsel;
           loc_inflight[i].push_back(t);
         end
         if (t.remote && int'(rsp[i].plane) < NUM_PLANES) begin
-          for (int k = 0; k < t.cells; k++) up_queue[t.plane].push_back(t.dst);
+          for (int k = 0; k < t.cells; k++)
+            up_queue[t.plane].push_back('{dst: t.dst, start: k == 0, ack_req: k == 0 && rsp[i].ack_req,
+                                          tlp: (k == 0) ? t : null});
           if (rsp[i].ack_req) begin
             t.ack_due = now + ACK_MIN_DELAY - PS_LAT + urand(0, 20);
             inflight[i].push_back(t);
@@ -488,7 +511,8 @@ module tb_plsel;
       Tlp t;
       if (fabric[plane][ivc].size() == 0 || plane_frozen[plane]) continue;
       t = fabric[plane][ivc][0];
-      if (t.ack_due > now || used[t.dst] || !chance(plane_ack_pct[plane])) continue;
+      if (t.ack_due > now || (acks_after_start && !t.start_sent) || used[t.dst] || !chance(plane_ack_pct[plane]))
+        continue;
       fabric[plane][ivc].pop_front();
       used[t.dst] = 1'b1;
       ack_valid[t.dst] = 1'b1;
@@ -598,7 +622,7 @@ module tb_plsel;
     end else if (credit_rotate) begin
       for (int p = 0; p < NUM_PLANES; p++)
         for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[p][v] = FAB_CRD_W'(((p + now / 2) % NUM_PLANES == 0) ? 10 : 0);
-    end else if (now % 64 == 0) begin
+    end else if (!credits_held && now % 64 == 0) begin
       for (int i = 0; i < PPL; i++)
         for (int v = 0; v < NUM_IVCS; v++) tx_crd_avail[i][v] = FAB_CRD_W'(chance(15) ? 0 : urand(1, 10));
       for (int p = 0; p < NUM_PLANES; p++)
@@ -608,10 +632,13 @@ module tb_plsel;
     up_cell = '0;
     for (int p = 0; p < NUM_PLANES; p++)
       if (up_queue[p].size() > 0 && chance(70)) begin
+        up_cell_t c = up_queue[p].pop_front();
         up_valid[p] = 1'b1;
-        up_cell[p].sop = 1'b1;
+        up_cell[p].sop = c.start;
         up_cell[p].eop = 1'b1;
-        up_cell[p].sb.dst_port = PORT_W'(up_queue[p].pop_front());
+        up_cell[p].sb.dst_port = PORT_W'(c.dst);
+        up_cell[p].sb.ack_req = c.ack_req;
+        if (c.tlp != null) c.tlp.start_sent = 1'b1;
       end
   endtask
 
@@ -686,6 +713,12 @@ module tb_plsel;
     int n = 0;
     for (int i = 0; i < PPL; i++)
       foreach (loc_inflight[i][k]) n += !loc_inflight[i][k].acked;
+    return n;
+  endfunction
+
+  function automatic int up_total();
+    int n = 0;
+    for (int p = 0; p < NUM_PLANES; p++) n += up_queue[p].size();
     return n;
   endfunction
 
@@ -917,6 +950,68 @@ module tb_plsel;
     $display("[%0d] local_np_writes: %0d rounds, %0d writes granted behind a local read", now, rounds, n_behind);
   endtask
 
+  // Plane choice of single requests from credits and a depth estimate that the test sets up
+  task automatic plane_choice(int rounds);
+    int depth[NUM_PLANES][NUM_LEAVES];
+    generate_on = 1'b0;
+    credits_held = 1'b1;
+    acks_after_start = 1'b1;
+    for (int k = 0; k < NUM_PLANES; k++)
+      for (int l = 0; l < NUM_LEAVES; l++) depth[k][l] = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int leaf = (LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES;
+
+      // Set the credit and raise the depth of some planes with starts that are never acked
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[k][v] = FAB_CRD_W'(chance(30) ? 0 : urand(1, 10));
+        for (int n = urand(0, 2); n > 0; n--) begin
+          up_queue[k].push_back('{dst: leaf * PPL + urand(0, PPL - 1), start: 1'b1, ack_req: 1'b1, tlp: null});
+          if (depth[k][leaf] < 2 ** DEPTH_BITS - 1) depth[k][leaf]++;
+        end
+      end
+      while (up_total() > 0) step();
+      repeat (5) step();
+
+      // Ask for one plane at a time and compare with the least score
+      for (int probe = 0; probe < 3; probe++) begin
+        int port = urand(0, PPL - 1);
+        int r = urand(0, 2);
+        cls_e cls = (r == 0) ? CLS_P : (r == 1) ? CLS_NP : CLS_CPL;
+        bit vc = 1'(urand(0, 1));
+        int ivc = int'(vc) * NUM_CLASSES + int'(cls);
+        int best = -1;
+        int best_score = 0;
+        longint start;
+        Tlp t;
+        for (int n = 0; n < NUM_PLANES; n++) begin
+          int k = (port + n) % NUM_PLANES;
+          int score = (up_crd_avail[k][ivc] == 0 ? 2 ** DEPTH_BITS : 0) + depth[k][leaf];
+          if (best < 0 || score < best_score) begin
+            best = k;
+            best_score = score;
+          end
+        end
+        t = make_tlp(port, leaf * PPL + urand(0, PPL - 1), vc, cls, cls == CLS_P, 1'b0, 1'b1, 40 + probe, 1);
+        t.expect_plane = best;
+        queue[port].push_back(t);
+        start = now;
+        while (queued_total() > 0 && now < start + 50) step();
+        check(t.granted, $sformatf("plane_choice: %s not granted with nothing in flight", kind(t)));
+
+        // Let the start cell and its ack pass, which leaves the depth as it was
+        start = now;
+        while ((fabric_total() > 0 || up_total() > 0) && now < start + 500) step();
+        repeat (30) step();
+        // A start on a full estimate is not counted, but its ack is
+        if (t.granted && t.ack_req && depth[t.plane][leaf] == 2 ** DEPTH_BITS - 1) depth[t.plane][leaf]--;
+      end
+    end
+    credits_held = 1'b0;
+    acks_after_start = 1'b0;
+    $display("[%0d] plane_choice: %0d rounds, %0d planes checked", now, rounds, n_choice_checked);
+    check(n_choice_checked >= rounds, "plane_choice: too few planes checked");
+  endtask
+
   // Properties of the pinning proof, as run in simulation
   for (genvar i = 0; i < PPL; i++) begin : g_props
     assert property (@(posedge clk) disable iff (!rst_n) req_valid[i] |-> ##PS_LAT rsp_valid[i])
@@ -984,6 +1079,7 @@ module tb_plsel;
       "rebind_pending": rebind_pending(cycles / 200);
       "local_c1": local_c1(cycles / 500);
       "local_np_writes": local_np_writes(cycles / 500);
+      "plane_choice": plane_choice(cycles / 500);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
