@@ -96,12 +96,15 @@ module bpsw_top_probe
       dn_cells[l][k] = 0;
       dn_hol[l][k]   = 0;
     end
+    if (enabled && window_stop <= window_start)
+      $display("perf: no window end after cycle %0d (+perf_stop), so no per-hop rates are printed",
+               window_start);
   end
 
-  // Count events inside the window
+  // Count events inside the window, and print the rates where it ends
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
-    if (enabled && cycle >= window_start && (window_stop == 0 || cycle < window_stop)) begin
+    if (enabled && cycle >= window_start && cycle < window_stop) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         issued[p] += longint'(issue_tap[p]);
         retries[p] += longint'(retry_tap[p]);
@@ -117,6 +120,7 @@ module bpsw_top_probe
         end
       end
     end
+    if (enabled && window_stop > window_start && cycle == window_stop) report();
   end
 
   function automatic real rate(longint unsigned count, longint unsigned span);
@@ -152,47 +156,44 @@ module bpsw_top_probe
     $display("perf: %4d %5d  %6.3f  %8.3f  %17.3f", leaf, plane, up_rate, down_rate, hol_rate);
   endfunction
 
-  // Print per-hop rates when the simulation ends
-  final begin
-    if (enabled) begin
-      longint unsigned span;
-      longint unsigned sum_issue;
-      longint unsigned sum_retry;
-      longint unsigned sum_refuse;
-      longint unsigned sum_wait;
-      longint unsigned sum_tx;
-      span = ((window_stop == 0 || window_stop > cycle) ? cycle : window_stop) - window_start;
-      if (window_start > cycle) span = 0;
-      $display("perf: window from cycle %0d, %0d cycles, rates in events a cycle", window_start,
-               span);
+  // Print the per-hop rates of the window
+  task automatic report();
+    longint unsigned span;
+    longint unsigned sum_issue;
+    longint unsigned sum_retry;
+    longint unsigned sum_refuse;
+    longint unsigned sum_wait;
+    longint unsigned sum_tx;
+    span = window_stop - window_start;
+    $display("perf: window from cycle %0d, %0d cycles, rates in events a cycle", window_start,
+             span);
 
-      // Read ports and tx inputs
-      $display("perf: port  issue  refused  lane_wait  bank_retry  tx_in");
-      sum_issue = 0;
-      sum_retry = 0;
-      sum_refuse = 0;
-      sum_wait = 0;
-      sum_tx = 0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        show_port($sformatf("%4d", p), issued[p], refusals[p], lane_waits[p], retries[p], tx_in[p],
-                  span);
-        sum_issue += issued[p];
-        sum_retry += retries[p];
-        sum_refuse += refusals[p];
-        sum_wait += lane_waits[p];
-        sum_tx += tx_in[p];
-      end
-      show_port("mean", sum_issue, sum_refuse, sum_wait, sum_retry, sum_tx, span * NUM_PORTS);
+    // Read ports and tx inputs
+    $display("perf: port  issue  refused  lane_wait  bank_retry  tx_in");
+    sum_issue = 0;
+    sum_retry = 0;
+    sum_refuse = 0;
+    sum_wait = 0;
+    sum_tx = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      show_port($sformatf("%4d", p), issued[p], refusals[p], lane_waits[p], retries[p], tx_in[p],
+                span);
+      sum_issue += issued[p];
+      sum_retry += retries[p];
+      sum_refuse += refusals[p];
+      sum_wait += lane_waits[p];
+      sum_tx += tx_in[p];
+    end
+    show_port("mean", sum_issue, sum_refuse, sum_wait, sum_retry, sum_tx, span * NUM_PORTS);
 
-      // Uplinks and downlinks
-      $display("perf: leaf plane  uplink  downlink  downlink_hol_wait");
-      for (int l = 0; l < NUM_LEAVES; l++) begin
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          show_link(l, k, up_cells[l][k], dn_cells[l][k], dn_hol[l][k], span);
-        end
+    // Uplinks and downlinks
+    $display("perf: leaf plane  uplink  downlink  downlink_hol_wait");
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        show_link(l, k, up_cells[l][k], dn_cells[l][k], dn_hol[l][k], span);
       end
     end
-  end
+  endtask
 
 endmodule
 
