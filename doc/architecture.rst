@@ -482,20 +482,20 @@ transaction ID keep their order whatever their attributes.
 
 Acks of one plane and one internal VC return in dispatch order, while acks
 of different planes do not. The stream table therefore keeps per stream the
-bound plane, a dispatch count and an ack count for P on the bound plane
-(5 bits each, free running), and in-flight counts for RO and IDO P off the
-bound plane. A waiting entry takes a snapshot of the bound-plane dispatch
-count and is released when the ack count reaches it and the off-bound
-counts it depends on are zero. While an entry of a stream waits, no new P
-of that stream leaves the bound plane, so the off-bound counts can only
-fall and no wait starves. The bound plane changes only when nothing of the
-stream is in flight on it and nothing waits, and only to a plane with a
-lower score. After reset every stream of local port i is bound to plane i
-modulo the number of planes.
+bound plane, the number of P in flight on it, and the numbers of RO and IDO
+P in flight off it (3 bits each). Each ingress port has four wait slots. A
+waiting entry takes the bound-plane count as a snapshot, counts it down
+with the stream's bound-plane acks, and is released when it reaches zero
+and the off-bound counts it depends on are zero. While an entry of a
+stream waits, no new P of that stream leaves the bound plane, so the
+off-bound counts can only fall and no wait starves. The bound plane changes
+only when nothing of the stream is in flight on it and nothing waits, and
+only to a plane with a lower score. After reset every stream of local
+port i is bound to plane i modulo the number of planes.
 
 The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),
 indexed by ``flow_hash`` of the IDO or completion flow key, each entry with a
-plane and an in-flight count of at most 31. Flows that share an entry share
+plane and an in-flight count of at most 15. Flows that share an entry share
 a plane, which only adds ordering. Only one dispatch may touch an entry per
 cycle, and the dispatches still in the pipeline are forwarded to every
 later read. A flow takes a new plane only when its count, including those
@@ -505,9 +505,12 @@ Where a rule allows any plane, plsel takes the plane with the lowest score
 for the internal VC and destination leaf. The score puts planes with uplink
 credit in that internal VC first and then orders them by a depth estimate,
 the number of start cells with ``ack_req`` sent to that leaf on the plane
-and not yet acknowledged. Ties rotate from the local port index, which
-spreads eight flows that bind at once over eight planes. A TLP that needs
-an ack is granted only while fewer than eight TLPs of its leaf to the same
+and not yet acknowledged (6 bits, held at 63). Ties rotate from the local
+port index, which spreads eight flows that bind at once over eight planes.
+The planes of least score are registered for every destination leaf and
+internal VC, from the credits and depths of the cycle before, so a request
+only selects its row and takes the first plane set in it. A TLP that needs
+an ack is granted only while fewer than seven TLPs of its leaf to the same
 egress port await their acks (``ACK_DEPTH``).
 
 Acks travel on a dedicated network. Every tx offers at most one ``ack_t``
