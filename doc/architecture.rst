@@ -330,11 +330,19 @@ of a unit, so an idle port holds no empty unit. The start cell's pointer
 (unit and cell) reaches rx ``BUF_HEAD_LAT`` (1) cycle after the start beat,
 in the cycle the cell is written.
 
-Each unit has an 8-bit link to the next unit of the port's chain, a
-nullify mark and a done bit, held in flops beside the banks. The free units
+Each unit has an 8-bit link to the next unit of the port's chain and a
+done bit, nine bits in all, held in flops beside the banks. The free units
 of a group form a list threaded through the same links. Units not used
 since reset are handed out from a counter, so the arrays need no reset. A
 reader stops at a TLP's last cell by its length, not by the link.
+
+The nullify mark is coded in the link, because the link of a unit that
+holds a nullified end is never followed. Such a unit links to itself when
+the end is in its first cell and to the pad unit when it is in its second.
+A unit opened by a cell that is not nullified links to a code that is
+neither (unit 1 for unit 0, otherwise unit 0) until the writer moves on.
+The mark of a read is therefore the returned link compared with the unit
+itself for a first cell and with the pad unit for a second cell.
 
 A nullified cell ends sharing, so the next TLP starts in a new unit and a
 mark never belongs to two TLPs. When rx writes a cell with ``nullify`` but
@@ -342,7 +350,10 @@ without an end, the TLP has closed before its declared length. The buffer
 then links the unit to the pad unit, which is never allocated, links to
 itself and reads as nullified. The reader therefore finds exactly the
 declared number of cells, the last of them nullified, and nothing has to be
-written after the early end.
+written after the early end. A TLP can also close early in the second cell
+of a unit that holds the end of the previous TLP in its first cell. That
+end still reads clear, because only a second cell takes the pad code as a
+mark.
 
 A read is accepted in the cycle it is asked for, unless the cell is the
 writer's next cell and not yet written, or the writer uses the same bank in
@@ -734,9 +745,9 @@ that unit has not yet finished on the current RTL.
    * - Leaf buffer SRAM, 4 x 128 KiB
      - 4,194,304
      - 4,194,304
-   * - Buffer unit links, nullify marks and done bits
+   * - Buffer unit links and done bits
      - 73,728
-     - 81,600
+     - 73,440
    * - Fabric input buffers, 64 x 10 cells
      - 172,000
      - 183,040

@@ -93,10 +93,8 @@ module bpsw_buf_group
   logic early_close;
 
   // A nullified cell moves the writer to a fresh unit, so the next TLP never
-  // shares a unit whose mark is set. A nullified cell without an end closes
-  // the TLP early, and the rest of it reads from the pad unit. Such a TLP
-  // ends in the pad unit or in the second cell of a unit it opened, so the
-  // mark of a unit it shares is left alone.
+  // shares a unit that holds a nullified end. A nullified cell without an end
+  // closes the TLP early, and the rest of it reads from the pad unit.
   assign early_close = wr_valid_r && wr_nullify_r && !wr_eop_r;
   assign carry_on = wr_valid_r && pos_r.cell_idx && !wr_eop_r && !wr_nullify_r;
   assign take = (wr_valid_r && !pos_ok_r) || carry_on;
@@ -124,18 +122,34 @@ module bpsw_buf_group
   assign o_wr_head_valid = wr_sop_r;
   assign o_wr_head = wr_ptr;
 
-  // Unit links, marks and free list
+  // Unit links and free list
+  // The nullify mark is kept in the link, which a unit holding a nullified
+  // end never needs. Such a unit links to the pad unit when the end is in its
+  // second cell and to itself when it is in its first. A unit opened by a
+  // cell that is not nullified links to a code that is neither, until the
+  // writer moves on. A shared unit whose second TLP closes early links to the
+  // pad unit as well, which is why only the second cell reads the pad code.
   logic open_valid;
+  logic mark_valid;
   logic link_valid;
   logic [UNIT_W-1:0] link_next;
-  logic mark_valid;
+  logic [UNIT_W-1:0] link_plain;
   logic [UNIT_W-1:0] look_link;
-  logic look_mark;
 
   assign open_valid = wr_valid_r && !wr_ptr.cell_idx;
-  assign link_valid = early_close || carry_on;
-  assign link_next = early_close ? PAD_UNIT : take_unit;
-  assign mark_valid = wr_valid_r && wr_ptr.cell_idx && wr_nullify_r && wr_eop_r;
+  assign mark_valid = wr_valid_r && wr_nullify_r;
+  assign link_valid = open_valid || carry_on || mark_valid;
+  assign link_plain = UNIT_W'(wr_ptr.unit == '0);
+
+  always_comb begin
+    if (mark_valid) begin
+      link_next = (wr_ptr.cell_idx || early_close) ? PAD_UNIT : wr_ptr.unit;
+    end else if (carry_on) begin
+      link_next = take_unit;
+    end else begin
+      link_next = link_plain;
+    end
+  end
 
   bpsw_buf_links u_links (
       .i_clk       (i_clk),
@@ -145,16 +159,12 @@ module bpsw_buf_group
       .o_take_unit (take_unit),
       .i_open_valid(open_valid),
       .i_open_unit (wr_ptr.unit),
-      .i_open_mark (wr_nullify_r),
       .i_open_half (wr_nullify_r && wr_eop_r),
       .i_link_valid(link_valid),
       .i_link_unit (wr_ptr.unit),
       .i_link_next (link_next),
-      .i_mark_valid(mark_valid),
-      .i_mark_unit (wr_ptr.unit),
       .i_look_unit (i_rd_ptr.unit),
       .o_look_link (look_link),
-      .o_look_mark (look_mark),
       .i_done_valid(i_done_valid),
       .i_done_unit (i_done_ptr.unit),
       .o_used      (o_units_used)
@@ -207,7 +217,7 @@ module bpsw_buf_group
   // Return the link a cycle after the read
   logic rsp1_valid_r;
   gbank_t rsp1_bank_r;
-  logic rsp1_mark_r;
+  buf_ptr_t rsp1_ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -221,7 +231,7 @@ module bpsw_buf_group
     if (rd_take) begin
       o_rd_link   <= look_link;
       rsp1_bank_r <= rd_bank;
-      rsp1_mark_r <= look_mark;
+      rsp1_ptr_r  <= i_rd_ptr;
     end
   end
 
@@ -239,7 +249,7 @@ module bpsw_buf_group
   always_ff @(posedge i_clk) begin
     if (rsp1_valid_r) begin
       o_rd_data <= bank_rd_data[rsp1_bank_r];
-      o_rd_nullify <= rsp1_mark_r;
+      o_rd_nullify <= rsp1_ptr_r.cell_idx ? o_rd_link == PAD_UNIT : o_rd_link == rsp1_ptr_r.unit;
     end
   end
 

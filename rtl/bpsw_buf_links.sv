@@ -16,18 +16,14 @@ module bpsw_buf_links
     // Writer updates
     input logic              i_open_valid,
     input logic [UNIT_W-1:0] i_open_unit,
-    input logic              i_open_mark,
     input logic              i_open_half,
     input logic              i_link_valid,
     input logic [UNIT_W-1:0] i_link_unit,
     input logic [UNIT_W-1:0] i_link_next,
-    input logic              i_mark_valid,
-    input logic [UNIT_W-1:0] i_mark_unit,
 
     // Read lookup
     input  logic [UNIT_W-1:0] i_look_unit,
     output logic [UNIT_W-1:0] o_look_link,
-    output logic              o_look_mark,
 
     // Done cells
     input logic              i_done_valid,
@@ -36,15 +32,13 @@ module bpsw_buf_links
     output logic [COUNT_W-1:0] o_used
 );
 
-  // The last unit code is the pad unit. It is never allocated, links to
-  // itself and reads as nullified, so a TLP closed early is completed by
-  // pointing its last unit at it.
+  // The last unit code is the pad unit. It is never allocated and links to
+  // itself, so a TLP closed early is completed by pointing its last unit at it.
   localparam int NUM_UNITS = GROUP_UNITS - 1;
   localparam logic [UNIT_W-1:0] PAD_UNIT = UNIT_W'(GROUP_UNITS - 1);
 
 
   logic [NUM_UNITS-1:0][UNIT_W-1:0] link_r;
-  logic [NUM_UNITS-1:0] mark_r;
   logic [NUM_UNITS-1:0] half_r;
 
   logic done_valid_r;
@@ -118,24 +112,13 @@ module bpsw_buf_links
       if (list_push && done_unit_r == UNIT_W'(u)) link_r[u] <= list_pop ? head_link : head_r;
       else if (i_link_valid && i_link_unit == UNIT_W'(u)) link_r[u] <= i_link_next;
 
-      if (i_open_valid && i_open_unit == UNIT_W'(u)) mark_r[u] <= i_open_mark;
-      else if (i_mark_valid && i_mark_unit == UNIT_W'(u)) mark_r[u] <= 1'b1;
-
       if (i_open_valid && i_open_unit == UNIT_W'(u)) half_r[u] <= i_open_half;
       else if (done_valid_r && done_unit_r == UNIT_W'(u)) half_r[u] <= 1'b1;
     end
   end
 
   // Look up the unit read
-  always_comb begin
-    if (i_look_unit == PAD_UNIT) begin
-      o_look_link = PAD_UNIT;
-      o_look_mark = 1'b1;
-    end else begin
-      o_look_link = link_r[i_look_unit];
-      o_look_mark = mark_r[i_look_unit];
-    end
-  end
+  assign o_look_link = (i_look_unit == PAD_UNIT) ? PAD_UNIT : link_r[i_look_unit];
 
 `ifndef SYNTHESIS
   // Track which units are held

@@ -98,6 +98,7 @@ module bpsw_buf_tb;
   // Stimulus knobs
   bit gen_random = 1'b0;
   int fixed_len = 0;
+  int max_len = MAX_TLP_CELLS;
   int max_gap = 6;
   int idle_pct = 10;
   int read_delay_max = 40;
@@ -110,6 +111,7 @@ module bpsw_buf_tb;
   int done_delay_max = 30;
   int done_pct = 100;
   bit done_in_order = 1'b0;
+  bit done_newest_first = 1'b0;
   bit measure = 1'b0;
   bit gate_units = 1'b1;
 
@@ -152,6 +154,9 @@ module bpsw_buf_tb;
   longint stat_cut_through = 0;
   longint stat_pad_reads = 0;
   longint stat_shared_units = 0;
+  longint stat_shared_early = 0;
+  longint stat_null_first_cell = 0;
+  longint stat_shared_plain_end = 0;
   int stat_peak_units[PPL];
 
   function automatic tlp_c new_tlp(int port, int len, bit nullify, bit early, mode_e mode, int gap);
@@ -174,7 +179,7 @@ module bpsw_buf_tb;
   endfunction
 
   function automatic tlp_c random_tlp(int port);
-    int len = (fixed_len != 0) ? fixed_len : $urandom_range(MAX_TLP_CELLS, 1);
+    int len = (fixed_len != 0) ? fixed_len : $urandom_range(max_len, 1);
     int r = $urandom_range(99);
     mode_e mode = (r < skip_pct) ? MODE_SKIP : (r < skip_pct + twice_pct) ? MODE_TWICE : MODE_READ;
     bit early = len >= 2 && $urandom_range(99) < early_pct;
@@ -231,6 +236,7 @@ module bpsw_buf_tb;
           t.head = wr_head[k];
           t.head_known = 1'b1;
           if (wr_head[k].cell_idx) stat_shared_units++;
+          if (wr_head[k].cell_idx && t.early && t.written == 1) stat_shared_early++;
           read_queue[k].push_back(t);
         end
       end
@@ -313,7 +319,8 @@ module bpsw_buf_tb;
       done_ptr[k] = 'x;
       if ($urandom_range(99) >= done_pct) continue;
       for (int n = 0; n < done_pool[k].size(); n++) begin
-        if (done_pool[k][n].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) begin
+        if (done_pool[k][n].due <= cycle && (pick < 0 || done_newest_first
+            || $urandom_range(1) == 0)) begin
           pick = n;
           if (done_in_order) break;
         end
@@ -374,6 +381,10 @@ module bpsw_buf_tb;
         if (!rd_skip[k] && $urandom_range(99) < replay_pct) continue;
         if (final_pass) begin
           done_pool[k].push_back('{rd_ptr[k], cycle + $urandom_range(done_delay_max), t});
+        end
+        if (i == t.len - 1 && !rd_ptr[k].cell_idx && rd_ptr[k].unit != UNIT_W'(PAD)) begin
+          if (t.nullify) stat_null_first_cell++;
+          else if (!t.early) stat_shared_plain_end++;
         end
         if (i == t.len - 1) begin
           if (!final_pass) begin
@@ -557,6 +568,45 @@ module bpsw_buf_tb;
     check(rate < 0.20, $sformatf("read stall rate %.4f is not below the 0.20 margin", rate));
   endtask
 
+  // Short TLPs, so most units are shared by two, with many nullified ends and
+  // early closes. Dones come in random order, then newest first.
+  task automatic test_shared(int cycles);
+    tlp_c t;
+    for (int k = 0; k < PPL; k++) begin
+      // Shared unit whose second TLP closes early in its first cell
+      write_queue[k].push_back(new_tlp(k, 1, 0, 0, MODE_READ, 0));
+      t = new_tlp(k, 3, 0, 1, MODE_READ, 0);
+      t.written = 1;
+      write_queue[k].push_back(t);
+
+      // Nullified end in the first cell of a unit
+      write_queue[k].push_back(new_tlp(k, 3, 1, 0, MODE_READ, 0));
+
+      // Shared unit whose second TLP is walked, then read twice
+      write_queue[k].push_back(new_tlp(k, 3, 0, 0, MODE_READ, 0));
+      write_queue[k].push_back(new_tlp(k, 2, 1, 0, MODE_SKIP, 0));
+      write_queue[k].push_back(new_tlp(k, 1, 0, 0, MODE_TWICE, 0));
+    end
+    max_len = 4;
+    nullify_pct = 20;
+    early_pct = 20;
+    gen_random = 1'b1;
+    for (int c = 0; c < cycles; c += 2000) begin
+      done_newest_first = c >= cycles / 2;
+      step(2000);
+      $display("cycle %0d: %0d passed, %0d failed, %0d TLPs, dones %s", cycle, passed, failed,
+               all_tlps.size(), done_newest_first ? "newest first" : "random");
+    end
+    gen_random = 1'b0;
+    wait_done("shared units");
+    done_newest_first = 1'b0;
+    $display("%0d shared units closed early, %0d nullified ends in a first cell, %0d plain ends in a first cell",
+             stat_shared_early, stat_null_first_cell, stat_shared_plain_end);
+    check(stat_shared_early >= longint'(PPL), "too few shared units whose second TLP closes early");
+    check(stat_null_first_cell >= longint'(PPL), "too few nullified ends in a first cell");
+    check(stat_shared_plain_end >= longint'(PPL), "too few plain ends in a first cell");
+  endtask
+
   // Reset in the middle of traffic, then write in the first cycle after it
   task automatic test_reset(int cycles);
     gen_random = 1'b1;
@@ -606,6 +656,7 @@ module bpsw_buf_tb;
       "fill": test_fill();
       "linerate": test_linerate(cycles);
       "reset": test_reset(cycles);
+      "shared": test_shared(cycles);
       default: $fatal(1, "unknown test %s", test);
     endcase
     final_checks();
