@@ -141,6 +141,17 @@ module tb_leaf;
   bit contend_mode = 0;
   int contend_cells[PPL];
 
+  // Downlink buffer fill
+  localparam int FILL_HOLD = 600;
+  bit fill_mode = 0;
+  int dn_held[NPL];
+  int dn_full_seen[NPL];
+  logic [NPL-1:0] dn_slot_free;
+
+  for (genvar d = 0; d < NPL; d++) begin : g_dn_flag
+    assign dn_slot_free[d] = dut.g_dn[d].u_inbuf.wr_slot_found;
+  end
+
   task automatic fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -452,6 +463,33 @@ module tb_leaf;
     end
   endtask
 
+  // Fill: every downlink sends long packets on every VC while the tx ports grant no
+  // credit, so each downlink buffer holds all ten cells before the tx ports resume
+  task automatic fill_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (cycle == 0) tx_frozen = 1'b1;
+    if (cycle == FILL_HOLD) tx_frozen = 1'b0;
+    for (int d = 0; d < NPL; d++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (dn_id[d][v] == 0) begin
+          dn_id[d][v]  = new_packet(MAX_TLP_CELLS, v, LEAF_ID * PPL + (d + v) % PPL, remote, d);
+          dn_idx[d][v] = 0;
+        end
+      end
+    end
+  endtask
+
+  // Count the cells each downlink buffer holds, and check its free-slot flag
+  task automatic check_downlink_fill();
+    for (int d = 0; d < NPL; d++) begin
+      dn_held[d] += int'(dn_valid[d]) - $countones(dn_crd[d]);
+      if (dn_held[d] == FAB_BUF_CELLS) dn_full_seen[d]++;
+      check(dn_slot_free[d] == (dn_held[d] < FAB_BUF_CELLS), $sformatf(
+            "downlink %0d free-slot flag %0b with %0d cells held", d, dn_slot_free[d], dn_held[d]));
+    end
+  endtask
+
   // Reset in traffic: nothing is taken or granted while in reset, then start over
   task automatic reset_in_traffic();
     int unsigned lost[$];
@@ -490,6 +528,7 @@ module tb_leaf;
       for (int v = 0; v < NUM_IVCS; v++) rp_id[i][v] = 0;
     end
     for (int d = 0; d < NPL; d++) begin
+      dn_held[d] = 0;
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_id[d][v]  = 0;
         dn_occ[d][v] = 0;
@@ -556,6 +595,8 @@ module tb_leaf;
 
   // One cycle of stimulus and checking, run at the falling edge
   task automatic step();
+    check_downlink_fill();
+
     // Check outputs of this cycle
     for (int p = 0; p < PPL; p++) begin
       for (int l = 0; l < TX_LANES; l++) begin
@@ -601,6 +642,7 @@ module tb_leaf;
     read_port_results();
     if (rate_mode && gen_on) rate_flows();
     if (contend_mode && gen_on) contend_flows();
+    if (fill_mode && gen_on) fill_flows();
     if (race_mode) race_script();
     drive_downlinks();
     drive_read_ports();
@@ -618,12 +660,15 @@ module tb_leaf;
     rate_mode = $test$plusargs("rate");
     contend_mode = $test$plusargs("contend");
     race_mode = $test$plusargs("race");
-    directed  = rate_mode || race_mode || contend_mode;
+    fill_mode = $test$plusargs("fill");
+    directed  = rate_mode || race_mode || contend_mode || fill_mode;
     if (rate_mode || contend_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    if (fill_mode) gen_cycles = 2 * FILL_HOLD;
     if (race_mode) gen_cycles = 300;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
-             NPL, seed, rate_mode ? "rate" : race_mode ? "race" : "random", gen_cycles);
+             NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
+             fill_mode ? "fill" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
@@ -704,6 +749,15 @@ module tb_leaf;
     end
     check(delivered == generated && generated > 0, $sformatf(
           "%0d of %0d packets delivered", delivered, generated));
+
+    // Every downlink buffer was full at least once
+    if (fill_mode) begin
+      for (int d = 0; d < NPL; d++) begin
+        $display("fill: downlink %0d held all %0d cells for %0d cycles", d, FAB_BUF_CELLS,
+                 dn_full_seen[d]);
+        check(dn_full_seen[d] > 0, $sformatf("downlink %0d never filled", d));
+      end
+    end
 
     // Report the rate of one VC per hop
     // Each input's share of one contended uplink must be fair
