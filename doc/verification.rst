@@ -618,9 +618,16 @@ Results
        ``top_bcast_vc1_held`` fail and are known issues.
      - ``make test``
    * - Top-level tests at full size
-     - not yet run to a result on the current RTL
+     - 11 pass. ``top_random_full`` fails (port 0 traffic stops behind a
+       broadcast). ``top_perf_latency`` meets its target but fails in
+       ``make test``, because the probe prints its counters after the
+       closing summary line. ``top_fill_credits_full``,
+       ``top_perf_uniform`` and ``top_perf_perm`` had not finished.
      - ``make test``
-   * - Utilization and latency targets
+   * - Zero-load latency across leaves
+     - 26 cycles, target at most 36
+     - ``make test`` (``top_perf_latency``)
+   * - Utilization targets
      - not yet measured
      - ``make test``
    * - Top-level cover points
