@@ -244,9 +244,9 @@ from the cycle after the ask to the cycle of the answer. Three requests
 are in flight when one is asked every cycle, and the room is reported one
 cycle late, so one internal VC can be asked for every cycle only when the
 read port can hold PS_LAT + 2 granted packets per internal VC.
-``RDP_WAIT_DEPTH`` is PS_LAT + 1 today, which limits one stream of
-single-cell writes to 0.600 requests a cycle against the read-port model of
-the ordq testbench (``make test``, ``ordq_small_tlp_stream_p8``).
+``RDP_WAIT_DEPTH`` is PS_LAT + 5, so one stream of single-cell writes is
+asked for every cycle. The ordq testbench measures 1.000 requests a cycle
+against its read-port model (``make test``, ``ordq_small_tlp_stream_p8``).
 
 Plane selection
 ---------------
