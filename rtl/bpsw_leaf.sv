@@ -119,6 +119,7 @@ module bpsw_leaf
   logic  [    NUM_IN-1:0]                              gnt_eop;
   logic  [    NUM_IN-1:0][   OUT_W-1:0]                gnt_out;
   logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                take;
+  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                started;
 
   // Data path
   cell_t [       PPL-1:0]                              rp_cell_r;
@@ -347,28 +348,46 @@ module bpsw_leaf
   // after the last one named, and clear the name when that input starts. Refusals are
   // registered first to keep the search off the allocation path.
   always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        started[i][v] = in_gnt[i] && (in_ivc[i] == IVC_W'(v)) && gnt_sop[i];
+      end
+    end
+  end
+
+  always_comb begin
     named_nxt = named_r;
     next_nxt  = next_r;
     for (int t = 0; t < NUM_TGT; t++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        logic found;
+        logic [NUM_IN-1:0] asked;
+        logic found_after;
+        logic found_any;
+        logic [IN_W-1:0] pick_after;
+        logic [IN_W-1:0] pick_any;
         logic [IN_W-1:0] pick;
-        if (named_r[t][v] && in_gnt[next_r[t][v]] && (in_ivc[next_r[t][v]] == IVC_W'(v))
-            && gnt_sop[next_r[t][v]]) begin
-          named_nxt[t][v] = 1'b0;
-        end
-        found = 1'b0;
-        pick  = '0;
-        for (int n = NUM_IN; n >= 1; n--) begin
-          int i;
-          i = (int'(next_r[t][v]) + n) % NUM_IN;
-          if (refused_r[i][v] && (int'(refused_tgt_r[i][v]) == t)) begin
-            found = 1'b1;
-            pick  = IN_W'(i);
+
+        if (named_r[t][v] && started[next_r[t][v]][v]) named_nxt[t][v] = 1'b0;
+
+        // Pick the first refused input after the last one named, else the first one
+        found_after = 1'b0;
+        found_any = 1'b0;
+        pick_after = '0;
+        pick_any = '0;
+        for (int i = NUM_IN - 1; i >= 0; i--) begin
+          asked[i] = refused_r[i][v] && (refused_tgt_r[i][v] == OUT_W'(t));
+          if (asked[i]) begin
+            found_any = 1'b1;
+            pick_any  = IN_W'(i);
+          end
+          if (asked[i] && (IN_W'(i) > next_r[t][v])) begin
+            found_after = 1'b1;
+            pick_after  = IN_W'(i);
           end
         end
-        if (!named_r[t][v] && found && !(in_gnt[pick] && (in_ivc[pick] == IVC_W'(v))
-            && gnt_sop[pick])) begin
+        pick = found_after ? pick_after : pick_any;
+
+        if (!named_r[t][v] && found_any && !started[pick][v]) begin
           named_nxt[t][v] = 1'b1;
           next_nxt[t][v]  = pick;
         end
