@@ -621,15 +621,20 @@ Results
      - 11 pass. ``top_random_full`` fails (port 0 traffic stops behind a
        broadcast). ``top_perf_latency`` meets its target but fails in
        ``make test``, because the probe prints its counters after the
-       closing summary line. ``top_fill_credits_full``,
-       ``top_perf_uniform`` and ``top_perf_perm`` had not finished.
+       closing summary line. ``top_perf_uniform`` and ``top_perf_perm``
+       miss their targets. ``top_fill_credits_full`` had not finished.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
-   * - Utilization targets
-     - not yet measured
-     - ``make test``
+   * - Egress utilization, uniform random destinations
+     - 48.2%, target at least 92%, missed. The load offered at ingress was
+       48.3% of the link rate.
+     - ``make test`` (``top_perf_uniform``)
+   * - Egress utilization, permutation to the next leaf
+     - 61.1%, target at least 85%, missed. The load offered at ingress was
+       61.3% of the link rate.
+     - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
      - 61 of 66 hit by the tests at two ports per leaf. ``c_b4_passed``,
        ``c_c3_passed``, ``c_c5_kept``, ``c_d4_passed`` and
