@@ -7,14 +7,6 @@ state, full queues, and errors or resets in mid-operation, together with a
 recount of the budgets. The plan was then fixed. A second review of the
 design as refined for the RTL found rows S1 to S6. A third review, of the
 change that lets read ports read before taking credit and replay refused
-cells and that stores TLPs in two-cell units, found rows C1 to C5. A third review, of the
-change that lets read ports read before taking credit and replay refused
-cells and that stores TLPs in two-cell units, found rows C1 to C5. A third review, of the
-change that lets read ports read before taking credit and replay refused
-cells and that stores TLPs in two-cell units, found rows C1 to C5. A third review, of the
-change that lets read ports read before taking credit and replay refused
-cells and that stores TLPs in two-cell units, found rows C1 to C5. A third review, of the
-change that lets read ports read before taking credit and replay refused
 cells and that stores TLPs in two-cell units, found rows C1 to C5.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
