@@ -126,6 +126,7 @@ module bpsw_leaf
   logic  [NUM_PLANES-1:0][  SLOT_W-1:0]                dn_slot_r;
   logic  [NUM_PLANES-1:0][   IVC_W-1:0]                dn_ivc_r;
   cell_t [    NUM_IN-1:0]                              in_cell;
+  cell_t [   NUM_OUT-1:0]                              xbar_cell;
   logic  [   NUM_OUT-1:0]                              xbar_valid_r;
   logic  [   NUM_OUT-1:0][    IN_W-1:0]                xbar_sel_r;
   logic  [   NUM_OUT-1:0]                              out_valid_r;
@@ -525,10 +526,32 @@ module bpsw_leaf
     end
   end
 
+  // Keep one multiplexer per output, so synthesis maps the crossbar in small pieces.
+  // Uplinks take read-port cells only.
+  for (genvar o = 0; o < NUM_LANES; o++) begin : g_lane_mux
+    bpsw_fab_mux #(
+        .NUM_IN(NUM_IN)
+    ) u_mux (
+        .i_cells(in_cell),
+        .i_sel  (xbar_sel_r[o]),
+        .o_cell (xbar_cell[o])
+    );
+  end
+
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_up_mux
+    bpsw_fab_mux #(
+        .NUM_IN(PPL)
+    ) u_mux (
+        .i_cells(in_cell[PPL-1:0]),
+        .i_sel  (xbar_sel_r[NUM_LANES+k][LOCAL_BITS-1:0]),
+        .o_cell (xbar_cell[NUM_LANES+k])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     for (int o = 0; o < NUM_OUT; o++) begin
       if (xbar_valid_r[o]) begin
-        out_cell_r[o] <= in_cell[xbar_sel_r[o]];
+        out_cell_r[o] <= xbar_cell[o];
       end
     end
   end

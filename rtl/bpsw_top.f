@@ -17,6 +17,7 @@ rtl/bpsw_fab_rr.sv
 rtl/bpsw_fab_alloc.sv
 rtl/bpsw_fab_inbuf.sv
 rtl/bpsw_fab_crd.sv
+rtl/bpsw_fab_mux.sv
 rtl/bpsw_leaf.sv
 rtl/bpsw_ordq_pkg.sv
 rtl/bpsw_ordq_queue.sv
