@@ -477,7 +477,7 @@ def main():
     elif opts.cmd == "equiv":
         equiv(opts.id, opts.out, opts.top, opts.nomatch, opts.jobs)
     else:
-        run(opts.out, set(opts.unit), set(opts.id), opts.jobs)
+        run(os.path.abspath(opts.out), set(opts.unit), set(opts.id), opts.jobs)
 
 
 if __name__ == "__main__":
