@@ -689,7 +689,7 @@ At the slow ASAP7 corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 every wide compare, adder or priority encoder gets a register stage of its
 own. The budget for zero-load cut-through across leaves is below. The test
 ``top_perf_latency`` of ``make test`` measures the latency against the
-limit of 36 cycles, and it has not yet run.
+limit of 36 cycles. It measured 26 cycles at full size.
 
 .. list-table::
    :header-rows: 1
@@ -762,23 +762,22 @@ that unit has not yet finished on the current RTL.
      - 52,128 (synth)
    * - Ordq descriptors, scheduler arrays and read-port contexts
      - 121,856
-     - 347,520 without the read-port contexts
+     - 278,784
    * - Plsel stream and flow tables, 4 units
      - 40,960
-     - 34,112 (synth)
+     - 34,112 (synth, before the plane ranking was registered)
    * - Error logs and queues, configuration arrays
      - 12,000
      - 10,240 (synth, error units only)
    * - Total
      - 5,222,208
-     - at least 5,430,112
+     - at least 5,353,216
 
-The total is at least 187,232 bits above the target, which is therefore
-missed. The ordering-queue scheduler keeps its windows, queue links and
-per-stream P counts beside the 56-bit descriptors, the buffer keeps a done
-bit per unit beside its link and nullify mark, and the fabric input
-buffers keep the routing sideband with every cell. The misses are entered
-in the known-issues list.
+The total is at least 110,336 bits above the target, which is therefore
+missed. The ordering queue keeps its windows, queue links, per-stream P
+counts and a read-port queue of eight packets per internal VC beside the
+56-bit descriptors, and the fabric input buffers keep the routing sideband
+with every cell. The misses are entered in the known-issues list.
 
 Unit connections
 ----------------

@@ -83,7 +83,7 @@ passing entries go.
      - One dispatch may touch a flow entry per cycle, and a pending update
        is forwarded to later reads.
      - ``plsel_flow_collision_p8`` (passes), pinning proof at two planes
-       and two flows, ``make formal`` (fails, not yet analysed),
+       and two flows, ``make formal`` (passes, pinning bounded at depth 14),
        ``top_ord_flow_hash_collision`` (passes)
    * - R7
      - Credit was checked at selection but taken at the leaf several cycles
@@ -102,7 +102,7 @@ passing entries go.
      - critical
      - Two lanes into each tx port with a four-cell front buffer, and a depth
        estimate per plane and destination leaf.
-     - ``top_perf_uniform`` (not yet run)
+     - ``top_perf_uniform`` (fails, 48.2% against 92%)
    * - R9
      - With cells in random banks, reader bank conflicts cap reads near 0.78
        cells a cycle, below the 0.8 that the uniform target needs.
@@ -111,7 +111,7 @@ passing entries go.
        receive interface delivers a TLP on consecutive cycles. As built,
        each port owns a group of banks (row S1), and a reader can meet only
        its own port's writer.
-     - ``buf_linerate_ppl8`` (passes), ``top_perf_uniform`` (not yet run)
+     - ``buf_linerate_ppl8`` (passes), ``top_perf_uniform`` (fails)
    * - R10
      - The credit loop of each internal hop was six cycles or more. A VC
        limited to five cells of a 10-cell buffer runs below line rate.
@@ -127,7 +127,7 @@ passing entries go.
      - Storage is allocated in two-cell units shared between consecutive
        TLPs (row C5), and 506 cells per port back all six classes. The
        Interface document gives the sum.
-     - ``top_fill_credits`` (fails), ``rx_credit`` (not yet run)
+     - ``top_fill_credits`` (passes), ``rx_credit`` (passes), ``rx_np_minimum`` (passes)
    * - R12
      - The leaf switch and the buffer are each over 85,000 cells, far more
        than the layout flow routes in its time and memory.
@@ -204,7 +204,7 @@ passing entries go.
      - critical
      - A copies-outstanding count per broadcast. The units are freed when
        every copy's end cell has been granted.
-     - ``rdp_race_p8`` (passes), ``ordq_bcast_p8`` (passes), ``top_bcast_vc1_held`` (fails),
+     - ``rdp_race_p8`` (passes), ``ordq_bcast_p8`` (passes), ``top_bcast_vc1_held`` (passes), ``ordq_bcast_burst_p8`` (passes),
        ``top_bcast`` (passes)
    * - C3
      - Two 17-cell TLPs of one class arrive at a tx on both lanes. Staging
@@ -214,7 +214,7 @@ passing entries go.
      - critical
      - Staging credit goes to the lane of the class's oldest incomplete
        TLP, with one guard cell per class, now for NP as well.
-     - ``tx_partial`` (not yet run), ``tx_case2`` (not yet run)
+     - ``tx_partial`` (passes), ``tx_case2`` (passes)
    * - C4
      - Gating reads on the leaf's registered credit, one cycle old, with the
        cell reaching the allocator a cycle after the read, makes the loop
@@ -224,7 +224,7 @@ passing entries go.
        pipeline, and the read port gates on the credit the cell will find
        when it arrives.
      - ``rdp_rate_p8`` (passes) (one flow on one uplink, 1.000 cells a cycle),
-       ``leaf_rate_p8`` (passes), ``top_perf_uniform`` (not yet run), ``top_perf_perm`` (not yet run)
+       ``leaf_rate_p8`` (passes), ``top_perf_uniform`` (fails), ``top_perf_perm`` (fails, 61.1% against 85%)
    * - C5
      - With two-cell units per TLP, VC0 P at 48 headers and 752 data
        credits needs 472 cells and the floors of the other classes 60,
@@ -234,5 +234,5 @@ passing entries go.
        or continues into one, and rx backs its credits with three half
        cells per header plus half a cell per data credit, with units
        stranded by out-of-order frees kept out of the advertised room.
-     - ``rx_credit`` (not yet run), ``rxbuf_fill_ppl2`` (not yet run), ``buf_fill_ppl8`` (passes),
-       ``top_fill_credits`` (fails)
+     - ``rx_credit`` (passes), ``rxbuf_fill_ppl2`` (passes), ``buf_fill_ppl8`` (passes), ``buf_shared_ppl8`` (passes),
+       ``top_fill_credits`` (passes)

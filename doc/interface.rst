@@ -814,8 +814,8 @@ Performance
 The testbench link model takes 26.25 bytes a cycle per port. The
 utilization and latency targets are measured by the tests
 ``top_perf_uniform``, ``top_perf_perm`` and ``top_perf_latency`` of
-``make test``, which have not yet run because ``bpsw_top`` is not yet
-integrated (see the Architecture document).
+``make test`` at full size. Both utilization figures miss their targets,
+and the known-issues list gives the per-hop counters of each miss.
 
 .. list-table::
    :header-rows: 1
@@ -827,17 +827,17 @@ integrated (see the Architecture document).
    * - Egress utilization, uniform random destinations, 256-byte posted
        writes, unlimited partner credits, 20,000 cycles after warm-up
      - at least 92%
-     - not yet measured
+     - 48.2%, target missed
    * - Egress utilization, every port sending to the same index on the next
        leaf, 20,000 cycles after warm-up
      - at least 85%
-     - not yet measured
+     - 61.1%, target missed
    * - Zero-load cut-through latency across leaves, first header beat in to
        first beat out
      - at most 36 cycles
-     - not yet measured
+     - 26 cycles
    * - Total storage, SRAM macros and flop arrays over 64 bits, reported by
        ``make synth``
      - at most 5 Mbit (5,242,880 bits)
-     - 5,534,980 bits, target missed (partly counted from the elaborated
-       RTL, see the Architecture document)
+     - at least 5,353,216 bits, target missed (partly counted from the
+       elaborated RTL, see the Architecture document)

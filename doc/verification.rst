@@ -393,15 +393,26 @@ of every row.
    * - Result
      - Rows
    * - killed
-     - M01, M03, M04, M06, M08, M09, M10, M12, M18, M19, M20, M21, M24, M25,
-       M26, M28, M29, M33, M35
+     - M01, M05, M07, M09, M10, M18, M19, M20, M21, M24, M25, M26, M27,
+       M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43, M45
+   * - equivalent, proved with eqy (``scripts/mutants.py equiv``)
+     - M22, M39
+   * - waived, with the reason in the table
+     - M32
    * - survived, listed as known issues
-     - M05, M07, M14, M22, M23, M27, M30, M31, M32, M34
+     - M14, M44
+   * - left the table because a later rework removed their line
+     - M03, M04, M06, M08, M12, M23, M30, M31, M34
    * - dropped because they do not build
      - M02, M11, M13, M15, M16, M17
 
-Every survivor needs a new test or a proof of equivalence. Until then it is
-in the known-issues list, so it does not fail ``make mutants``.
+Each testbench is first built from the unchanged RTL, and a row counts only
+if its test passes there. The mutant copies start from that build's objects.
+A row whose line no longer holds its old text, whose test is missing or
+fails without the mutant, or whose mutant does not build fails
+``make mutants`` and is never excused by the known-issues list. A survivor
+needs a new test or a proof of equivalence, and until then it is in the
+known-issues list, so it does not fail ``make mutants``.
 
 Ordering models
 ---------------
@@ -520,8 +531,11 @@ trigger is never hit.
 Coverage
 --------
 
-``make test`` builds every testbench with Verilator's line and user
-coverage and keeps one data file per test. ``make coverage`` merges them
+``make test`` builds every testbench except the full-size top level with
+Verilator's line and user coverage and keeps one data file per test. The
+full-size top level is built without coverage to shorten the longest build,
+so the coverage figures come from the unit testbenches and the two-port top
+level. ``make coverage`` merges them
 over instances and tests and reports, per RTL file and in total, the lines
 and branches hit, against 90% of each. RTL lines may be excluded only in
 ``dv/coverage_exclusions.txt``, one range per line with its reason. The
