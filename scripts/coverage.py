@@ -65,7 +65,7 @@ def main():
             if kind in ("line", "branch"):
                 key = (kind, source, int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
             elif kind == "user":
-                key = (kind, source, int(fields.get("l", 0)), fields.get("h", "").split(".")[-1], "")
+                key = (kind, source, int(fields.get("l", 0)), "", fields.get("h", "").split(".")[-1])
             else:
                 continue
             points[key] = points.get(key, 0) + int(match.group(2))
