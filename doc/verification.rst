@@ -624,49 +624,44 @@ Results
      - Result
      - Measured by
    * - Unit tests
-     - Every unit test passes except ``plsel_reset_p2``, which fails
-       because of its testbench (a known issue)
+     - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 35 of 38 pass. ``top_random``, ``top_fill_credits`` and
-       ``top_bcast_vc1_held`` fail and are known issues.
+     - 37 of 38 pass. ``top_random`` fails and is a known issue.
      - ``make test``
    * - Top-level tests at full size
-     - 11 pass. ``top_random_full`` fails (port 0 traffic stops behind a
-       broadcast). ``top_perf_latency`` meets its target but fails in
-       ``make test``, because the probe prints its counters after the
-       closing summary line. ``top_perf_uniform`` and ``top_perf_perm``
-       miss their targets. ``top_fill_credits_full`` had not finished.
+     - 13 of 16 pass. ``top_random_full`` fails (a receive port's Cpl
+       advertisement stays below what the held completions need), and
+       ``top_perf_uniform`` and ``top_perf_perm`` miss their targets.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 48.2%, target at least 92%, missed. The load offered at ingress was
-       48.3% of the link rate.
+     - 48.0%, target at least 92%, missed. The load offered at ingress was
+       47.9% of the link rate.
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
-     - 61.1%, target at least 85%, missed. The load offered at ingress was
-       61.3% of the link rate.
+     - 50.1%, target at least 85%, missed. The load offered at ingress was
+       50.1% of the link rate.
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
-     - 61 of 66 hit by the tests at two ports per leaf. ``c_b4_passed``,
-       ``c_c3_passed``, ``c_c5_kept``, ``c_d4_passed`` and
+     - 63 of 66 hit. ``c_b4_passed``, ``c_c3_passed`` and
        ``c_back_to_back_np`` are not hit.
+     - ``make coverage``
+   * - Line and branch coverage
+     - 99.5% of RTL line points and 99.2% of branch points, target 90% each
      - ``make coverage``
    * - Ordering models
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 19 killed, 10 survivors listed as known issues
+     - 25 killed, 2 equivalent, 1 waived, 2 survivors listed as known issues
      - ``make mutants``
    * - Formal proof
      - four tasks pass; pinning and waits bounded at depth 14
      - ``make formal``
-   * - Line and branch coverage
-     - not available, the target does not exist
-     - none
    * - Storage
-     - 5,534,980 bits against the 5,242,880-bit target, missed, partly
-       counted from the elaborated RTL
+     - at least 5,353,216 bits against the 5,242,880-bit target, missed,
+       partly counted from the elaborated RTL
      - ``make synth``
