@@ -234,12 +234,15 @@ def copy_tree(work):
         shutil.copytree(os.path.join(ROOT, d), os.path.join(work, d))
 
 
-def run_tests_in(work, names):
+def run_tests_in(work, names, keep_objects=False):
     """Run the named tests in a copy of the tree; return the runner output."""
     pattern = "^(" + "|".join(re.escape(n) for n in names) + ")$"
+    env = dict(os.environ)
+    if keep_objects:
+        env.pop("BPSW_SLIM_BUILDS", None)
     res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
                           "--jobs", "1", "--out", os.path.join(work, "sim")],
-                         cwd=work, capture_output=True, text=True)
+                         cwd=work, capture_output=True, text=True, env=env)
     return res.stdout + res.stderr
 
 
@@ -248,7 +251,8 @@ def run_base(bench, names, out):
     work = os.path.join(out, f"base_{bench}")
     copy_tree(work)
     began = time.monotonic()
-    text = run_tests_in(work, names)
+    # Keep the objects, which every mutant of the bench starts from
+    text = run_tests_in(work, names, keep_objects=True)
     open(os.path.join(out, f"base_{bench}.log"), "w").write(text)
     for name in names:
         verdict = re.search(rf"^(PASS|FAIL|KNOWN) {re.escape(name)}: (.*)$", text, re.M)

@@ -109,7 +109,15 @@ def build(name, spec, outdir, coverage=False):
             f.flush()
             rc = subprocess.call(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS],
                                  cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
-    if rc == 0:
+    if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
+        # Keep only the executable where disk is short; the next build starts afresh
+        for entry in os.scandir(mdir):
+            if entry.name != "sim":
+                if entry.is_dir(follow_symlinks=False):
+                    shutil.rmtree(entry.path, ignore_errors=True)
+                else:
+                    os.remove(entry.path)
+    elif rc == 0:
         with open(stamp_file, "w") as f:
             json.dump(stamp, f)
     elif os.path.exists(stamp_file):
