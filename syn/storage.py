@@ -170,15 +170,48 @@ def addressed_variables(body):
 
     addressed = set()
 
-    # Mark variables that an assignment writes at a run-time index
-    def walk(node, written=False):
+    # Name the constant that a decoder compares with a run-time value
+    def decoder_keys(condition):
+        keys = set()
+        for node in walk_nodes(condition):
+            if node.get("kind") == "BinaryOp" and node.get("op") == "Equality":
+                sides = (node.get("left"), node.get("right"))
+                for own, other in (sides, sides[::-1]):
+                    values = list(named_values(own))
+                    if values and not is_run_time(own) and is_run_time(other):
+                        keys.update(symbol_addr(value["symbol"]) for value in values)
+        return keys
+
+    def walk_nodes(node):
+        if isinstance(node, dict):
+            yield node
+            for value in node.values():
+                yield from walk_nodes(value)
+        elif isinstance(node, list):
+            for value in node:
+                yield from walk_nodes(value)
+
+    def selects_key(index, keys):
+        return any(symbol_addr(value["symbol"]) in keys for value in named_values(index))
+
+    # Mark variables that an assignment writes at a run-time index, directly or
+    # through a decoder (a write to X[k] under a compare of a run-time value with k)
+    def walk(node, written=False, keys=frozenset()):
         if isinstance(node, dict):
             kind = node.get("kind")
             if kind == "Instance":
                 return
+            if kind == "Conditional":
+                inner = set(keys)
+                for condition in node.get("conditions") or []:
+                    inner |= decoder_keys(condition)
+                walk(node.get("conditions"), False, keys)
+                walk(node.get("ifTrue"), False, frozenset(inner))
+                walk(node.get("ifFalse"), False, keys)
+                return
             if kind == "Assignment":
-                walk(node.get("left"), True)
-                walk(node.get("right"), False)
+                walk(node.get("left"), True, keys)
+                walk(node.get("right"), False, keys)
                 return
             if kind in ("ElementSelect", "RangeSelect"):
                 if kind == "ElementSelect":
@@ -187,23 +220,23 @@ def addressed_variables(body):
                     index = node.get("left")
                 else:
                     index = None
-                if written and index is not None and is_run_time(index):
+                if written and index is not None and (is_run_time(index) or selects_key(index, keys)):
                     base = base_of(node)
                     if base in signals:
                         addressed.add(signals[base])
-                walk(node.get("value"), written)
+                walk(node.get("value"), written, keys)
                 for key in ("selector", "left", "right"):
-                    walk(node.get(key), False)
+                    walk(node.get(key), False, keys)
                 return
             if kind == "MemberAccess":
-                walk(node.get("value"), written)
+                walk(node.get("value"), written, keys)
                 return
             keep = written and kind in ("Concatenation", "Streaming", "SimpleAssignmentPattern")
             for value in node.values():
-                walk(value, keep)
+                walk(value, keep, keys)
         elif isinstance(node, list):
             for value in node:
-                walk(value, written)
+                walk(value, written, keys)
 
     declare(body.get("members"))
     find_loops(body.get("members"))
