@@ -293,12 +293,16 @@ The part above that comes from the free part of the reservation,
 which is split evenly among the classes that want more (their count rounded
 up to 1, 2, 4 or 8). A class takes the largest of its whole gap, a half, a
 quarter, an eighth or a sixteenth of it that fits its share, with headers
-and data scaled together. No top-up is applied in a round in which a VC is
-enabled. Advertised credit is never taken back, so a class that goes idle
-keeps what it was given until the partner uses it. The other classes of the
-port can meanwhile grow only into what remains of the reservation. For
-example, with VC1 disabled and VC0 P left at its ceiling, at most 76 half
-cells remain above the minimums of the other classes.
+and data scaled together. The header part is rounded up, so a top-up above
+the minimum never adds data credits without a header unless the class
+already holds its header ceiling. No top-up is applied in a round in which
+a VC is enabled. Advertised credit is never taken back, so a class that
+goes idle keeps what it was given until the partner uses it. The other
+classes of the port can meanwhile grow only into what remains of the
+reservation. The minimums of both VCs are always kept in it, even while
+VC1 is disabled. For example, with VC1 disabled and VC0 P left at its
+ceiling, one half cell remains above the minimums of the other classes, and
+they run on their minimums.
 
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
@@ -308,8 +312,9 @@ top-up above the minimum also leaves one header of that room for each
 enabled VC whose NP class has none outstanding. While both VCs advertise,
 each therefore holds at most seven NP headers, and either can always get
 back to its minimum once its own NPs have left. If you enable VC1 while VC0
-holds all eight, VC1 steps to its minimum only after the partner has used
-one of them. An NP that the switch answers with UR keeps its header credit
+holds all eight, every class of VC1 stays at zero until the partner has
+used one of them and that request has been routed, and VC1 then steps to
+its minimum. An NP that the switch answers with UR keeps its header credit
 until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are

@@ -77,6 +77,16 @@ module bpsw_rx_credit
     return (cls == int'(CLS_NP)) ? 2 * UR_QUEUE_DEPTH : 752;
   endfunction
 
+  // Round each scaled header part up. Truncated, a sixteenth of a 15-header
+  // excess is zero, and a class whose restore took the sixteenth header
+  // would grow data credits that it cannot use while its headers stay at
+  // the minimum.
+  function automatic logic [HDR_GAP_W-1:0] hdr_part(logic [HDR_GAP_W-1:0] excess, int scale);
+    logic [HDR_GAP_W-1:0] below;
+    below = excess & HDR_GAP_W'((1 << scale) - 1);
+    return (excess >> scale) + HDR_GAP_W'(below != '0);
+  endfunction
+
   function automatic int min_halves(int cls);
     return HDR_HALVES * MIN_HDR + min_data(cls);
   endfunction
@@ -331,7 +341,7 @@ module bpsw_rx_credit
 
       always_ff @(posedge i_clk) begin
         for (int k = 0; k < NUM_SCALES; k++) begin
-          part_hdr_halves_r[k] <= HALF_W'(HDR_HALVES) * HALF_W'(hdr_excess_r >> k);
+          part_hdr_halves_r[k] <= HALF_W'(HDR_HALVES) * HALF_W'(hdr_part(hdr_excess_r, k));
         end
         hdr_excess_d_r   <= hdr_excess_r;
         data_excess_d_r  <= data_excess_r;
@@ -374,8 +384,8 @@ module bpsw_rx_credit
         hdr_fit  = '0;
         data_fit = '0;
         for (int k = NUM_SCALES - 1; k >= 0; k--) begin
-          if (part_cost_r[k] <= share && 32'(hdr_excess_2_r >> k) <= 32'(share_descs)) begin
-            hdr_fit  = hdr_excess_2_r >> k;
+          if (part_cost_r[k] <= share && 32'(hdr_part(hdr_excess_2_r, k)) <= 32'(share_descs)) begin
+            hdr_fit  = hdr_part(hdr_excess_2_r, k);
             data_fit = data_excess_2_r >> k;
           end
         end

@@ -1321,6 +1321,83 @@ module bpsw_rx_tb;
     settle();
   endtask
 
+  // Data credits above a class's minimum are only granted with a header.
+  // A held one-cell write keeps the buffer's cell count odd, and its idle
+  // class holds a header outstanding beside it, so 213 stranded units leave
+  // 9 half cells above the minimums of both VCs. A top-up of Cpl above its
+  // minimum costs at least 11 (one header and eight data credits), so after
+  // its only completion leaves the class gets back exactly 1/32.
+  task automatic run_cpl_share();
+    reset_dut();
+    strand_units[0] = 215;
+    hold_cls[CLS_P] = 1'b1;
+    consume(0, 0, CLS_P, 1);
+    send(0, mem_hdr(1, 64'h0300_0000, 1, 16'h0100), 1);
+    settle(600);
+    check(out_hdr(0, 0, CLS_P) == 1 && out_data(0, 0, CLS_P) == 32 &&
+          out_hdr(0, 0, CLS_CPL) == 1 && out_data(0, 0, CLS_CPL) == 32, $sformatf(
+          "P %0d/%0d beside its held write and Cpl %0d/%0d at their minimum",
+          out_hdr(0, 0, CLS_P), out_data(0, 0, CLS_P), out_hdr(0, 0, CLS_CPL),
+          out_data(0, 0, CLS_CPL)));
+
+    // Free 9 half cells and send one completion
+    strand_units[0] = 213;
+    settle(100);
+    consume(0, 0, CLS_CPL, 4);
+    send(0, cpl_hdr(4, 16'h0100, 16'h1000), 4);
+    settle(600);
+    check(out_hdr(0, 0, CLS_CPL) == 1 && out_data(0, 0, CLS_CPL) == 32, $sformatf(
+          "one completion in 9 free half cells leaves Cpl at %0d/%0d, want 1/32",
+          out_hdr(0, 0, CLS_CPL), out_data(0, 0, CLS_CPL)));
+
+    // Let the write go and check every class
+    hold_cls = '0;
+    strand_units[0] = 0;
+    settle(600);
+    flush();
+    expect_credits(0, "port 0 classes within minimum and ceiling after the write leaves", 0);
+  endtask
+
+  // Every class of an enabled VC advertises at least its minimum, also when
+  // VC1 is enabled while VC0 NP holds every header of the UR queue
+  task automatic run_vc1_enable_np_full();
+    int sent;
+    bit ok;
+
+    // Top up VC0 NP to its ceiling with forwarded reads, then let it go idle
+    reset_dut();
+    stream(0, 0, CLS_NP, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0, 300, 400, sent);
+    settle(600);
+    check(out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
+          "%0d forwarded reads leave VC0 NP at %0d headers, want %0d", sent,
+          out_hdr(0, 0, CLS_NP), ceil_hdr(CLS_NP)));
+
+    // Enable VC1 and wait for its minimum
+    cfg[0].vc1_en = 1'b1;
+    cfg[0].vc1_tc_map = 8'b1111_0000;
+    settle(200);
+    ok = 1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (out_hdr(0, 1, cls) < min_hdr(cls) || out_data(0, 1, cls) < min_data(cls)) ok = 0;
+    end
+    check(ok, $sformatf(
+          "VC1 at its minimum 200 cycles after it is enabled (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
+          out_hdr(0, 1, CLS_P), out_data(0, 1, CLS_P), out_hdr(0, 1, CLS_NP),
+          out_data(0, 1, CLS_NP), out_hdr(0, 1, CLS_CPL), out_data(0, 1, CLS_CPL)));
+
+    // Use one VC0 NP header, which frees room in the UR queue
+    consume(0, 0, CLS_NP, 0);
+    send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
+    settle(200);
+    expect_credits(0, "both VCs within minimum and ceiling once a VC0 read has gone", 1);
+
+    cfg[0].vc1_en = 1'b0;
+    cfg[0].vc1_tc_map = '0;
+    flush();
+    reset_dut();
+    settle();
+  endtask
+
   // Random traffic on both ports with faults, link-down, containment and injection
   typedef enum int {
     EXP_STORED,
@@ -1761,6 +1838,8 @@ module bpsw_rx_tb;
     else if (test == "credit") run_credit();
     else if (test == "np_minimum") run_np_minimum();
     else if (test == "enable_lookup") run_enable_lookup();
+    else if (test == "cpl_share") run_cpl_share();
+    else if (test == "vc1_enable_np_full") run_vc1_enable_np_full();
     else $fatal(1, "unknown test %s", test);
 
     settle();
