@@ -512,17 +512,22 @@ cycle, and the dispatches still in the pipeline are forwarded to every
 later read. A flow takes a new plane only when its count, including those
 dispatches, is zero.
 
-Where a rule allows any plane, plsel takes the plane with the lowest score
-for the internal VC and destination leaf. The score puts planes with uplink
-credit in that internal VC first and then orders them by a depth estimate,
-the number of start cells with ``ack_req`` sent to that leaf on the plane
-and not yet acknowledged (6 bits, held at 63). Ties rotate from the local
-port index, which spreads eight flows that bind at once over eight planes.
-The planes of least score are registered for every destination leaf and
-internal VC, from the credits and depths of the cycle before, so a request
-only selects its row and takes the first plane set in it. A TLP that needs
-an ack is granted only while fewer than seven TLPs of its leaf to the same
-egress port await their acks (``ACK_DEPTH``).
+Where a rule allows any plane, plsel takes a plane of lowest score for the
+internal VC and destination leaf. The score puts planes with uplink credit
+in that internal VC first and then orders them by a depth estimate, the
+number of TLPs with ``ack_req`` granted to that leaf on the plane and not
+yet acknowledged (6 bits, held at 63). The planes of least score are
+registered for every destination leaf and internal VC, from the credits and
+depths of the cycle before, so a request only selects its row. A grant
+reaches the row only three cycles after it is decided, and until then its
+plane is taken out of the row of its leaf. The requests of one cycle that
+choose from the same row take the planes left in it in turn, one each, in
+the rotating port order and from the lowest plane up, so eight flows that
+bind at once land on eight planes. A P without RO or IDO rebinds only when a
+plane is left for it. Any other choice that finds none takes the first plane
+of the row, rotating from the local port index. A TLP that needs an ack is
+granted only while fewer than seven TLPs of its leaf to the same egress port
+await their acks (``ACK_DEPTH``).
 
 Acks travel on a dedicated network. Every tx offers at most one ``ack_t``
 a cycle to every plsel. Each plsel keeps those whose ``src_port`` is on its
@@ -765,7 +770,7 @@ that unit has not yet finished on the current RTL.
      - 278,784
    * - Plsel stream and flow tables, 4 units
      - 40,960
-     - 34,112 (synth, before the plane ranking was registered)
+     - 34,112 (synth)
    * - Error logs and queues, configuration arrays
      - 12,000
      - 10,240 (synth, error units only)

@@ -379,13 +379,22 @@ number of cycles later. It needs these bypasses and stalls.
 Plane choice
 ~~~~~~~~~~~~
 
-Where a rule lets a TLP take any plane, plsel takes the plane with the
-lowest score for the internal VC and destination leaf. The score is one bit
-for no uplink credit in that internal VC above a depth estimate, which
-counts the start cells with ``ack_req`` sent on the uplink to that leaf and
-not yet acknowledged. Equal scores are broken by rotating from the local
-port index. The uplink observation and credit that the choice uses are one
-cycle old.
+Where a rule lets a TLP take any plane, plsel takes a plane of lowest score
+for the internal VC and destination leaf. The score is one bit for no uplink
+credit in that internal VC above a depth estimate, which counts the TLPs
+with ``ack_req`` granted to that leaf on the plane and not yet acknowledged.
+The credit is three cycles old at the decision, and a grant enters the
+estimate that the fourth decision after it sees. The free planes of a
+request are its planes of least score less those that grants to its leaf
+took in the three decisions before. Every remote request of the cycle
+chooses, except a P without RO or IDO whose bound plane is of least score.
+The choosers of one destination leaf and internal VC, taken in the rotating
+port order, take the free planes in order from the lowest plane, one each.
+A P without RO or IDO rebinds only to such a plane. Any other TLP that finds
+none takes the first plane of least score, rotating from the local port
+index. Two rebinds of one cycle to the same leaf and VC therefore never
+share a plane, and a rebind never takes a plane granted to its leaf in the
+three decisions before.
 
 A request is denied, and may be asked again, when the waiting rule holds
 it, when it is a P that the refusal chain holds, when another port of the

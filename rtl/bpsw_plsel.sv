@@ -34,8 +34,11 @@ module bpsw_plsel
     input logic  [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] i_tx_crd_avail,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic  [NPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] i_up_crd_avail,
+    // The depth estimate is counted from grants, so the uplink cells are not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic  [NPL-1:0]                              i_up_valid,
     input cell_t [NPL-1:0]                              i_up_cell
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int LOCAL_BITS = $clog2(PPL);
@@ -45,14 +48,19 @@ module bpsw_plsel
   localparam int REMOTE_STREAMS = REMOTE * NUM_VCS;
   localparam int LOCAL_STREAMS = PPL * NUM_VCS;
 
-  // Uplink observation and credit
-  logic [NPL-1:0] up_start_r;
-  logic [NPL-1:0][LEAF_W-1:0] up_leaf_r;
+  // Uplink credit and depth estimate
   logic [NPL-1:0][NUM_IVCS-1:0] up_crd_r;
   logic [NPL-1:0][NUM_LEAVES-1:0][DEPTH_W-1:0] depth_r;
 
   // Planes of least score per destination leaf and internal VC
   logic [NUM_LEAVES-1:0][NUM_IVCS-1:0][NPL-1:0] least_r;
+
+  // Grants of the last two cycles that the ranking does not show yet
+  logic [1:0][PPL-1:0] pick_valid_r;
+  logic [1:0][PPL-1:0][LEAF_W-1:0] pick_leaf_r;
+  logic [1:0][PPL-1:0][PLANE_W-1:0] pick_plane_r;
+  logic [NUM_LEAVES-1:0][NPL-1:0] recent_new;
+  logic [NUM_LEAVES-1:0][NPL-1:0] recent_old;
 
   // Ack application
   ack_app_t [ACK_SLOTS-1:0] app;
@@ -73,6 +81,7 @@ module bpsw_plsel
   logic [PPL-1:0][CNT_W-1:0] s1_local;
   logic [PPL-1:0][PLANE_W-1:0] s1_best;
   logic [PPL-1:0][NPL-1:0] s1_least;
+  logic [PPL-1:0][NPL-1:0] s1_free;
   logic [LOCAL_BITS-1:0] rr_r;
 
   // Decision stage
@@ -91,6 +100,13 @@ module bpsw_plsel
   logic [PPL-1:0][PLANE_W-1:0] s2_flow_plane_r;
   logic [PPL-1:0][PLANE_W-1:0] s2_best_r;
   logic [PPL-1:0][NPL-1:0] s2_least_r;
+  logic [PPL-1:0][NPL-1:0] s2_free_r;
+  logic [PPL-1:0][LEAF_W-1:0] s2_leaf;
+  logic [PPL-1:0][LEAF_W+IVC_W-1:0] s2_row;
+  logic [PPL-1:0] s2_chooser;
+  logic [PPL-1:0][NPL-1:0] s2_free;
+  logic [PPL-1:0] s2_found;
+  logic [PPL-1:0][PLANE_W-1:0] s2_pick;
   logic [PPL-1:0] s2_better;
   stream_t [PPL-1:0] s2_entry;
   logic [PPL-1:0][CNT_W-1:0] s2_local;
@@ -128,41 +144,88 @@ module bpsw_plsel
     return (port >> LOCAL_BITS) != PORT_W'(LEAF_ID);
   endfunction
 
-  // Register the uplink starts and the credit
+  // First plane set in a row, rotating from a local port
+  function automatic logic [PLANE_W-1:0] first_from(logic [NPL-1:0] row, int port);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int n = NPL - 1; n >= 0; n--) begin
+      if (row[(port+n)%NPL]) found = PLANE_W'((port + n) % NPL);
+    end
+    return found;
+  endfunction
+
+  // Register the credit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      up_start_r <= '0;
-      up_leaf_r  <= '0;
-      up_crd_r   <= '0;
+      up_crd_r <= '0;
     end else begin
       for (int k = 0; k < NPL; k++) begin
-        up_start_r[k] <= i_up_valid[k] && i_up_cell[k].sop && i_up_cell[k].sb.ack_req;
-        up_leaf_r[k]  <= LEAF_W'(i_up_cell[k].sb.dst_port >> LOCAL_BITS);
         for (int v = 0; v < NUM_IVCS; v++) up_crd_r[k][v] <= i_up_crd_avail[k][v] != '0;
       end
     end
   end
 
-  // Estimate depth per plane and destination leaf from starts and acks
+  // Estimate depth per plane and destination leaf from grants and acks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       depth_r <= '0;
     end else begin
       for (int k = 0; k < NPL; k++) begin
         for (int l = 0; l < NUM_LEAVES; l++) begin
-          logic [DEPTH_W+1:0] level;
+          logic [DEPTH_W+LOCAL_BITS:0] level;
+          logic [LOCAL_BITS:0] added;
           logic [1:0] back;
+          added = '0;
+          for (int p = 0; p < PPL; p++) begin
+            if (pick_valid_r[0][p] && int'(pick_plane_r[0][p]) == k && int'(pick_leaf_r[0][p]) == l)
+              added = added + (LOCAL_BITS + 1)'(1);
+          end
           back = '0;
           for (int a = 0; a < ACK_SLOTS; a++) begin
             if (app[a].valid && int'(app[a].plane) == k
                 && (app[a].dst_port >> LOCAL_BITS) == PORT_W'(l))
               back = back + 2'd1;
           end
-          level = (DEPTH_W + 2)'(depth_r[k][l])
-              + (DEPTH_W + 2)'(up_start_r[k] && int'(up_leaf_r[k]) == l);
-          level = (level > (DEPTH_W + 2)'(back)) ? level - (DEPTH_W + 2)'(back) : '0;
-          depth_r[k][l] <= (level > (DEPTH_W + 2)'({DEPTH_W{1'b1}})) ? '1 : DEPTH_W'(level);
+          level = (DEPTH_W + LOCAL_BITS + 1)'(depth_r[k][l]) + (DEPTH_W + LOCAL_BITS + 1)'(added);
+          level = (level > (DEPTH_W + LOCAL_BITS + 1)'(back))
+              ? level - (DEPTH_W + LOCAL_BITS + 1)'(back) : '0;
+          depth_r[k][l] <= (level > (DEPTH_W + LOCAL_BITS + 1)'({DEPTH_W{1'b1}}))
+              ? '1 : DEPTH_W'(level);
         end
+      end
+    end
+  end
+
+  // Keep the remote grants that need an ack until the ranking shows them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < PPL; p++) begin
+        pick_valid_r[0][p] <= s2_valid_r[p] && grant[p] && ack_req[p] && s2_remote_r[p];
+      end
+      pick_valid_r[1] <= pick_valid_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_leaf_r[0]  <= s2_leaf;
+    pick_plane_r[0] <= plane;
+    pick_leaf_r[1]  <= pick_leaf_r[0];
+    pick_plane_r[1] <= pick_plane_r[0];
+  end
+
+  // Mark the planes of those grants per destination leaf. The choice stage
+  // masks the older pair and the decision stage the newest one, because the
+  // ranking lags a grant by three cycles.
+  always_comb begin
+    recent_new = '0;
+    recent_old = '0;
+    for (int p = 0; p < PPL; p++) begin
+      if (pick_valid_r[0][p]) recent_new[pick_leaf_r[0][p]][PLANE_BITS'(pick_plane_r[0][p])] = 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (pick_valid_r[h][p])
+          recent_old[pick_leaf_r[h][p]][PLANE_BITS'(pick_plane_r[h][p])] = 1'b1;
       end
     end
   end
@@ -227,12 +290,10 @@ module bpsw_plsel
       ivc.cls = i_req[p].cls;
       leaf = LEAF_W'(i_req[p].dst_port >> LOCAL_BITS);
       s1_least[p] = least_r[leaf][ivc_index(ivc)];
+      s1_free[p] = s1_least[p] & ~recent_old[leaf];
 
-      // Take the first least loaded plane, rotating from the port
-      s1_best[p] = '0;
-      for (int n = NPL - 1; n >= 0; n--) begin
-        if (s1_least[p][(p + n) % NPL]) s1_best[p] = PLANE_W'((p + n) % NPL);
-      end
+      // Keep the first least loaded plane, rotating from the port, for a choice without a free plane
+      s1_best[p] = first_from(s1_least[p], p);
     end
   end
 
@@ -252,9 +313,48 @@ module bpsw_plsel
         if (q != p && earlier && s2_need_ack[p] && s2_need_ack[q] && s2_dst_r[q] == s2_dst_r[p])
           s2_lose[p] = 1'b1;
       end
+    end
+  end
 
-      // The bound plane is worse when it is not among the least loaded
-      s2_better[p] = !s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)];
+  // Give the choosers of one row in one cycle distinct free planes. Every
+  // chooser counts the earlier ones of its row in the rotating order and takes
+  // the free plane of that rank, so no second find is needed.
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      ivc_t ivc;
+      logic plain_p;
+      ivc.vc = s2_req_r[p].dst_vc;
+      ivc.cls = s2_req_r[p].cls;
+      s2_leaf[p] = LEAF_W'(s2_req_r[p].dst_port >> LOCAL_BITS);
+      s2_row[p] = {s2_leaf[p], ivc_index(ivc)};
+      plain_p = s2_req_r[p].cls == CLS_P && !s2_req_r[p].ro && !s2_req_r[p].ido;
+      s2_chooser[p] = s2_valid_r[p] && s2_remote_r[p]
+          && !(plain_p && s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)]);
+    end
+    for (int p = 0; p < PPL; p++) begin
+      logic [LOCAL_BITS:0] rank;
+      logic [PLANE_BITS:0] seen;
+      rank = '0;
+      for (int q = 0; q < PPL; q++) begin
+        logic earlier;
+        earlier = LOCAL_BITS'(q - int'(s2_rr_r)) < LOCAL_BITS'(p - int'(s2_rr_r));
+        if (q != p && earlier && s2_chooser[q] && s2_row[q] == s2_row[p])
+          rank = rank + (LOCAL_BITS + 1)'(1);
+      end
+      s2_free[p] = s2_free_r[p] & ~recent_new[s2_leaf[p]];
+      s2_found[p] = 1'b0;
+      s2_pick[p] = s2_best_r[p];
+      seen = '0;
+      for (int k = 0; k < NPL; k++) begin
+        if (s2_free[p][k] && 32'(seen) == 32'(rank)) begin
+          s2_found[p] = 1'b1;
+          s2_pick[p]  = PLANE_W'(k);
+        end
+        seen = seen + (PLANE_BITS + 1)'(s2_free[p][k]);
+      end
+
+      // A plain P leaves its bound plane only for a free plane of less score
+      s2_better[p] = !s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)] && s2_found[p];
     end
   end
 
@@ -391,7 +491,7 @@ module bpsw_plsel
         .i_free_slot  (free_slot),
         .i_flow_cnt   (s2_flow_cnt[p]),
         .i_flow_plane (s2_flow_plane[p]),
-        .i_best_plane (s2_best_r[p]),
+        .i_best_plane (s2_pick[p]),
         .i_best_better(s2_better[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
@@ -460,6 +560,7 @@ module bpsw_plsel
       s2_flow_plane_r[p] <= flow_plane_r[i_req[p].flow_idx];
       s2_best_r[p] <= s1_best[p];
       s2_least_r[p] <= s1_least[p];
+      s2_free_r[p] <= s1_free[p];
       last_key_r[p] <= s2_key_r[p];
       o_rsp[p].grant <= grant[p];
       o_rsp[p].plane <= plane[p];
@@ -564,7 +665,26 @@ module bpsw_plsel
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[p] |-> $past(
         i_req_valid[p], PS_LAT
     ));
+
+    // A rebind takes a free plane that no other rebind of its row takes
+    a_rebind_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r[p] && stream_wr[p].rebind |-> s2_free[p][PLANE_BITS'(plane[p])]);
+    a_rebind_spread :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r[p] && stream_wr[p].rebind |-> !(|(rebind_same_plane(
+        p
+    ))));
   end
+
+  function automatic logic [PPL-1:0] rebind_same_plane(int p);
+    logic [PPL-1:0] hit;
+    for (int q = 0; q < PPL; q++) begin
+      hit[q] = q != p && s2_valid_r[q] && stream_wr[q].rebind && s2_row[q] == s2_row[p]
+          && plane[q] == plane[p];
+    end
+    return hit;
+  endfunction
 
   function automatic logic [PPL-1:0] flow_touch_other(int p);
     logic [PPL-1:0] hit;

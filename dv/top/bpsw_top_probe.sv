@@ -27,6 +27,14 @@ module bpsw_top_probe
   logic [NUM_LEAVES-1:0][NUM_PLANES-1:0] up_tap;
   logic [NUM_LEAVES-1:0][NUM_PLANES-1:0] dn_tap;
   logic [NUM_LEAVES-1:0][NUM_PLANES-1:0] dn_hol_tap;
+  logic [NUM_PORTS-1:0] rebind_tap;
+  logic [NUM_PORTS-1:0] bind_tap;
+  logic [NUM_PORTS-1:0][PLANE_W-1:0] bind_plane;
+  logic [NUM_PORTS-1:0] no_credit_tap;
+  logic [NUM_PORTS-1:0] chooser_tap;
+  logic [NUM_PORTS-1:0][PLANE_W-1:0] first_plane;
+  logic [NUM_PORTS-1:0][LEAF_W+IVC_W-1:0] row_tap;
+  logic [NUM_PORTS-1:0] first_recent_tap;
 
   // Counts over the window
   longint unsigned issued[NUM_PORTS];
@@ -37,6 +45,20 @@ module bpsw_top_probe
   longint unsigned up_cells[NUM_LEAVES][NUM_PLANES];
   longint unsigned dn_cells[NUM_LEAVES][NUM_PLANES];
   longint unsigned dn_hol[NUM_LEAVES][NUM_PLANES];
+
+  // Plane selection counts over the window
+  longint unsigned rebinds[NUM_PORTS];
+  longint unsigned same_cycle[NUM_PORTS];
+  longint unsigned onto_busy[NUM_PORTS];
+  longint unsigned no_credit[NUM_PORTS];
+  longint unsigned choices[NUM_PORTS];
+  longint unsigned first_shared[NUM_PORTS];
+  longint unsigned first_recent[NUM_PORTS];
+  longint unsigned shared_cycles[NUM_PORTS];
+  longint unsigned active_cycles[NUM_PORTS];
+  longint unsigned plane_grants[NUM_PORTS][NUM_PLANES];
+  longint unsigned last_grant[NUM_PORTS];
+  int last_plane[NUM_PORTS];
 
   // Tap the read ports, leaf inputs and tx lanes
   for (genvar l = 0; l < NUM_LEAVES; l++) begin : g_leaf_tap
@@ -70,6 +92,24 @@ module bpsw_top_probe
             && !(turn && (previous_same || status.free));
       end
       assign tx_in_tap[P] = bpsw_top.lane_valid[P];
+
+      // Tap the remote grants and rebinds of plane selection
+      assign bind_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
+          && bpsw_top.g_leaf[l].u_plsel.grant[i] && bpsw_top.g_leaf[l].u_plsel.s2_remote_r[i];
+      assign rebind_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
+          && bpsw_top.g_leaf[l].u_plsel.stream_wr[i].rebind;
+      assign bind_plane[P] = bpsw_top.g_leaf[l].u_plsel.plane[i];
+
+      // Plane that the first least-score pick of the port would take
+      assign chooser_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_chooser[i];
+      assign first_plane[P] = bpsw_top.g_leaf[l].u_plsel.s2_best_r[i];
+      assign row_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_row[i];
+      assign first_recent_tap[P] = !bpsw_top.g_leaf[l].u_plsel.s2_free[i][
+          bpsw_top.g_leaf[l].u_plsel.s2_best_r[i]];
+      assign no_credit_tap[P] = !bpsw_top.g_leaf[l].u_plsel.up_crd_r[
+          bpsw_top.g_leaf[l].u_plsel.s2_entry_r[i].plane][ivc_index(
+          '{vc: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].dst_vc,
+            cls: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].cls})];
     end
     for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_tap
       assign up_tap[l][k] = bpsw_top.up_valid[l][k];
@@ -90,6 +130,20 @@ module bpsw_top_probe
       refusals[p] = 0;
       lane_waits[p] = 0;
       tx_in[p] = 0;
+    end
+    foreach (rebinds[p]) begin
+      rebinds[p] = 0;
+      same_cycle[p] = 0;
+      onto_busy[p] = 0;
+      no_credit[p] = 0;
+      choices[p] = 0;
+      first_shared[p] = 0;
+      first_recent[p] = 0;
+      shared_cycles[p] = 0;
+      active_cycles[p] = 0;
+      last_grant[p] = 0;
+      last_plane[p] = -1;
+      foreach (plane_grants[p][k]) plane_grants[p][k] = 0;
     end
     foreach (up_cells[l, k]) begin
       up_cells[l][k] = 0;
@@ -120,8 +174,61 @@ module bpsw_top_probe
         end
       end
     end
+    if (enabled && cycle >= window_start && cycle < window_stop) count_planes();
     if (enabled && window_stop > window_start && cycle == window_stop) report();
   end
+
+  // Count rebinds that meet another port of the leaf on their new plane, and
+  // the cycles in which an active port shares its plane. A port is active for
+  // 32 cycles after a remote grant.
+  function automatic void count_planes();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int leaf_base;
+      leaf_base = (p / PPL) * PPL;
+      if (chooser_tap[p]) begin
+        choices[p]++;
+        first_recent[p] += longint'(first_recent_tap[p]);
+        for (int q = leaf_base; q < leaf_base + PPL; q++) begin
+          if (q != p && chooser_tap[q] && row_tap[q] == row_tap[p] && first_plane[q] == first_plane[p]) begin
+            first_shared[p]++;
+            break;
+          end
+        end
+      end
+      if (rebind_tap[p]) begin
+        rebinds[p]++;
+        no_credit[p] += longint'(no_credit_tap[p]);
+        for (int q = leaf_base; q < leaf_base + PPL; q++) begin
+          if (q != p && rebind_tap[q] && bind_plane[q] == bind_plane[p]) begin
+            same_cycle[p]++;
+            break;
+          end
+        end
+        for (int q = leaf_base; q < leaf_base + PPL; q++) begin
+          if (q != p && last_plane[q] == int'(bind_plane[p]) && cycle - last_grant[q] < 32) begin
+            onto_busy[p]++;
+            break;
+          end
+        end
+      end
+      if (last_plane[p] >= 0 && cycle - last_grant[p] < 32) begin
+        active_cycles[p]++;
+        for (int q = leaf_base; q < leaf_base + PPL; q++) begin
+          if (q != p && last_plane[q] == last_plane[p] && cycle - last_grant[q] < 32) begin
+            shared_cycles[p]++;
+            break;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (bind_tap[p]) begin
+        plane_grants[p][bind_plane[p]]++;
+        last_plane[p] = int'(bind_plane[p]);
+        last_grant[p] = cycle;
+      end
+    end
+  endfunction
 
   function automatic real rate(longint unsigned count, longint unsigned span);
     return span == 0 ? 0.0 : real'(count) / real'(span);
@@ -192,6 +299,19 @@ module bpsw_top_probe
       for (int k = 0; k < NUM_PLANES; k++) begin
         show_link(l, k, up_cells[l][k], dn_cells[l][k], dn_hol[l][k], span);
       end
+    end
+
+    // Plane selection per ingress port
+    $display("perf: port  choices  first_shared  first_recent");
+    for (int p = 0; p < NUM_PORTS; p++)
+      $display("perf: %4d  %7d  %12d  %12d", p, choices[p], first_shared[p], first_recent[p]);
+    $display("perf: port  rebinds  same_cycle  onto_busy  no_credit  shared  grants by plane");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      string grants;
+      grants = "";
+      for (int k = 0; k < NUM_PLANES; k++) grants = {grants, $sformatf(" %0d", plane_grants[p][k])};
+      $display("perf: %4d  %7d  %10d  %9d  %9d  %6.3f %s", p, rebinds[p], same_cycle[p], onto_busy[p],
+               no_credit[p], rate(shared_cycles[p], active_cycles[p]), grants);
     end
   endtask
 

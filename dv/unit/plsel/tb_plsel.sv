@@ -48,7 +48,6 @@ module tb_plsel;
     bit ack_req;
     longint ack_due;
     int denies;
-    bit start_sent;
     int expect_plane = -1;
   endclass
 
@@ -57,7 +56,6 @@ module tb_plsel;
     int dst;
     bit start;
     bit ack_req;
-    Tlp tlp;
   } up_cell_t;
 
   // A P decision, for the refusal chain
@@ -72,6 +70,13 @@ module tb_plsel;
     longint at;
     Tlp tlp;
   } pend_t;
+
+  // Remote grant that needs an ack, by the cycle of its decision
+  typedef struct {
+    longint at;
+    int leaf;
+    int plane;
+  } pick_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -153,8 +158,6 @@ module tb_plsel;
   bit credits_full = 1'b0;
   bit credit_rotate = 1'b0;
   bit credits_held = 1'b0;
-  // Hold each ack until its start cell has left on the uplink, which keeps the depth estimate exact
-  bit acks_after_start = 1'b0;
 
   // Coverage of the scenarios the directed tests must reach
   int n_grants = 0;
@@ -172,6 +175,12 @@ module tb_plsel;
   int n_follow = 0;
   int n_chained = 0;
   int n_choice_checked = 0;
+  int n_rebinds = 0;
+
+  // Bound plane per port and stream (egress port and VC), recent grants and rebinds
+  int bound_plane[PPL][int];
+  pick_t picks[$];
+  pick_t rebinds[$];
   int last_flow_grant_cycle[FLOW_ENTRIES];
   int last_flow_grant_port[FLOW_ENTRIES];
 
@@ -472,6 +481,7 @@ module tb_plsel;
         t.ack_req = rsp[i].ack_req;
         check(now - t.first_req <= WAIT_BOUND, $sformatf("%s waited %0d cycles", kind(t), now - t.first_req));
         check_grant(t, rsp[i], i);
+        if (t.remote) check_rebind(t, rsp[i]);
         foreach (queue[i][k])
           if (queue[i][k] == t) begin
             queue[i].delete(k);
@@ -483,8 +493,7 @@ module tb_plsel;
         end
         if (t.remote && int'(rsp[i].plane) < NUM_PLANES) begin
           for (int k = 0; k < t.cells; k++)
-            up_queue[t.plane].push_back('{dst: t.dst, start: k == 0, ack_req: k == 0 && rsp[i].ack_req,
-                                          tlp: (k == 0) ? t : null});
+            up_queue[t.plane].push_back('{dst: t.dst, start: k == 0, ack_req: k == 0 && rsp[i].ack_req});
           if (rsp[i].ack_req) begin
             t.ack_due = now + ACK_MIN_DELAY - PS_LAT + urand(0, 20);
             inflight[i].push_back(t);
@@ -511,7 +520,7 @@ module tb_plsel;
       Tlp t;
       if (fabric[plane][ivc].size() == 0 || plane_frozen[plane]) continue;
       t = fabric[plane][ivc][0];
-      if (t.ack_due > now || (acks_after_start && !t.start_sent) || used[t.dst] || !chance(plane_ack_pct[plane]))
+      if (t.ack_due > now || used[t.dst] || !chance(plane_ack_pct[plane]))
         continue;
       fabric[plane][ivc].pop_front();
       used[t.dst] = 1'b1;
@@ -638,8 +647,34 @@ module tb_plsel;
         up_cell[p].eop = 1'b1;
         up_cell[p].sb.dst_port = PORT_W'(c.dst);
         up_cell[p].sb.ack_req = c.ack_req;
-        if (c.tlp != null) c.tlp.start_sent = 1'b1;
       end
+  endtask
+
+  // A plain P leaves its bound plane only for a plane that no grant to its
+  // leaf took in the three decisions before, and two rebinds of one decision
+  // cycle to one leaf and VC never share a plane
+  task automatic check_rebind(Tlp t, ps_rsp_t r);
+    longint decided = t.req_at + 1;
+    int key = t.dst * 2 + int'(t.vc);
+    int leaf = t.dst / PPL;
+    if (!bound_plane[t.port].exists(key)) bound_plane[t.port][key] = t.port % NUM_PLANES;
+    if (t.cls == CLS_P && !t.ro && !t.ido && int'(r.plane) != bound_plane[t.port][key]) begin
+      n_rebinds++;
+      foreach (picks[k]) begin
+        if (picks[k].leaf != leaf || picks[k].plane != int'(r.plane)) continue;
+        if (picks[k].at >= decided - 3 && picks[k].at < decided)
+          check(1'b0, $sformatf("%s rebinds to plane %0d, which a grant to leaf %0d took %0d cycles before",
+                                kind(t), r.plane, leaf, decided - picks[k].at));
+      end
+      foreach (rebinds[k])
+        if (rebinds[k].at == decided && rebinds[k].leaf == leaf * 2 + int'(t.vc) && rebinds[k].plane == int'(r.plane))
+          check(1'b0, $sformatf("%s rebinds to plane %0d, as another port did in the same cycle", kind(t), r.plane));
+      rebinds.push_back('{at: decided, leaf: leaf * 2 + int'(t.vc), plane: int'(r.plane)});
+      while (rebinds.size() > 0 && rebinds[0].at < decided - 8) void'(rebinds.pop_front());
+    end
+    if (t.cls == CLS_P && r.tag.on_bound) bound_plane[t.port][key] = int'(r.plane);
+    if (r.ack_req) picks.push_back('{at: decided, leaf: leaf, plane: int'(r.plane)});
+    while (picks.size() > 0 && picks[0].at < decided - 8) void'(picks.pop_front());
   endtask
 
   // Per-cycle model, one process so that its tasks are elaborated once
@@ -681,10 +716,13 @@ module tb_plsel;
       inflight[i].delete();
       loc_inflight[i].delete();
       p_decisions[i].delete();
+      bound_plane[i].delete();
       loc_hold_until[i] = 0;
       for (int d = 0; d < PORT_DESCS; d++) desc_used[i][d] = 1'b0;
     end
     flow_inflight.delete();
+    picks.delete();
+    rebinds.delete();
     for (int p = 0; p < NUM_PLANES; p++) begin
       up_queue[p].delete();
       for (int v = 0; v < NUM_IVCS; v++) fabric[p][v].delete();
@@ -950,66 +988,87 @@ module tb_plsel;
     $display("[%0d] local_np_writes: %0d rounds, %0d writes granted behind a local read", now, rounds, n_behind);
   endtask
 
-  // Plane choice of single requests from credits and a depth estimate that the test sets up
-  task automatic plane_choice(int rounds);
-    int depth[NUM_PLANES][NUM_LEAVES];
-    generate_on = 1'b0;
-    credits_held = 1'b1;
-    acks_after_start = 1'b1;
-    for (int k = 0; k < NUM_PLANES; k++)
-      for (int l = 0; l < NUM_LEAVES; l++) depth[k][l] = 0;
-    for (int round = 0; round < rounds; round++) begin
-      int leaf = (LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES;
+  // Unacked remote grants that need an ack, per plane, to one leaf
+  function automatic int depth_of(int plane, int leaf);
+    int n = 0;
+    for (int v = 0; v < NUM_IVCS; v++)
+      foreach (fabric[plane][v][k]) n += int'(fabric[plane][v][k].dst / PPL == leaf);
+    return (n > 2 ** DEPTH_BITS - 1) ? 2 ** DEPTH_BITS - 1 : n;
+  endfunction
 
-      // Set the credit and raise the depth of some planes with starts that are never acked
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[k][v] = FAB_CRD_W'(chance(30) ? 0 : urand(1, 10));
-        for (int n = urand(0, 2); n > 0; n--) begin
-          up_queue[k].push_back('{dst: leaf * PPL + urand(0, PPL - 1), start: 1'b1, ack_req: 1'b1, tlp: null});
-          if (depth[k][leaf] < 2 ** DEPTH_BITS - 1) depth[k][leaf]++;
-        end
-      end
-      while (up_total() > 0) step();
-      repeat (5) step();
-
-      // Ask for one plane at a time and compare with the least score
-      for (int probe = 0; probe < 3; probe++) begin
-        int port = urand(0, PPL - 1);
-        int r = urand(0, 2);
-        cls_e cls = (r == 0) ? CLS_P : (r == 1) ? CLS_NP : CLS_CPL;
-        bit vc = 1'(urand(0, 1));
-        int ivc = int'(vc) * NUM_CLASSES + int'(cls);
-        int best = -1;
-        int best_score = 0;
-        longint start;
-        Tlp t;
-        for (int n = 0; n < NUM_PLANES; n++) begin
-          int k = (port + n) % NUM_PLANES;
-          int score = (up_crd_avail[k][ivc] == 0 ? 2 ** DEPTH_BITS : 0) + depth[k][leaf];
-          if (best < 0 || score < best_score) begin
-            best = k;
-            best_score = score;
-          end
-        end
-        t = make_tlp(port, leaf * PPL + urand(0, PPL - 1), vc, cls, cls == CLS_P, 1'b0, 1'b1, 40 + probe, 1);
-        t.expect_plane = best;
-        queue[port].push_back(t);
-        start = now;
-        while (queued_total() > 0 && now < start + 50) step();
-        check(t.granted, $sformatf("plane_choice: %s not granted with nothing in flight", kind(t)));
-
-        // Let the start cell and its ack pass, which leaves the depth as it was
-        start = now;
-        while ((fabric_total() > 0 || up_total() > 0) && now < start + 500) step();
-        repeat (30) step();
-        // A start on a full estimate is not counted, but its ack is
-        if (t.granted && t.ack_req && depth[t.plane][leaf] == 2 ** DEPTH_BITS - 1) depth[t.plane][leaf]--;
+  // Plane of least score: no credit counts above any depth, and ties take the lowest plane
+  function automatic int least_plane(int leaf, int ivc);
+    int best = -1;
+    int best_score = 0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      int score = (up_crd_avail[k][ivc] == 0 ? 2 ** DEPTH_BITS : 0) + depth_of(k, leaf);
+      if (best < 0 || score < best_score) begin
+        best = k;
+        best_score = score;
       end
     end
+    return best;
+  endfunction
+
+  // Ask for one TLP that may take any plane, alone, and check its plane
+  task automatic choose_one(int leaf, int dst, cls_e cls, int flow);
+    int port = urand(0, PPL - 1);
+    bit vc = 1'(urand(0, 1));
+    longint start;
+    Tlp t;
+    for (int k = 0; k < NUM_PLANES; k++)
+      for (int v = 0; v < NUM_IVCS; v++) up_crd_avail[k][v] = FAB_CRD_W'(chance(30) ? 0 : urand(1, 10));
+    repeat (5) step();
+    // RO lets the read and the completion pass the held writes of their stream
+    t = make_tlp(port, dst, vc, cls, 1'b1, 1'b0, 1'b1, flow, 1);
+    t.expect_plane = least_plane(leaf, int'(vc) * NUM_CLASSES + int'(cls));
+    queue[port].push_back(t);
+    start = now;
+    while (queued_total() > 0 && now < start + 50) step();
+    check(t.granted, $sformatf("plane_choice: %s not granted", kind(t)));
+    repeat (5) step();
+  endtask
+
+  // Plane choice from credits and a depth estimate that the test builds with
+  // held acks, some of which it then lets go
+  task automatic plane_choice(int rounds);
+    generate_on = 1'b0;
+    credits_held = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int leaf = (LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES;
+      int fill = urand(0, (PPL > 2) ? 16 : 6);
+      longint start;
+
+      // Build the depths with RO writes whose acks are held
+      for (int p = 0; p < NUM_PLANES; p++) plane_frozen[p] = 1'b1;
+      for (int n = 0; n < fill; n++) choose_one(leaf, leaf * PPL + n % PPL, CLS_P, 0);
+
+      // Let some acks of some planes go, then hold them again
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        plane_frozen[p] = chance(50);
+        plane_ack_pct[p] = urand(5, 40);
+      end
+      repeat (urand(10, 40)) step();
+      for (int p = 0; p < NUM_PLANES; p++) plane_frozen[p] = 1'b1;
+      repeat (20) step();
+
+      // Ask for a write, a read and a completion
+      choose_one(leaf, leaf * PPL + urand(0, PPL - 1), CLS_P, 0);
+      choose_one(leaf, leaf * PPL + urand(0, PPL - 1), CLS_NP, 0);
+      choose_one(leaf, leaf * PPL + urand(0, PPL - 1), CLS_CPL, 40 + round % 8);
+
+      // Drain before the next round
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        plane_frozen[p] = 1'b0;
+        plane_ack_pct[p] = 100;
+      end
+      start = now;
+      while (fabric_total() > 0 && now < start + 1000) step();
+      repeat (10) step();
+    end
     credits_held = 1'b0;
-    acks_after_start = 1'b0;
     $display("[%0d] plane_choice: %0d rounds, %0d planes checked", now, rounds, n_choice_checked);
-    check(n_choice_checked >= rounds, "plane_choice: too few planes checked");
+    check(n_choice_checked >= 3 * rounds, "plane_choice: too few planes checked");
   endtask
 
   // Properties of the pinning proof, as run in simulation
@@ -1088,6 +1147,7 @@ module tb_plsel;
              n_off_ro, n_off_ido, n_local, n_same_cycle_flow);
     $display("local acks %0d, local reads that waited %0d, P asked behind a P in flight %0d", n_local_acks,
              n_local_waited, n_follow);
+    $display("rebinds of plain P %0d", n_rebinds);
     $finish;
   end
 
