@@ -18,8 +18,8 @@ module bpsw_ordq
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Route requests of this port, for the TC of each enqueued TLP
-    input logic             i_route_valid,
-    input logic [TC_W-1:0]  i_route_tc,
+    input logic            i_route_valid,
+    input logic [TC_W-1:0] i_route_tc,
 
     // Enqueue from rx
     input logic  i_enq_valid,
@@ -67,6 +67,19 @@ module bpsw_ordq
 
   logic start_valid;
   rdp_pkt_t start;
+  logic [DESC_IDX_W-1:0] start_desc;
+  logic [DESC_IDX_W-1:0] desc_idx;
+  buf_ptr_t desc_head;
+  logic [CELL_CNT_W-1:0] desc_cells;
+  logic [DESC_IDX_W-1:0] show_desc;
+  logic show_cfg_t0;
+  logic [DESC_IDX_W-1:0] rsp_desc;
+  logic rsp_vc;
+  logic rsp_inj;
+  logic free_valid;
+  logic [DESC_IDX_W-1:0] free_desc;
+  logic bcast_free_valid;
+  logic [DESC_IDX_W-1:0] bcast_free_desc;
   logic [NUM_IVCS-1:0][RDP_ROOM_W-1:0] ivc_room;
   logic walk_valid;
   buf_ptr_t walk_head;
@@ -96,28 +109,41 @@ module bpsw_ordq
       .PORT_ID       (PORT_ID),
       .PORTS_PER_LEAF(PORTS_PER_LEAF)
   ) u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_enq_valid   (i_enq_valid),
-      .i_enq_vc      (i_enq_vc),
-      .i_enq_desc    (i_enq_desc),
-      .i_enq_tc      (route_tc_r[ROUTE_LAT-1]),
-      .o_ps_req_valid(o_ps_req_valid),
-      .o_ps_req      (o_ps_req),
-      .i_ps_rsp_valid(i_ps_rsp_valid),
-      .i_ps_rsp      (i_ps_rsp),
-      .i_cong        (i_cong),
-      .o_start_valid (start_valid),
-      .o_start       (start),
-      .i_ivc_room    (ivc_room),
-      .o_walk_valid  (walk_valid),
-      .o_walk_head   (walk_head),
-      .o_walk_cells  (walk_cells),
-      .o_walk_cfg    (walk_cfg),
-      .o_walk_rel    (walk_rel),
-      .i_walk_idle   (walk_idle),
-      .i_bcast_idle  (bcast_idle)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_enq_valid       (i_enq_valid),
+      .i_enq_vc          (i_enq_vc),
+      .i_enq_desc        (i_enq_desc),
+      .i_enq_tc          (route_tc_r[ROUTE_LAT-1]),
+      .o_ps_req_valid    (o_ps_req_valid),
+      .o_ps_req          (o_ps_req),
+      .i_ps_rsp_valid    (i_ps_rsp_valid),
+      .i_ps_rsp          (i_ps_rsp),
+      .i_cong            (i_cong),
+      .o_start_valid     (start_valid),
+      .o_start           (start),
+      .o_start_desc      (start_desc),
+      .i_ivc_room        (ivc_room),
+      .i_desc_idx        (desc_idx),
+      .o_desc_head       (desc_head),
+      .o_desc_cells      (desc_cells),
+      .i_show_desc       (show_desc),
+      .o_show_cfg_t0     (show_cfg_t0),
+      .i_rsp_desc        (rsp_desc),
+      .o_rsp_vc          (rsp_vc),
+      .o_rsp_inj         (rsp_inj),
+      .i_free_valid      (free_valid),
+      .i_free_desc       (free_desc),
+      .i_bcast_free_valid(bcast_free_valid),
+      .i_bcast_free_desc (bcast_free_desc),
+      .o_walk_valid      (walk_valid),
+      .o_walk_head       (walk_head),
+      .o_walk_cells      (walk_cells),
+      .o_walk_cfg        (walk_cfg),
+      .o_walk_rel        (walk_rel),
+      .i_walk_idle       (walk_idle),
+      .i_bcast_idle      (bcast_idle)
   );
 
   bpsw_ordq_rdp #(
@@ -125,40 +151,53 @@ module bpsw_ordq
       .PORTS_PER_LEAF(PORTS_PER_LEAF),
       .NUM_PLANES    (NUM_PLANES)
   ) u_rdp (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_start_valid   (start_valid),
-      .i_start         (start),
-      .o_ivc_room      (ivc_room),
-      .i_walk_valid    (walk_valid),
-      .i_walk_head     (walk_head),
-      .i_walk_cells    (walk_cells),
-      .i_walk_cfg      (walk_cfg),
-      .i_walk_rel      (walk_rel),
-      .o_walk_idle     (walk_idle),
-      .o_bcast_idle    (bcast_idle),
-      .o_rd_valid      (o_rd_valid),
-      .o_rd_ptr        (o_rd_ptr),
-      .o_rd_skip       (o_rd_skip),
-      .i_rd_ready      (i_rd_ready),
-      .i_rd_link       (i_rd_link),
-      .i_rd_rsp_valid  (i_rd_rsp_valid),
-      .i_rd_data       (i_rd_data),
-      .i_rd_nullify    (i_rd_nullify),
-      .o_done_valid    (o_done_valid),
-      .o_done_ptr      (o_done_ptr),
-      .o_cell_valid    (o_cell_valid),
-      .o_cell          (o_cell),
-      .i_cell_rsp_valid(i_cell_rsp_valid),
-      .i_cell_rsp_grant(i_cell_rsp_grant),
-      .i_lane_open     (i_lane_open),
-      .i_lane_crd      (i_lane_crd),
-      .i_start_stat    (i_start_stat),
-      .o_loc_valid     (o_loc_valid),
-      .o_loc_data      (o_loc_data),
-      .i_loc_ready     (i_loc_ready),
-      .o_rel_valid     (o_rel_valid),
-      .o_rel           (o_rel)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start_valid     (start_valid),
+      .i_start           (start),
+      .i_start_desc      (start_desc),
+      .o_ivc_room        (ivc_room),
+      .o_desc_idx        (desc_idx),
+      .i_desc_head       (desc_head),
+      .i_desc_cells      (desc_cells),
+      .o_show_desc       (show_desc),
+      .i_show_cfg_t0     (show_cfg_t0),
+      .o_rsp_desc        (rsp_desc),
+      .i_rsp_vc          (rsp_vc),
+      .i_rsp_inj         (rsp_inj),
+      .o_free_valid      (free_valid),
+      .o_free_desc       (free_desc),
+      .o_bcast_free_valid(bcast_free_valid),
+      .o_bcast_free_desc (bcast_free_desc),
+      .i_walk_valid      (walk_valid),
+      .i_walk_head       (walk_head),
+      .i_walk_cells      (walk_cells),
+      .i_walk_cfg        (walk_cfg),
+      .i_walk_rel        (walk_rel),
+      .o_walk_idle       (walk_idle),
+      .o_bcast_idle      (bcast_idle),
+      .o_rd_valid        (o_rd_valid),
+      .o_rd_ptr          (o_rd_ptr),
+      .o_rd_skip         (o_rd_skip),
+      .i_rd_ready        (i_rd_ready),
+      .i_rd_link         (i_rd_link),
+      .i_rd_rsp_valid    (i_rd_rsp_valid),
+      .i_rd_data         (i_rd_data),
+      .i_rd_nullify      (i_rd_nullify),
+      .o_done_valid      (o_done_valid),
+      .o_done_ptr        (o_done_ptr),
+      .o_cell_valid      (o_cell_valid),
+      .o_cell            (o_cell),
+      .i_cell_rsp_valid  (i_cell_rsp_valid),
+      .i_cell_rsp_grant  (i_cell_rsp_grant),
+      .i_lane_open       (i_lane_open),
+      .i_lane_crd        (i_lane_crd),
+      .i_start_stat      (i_start_stat),
+      .o_loc_valid       (o_loc_valid),
+      .o_loc_data        (o_loc_data),
+      .i_loc_ready       (i_loc_ready),
+      .o_rel_valid       (o_rel_valid),
+      .o_rel             (o_rel)
   );
 
 `ifndef SYNTHESIS

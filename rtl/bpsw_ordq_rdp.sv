@@ -12,9 +12,24 @@ module bpsw_ordq_rdp
     input logic i_rst_n,
 
     // Granted packets
-    input  logic                                    i_start_valid,
-    input  rdp_pkt_t                                i_start,
-    output logic     [NUM_IVCS-1:0][RDP_ROOM_W-1:0] o_ivc_room,
+    input  logic                                      i_start_valid,
+    input  rdp_pkt_t                                  i_start,
+    input  logic     [DESC_IDX_W-1:0]                 i_start_desc,
+    output logic     [  NUM_IVCS-1:0][RDP_ROOM_W-1:0] o_ivc_room,
+
+    // Descriptors, held until the read port frees them
+    output logic     [DESC_IDX_W-1:0] o_desc_idx,
+    input  buf_ptr_t                  i_desc_head,
+    input  logic     [CELL_CNT_W-1:0] i_desc_cells,
+    output logic     [DESC_IDX_W-1:0] o_show_desc,
+    input  logic                      i_show_cfg_t0,
+    output logic     [DESC_IDX_W-1:0] o_rsp_desc,
+    input  logic                      i_rsp_vc,
+    input  logic                      i_rsp_inj,
+    output logic                      o_free_valid,
+    output logic     [DESC_IDX_W-1:0] o_free_desc,
+    output logic                      o_bcast_free_valid,
+    output logic     [DESC_IDX_W-1:0] o_bcast_free_desc,
 
     // Discard walks and configuration requests
     input  logic                      i_walk_valid,
@@ -65,6 +80,7 @@ module bpsw_ordq_rdp
   localparam int LOCAL_INDEX = PORT_ID % PORTS_PER_LEAF;
   localparam int BCAST_W = PORT_W + 1;
   localparam int CALC_W = FAB_CRD_W + 1;
+  localparam int LOCAL_BITS = $clog2(PORTS_PER_LEAF);
 
   // Read pipeline entry, one per issue slot
   typedef struct packed {
@@ -74,6 +90,7 @@ module bpsw_ordq_rdp
     logic [QP_W-1:0] slot;
     buf_ptr_t ptr;
     logic [CELL_CNT_W-1:0] idx;
+    logic [CELL_CNT_W-1:0] cells;
     logic sop;
     logic eop;
     logic epoch;
@@ -84,11 +101,24 @@ module bpsw_ordq_rdp
     logic shown;
   } stage_t;
 
+  // Queued packet. What the descriptor holds is read from it, the internal VC
+  // is the context, and the leaf output follows from the port and plane.
+  typedef struct packed {
+    logic [DESC_IDX_W-1:0] desc;
+    logic [PORT_W-1:0] dst_port;
+    logic [PLANE_W-1:0] plane;
+    logic ack_req;
+    ack_tag_t tag;
+    logic bcast;
+  } slot_t;
+
   // Packets per internal VC, oldest first; the issue slot may run ahead of the oldest
-  rdp_pkt_t [  NUM_IVCS-1:0][        QD-1:0] q_pkt_r;
+  slot_t    [  NUM_IVCS-1:0][        QD-1:0] q_slot_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] q_rd_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] q_wr_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] iss_slot_r;
+  buf_ptr_t [  NUM_IVCS-1:0]                 iss_head_r;
+  logic     [  NUM_IVCS-1:0][CELL_CNT_W-1:0] iss_cells_r;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_ptr_r;
   logic     [  NUM_IVCS-1:0]                 iss_ptr_ok_r;
   logic     [  NUM_IVCS-1:0][CELL_CNT_W-1:0] iss_idx_r;
@@ -115,6 +145,8 @@ module bpsw_ordq_rdp
   buf_ptr_t                                  bcast_head_r;
   logic     [CELL_CNT_W-1:0]                 bcast_cells_r;
   rel_t                                      bcast_rel_r;
+  logic     [DESC_IDX_W-1:0]                 bcast_desc_r;
+  logic                                      bcast_done;
 
   // Pipeline. The last stage keeps only what the answer needs.
   stage_t                                    s1_r;
@@ -126,7 +158,8 @@ module bpsw_ordq_rdp
   logic     [     SRC_W-1:0]                 rr_r;
 
   // Per-context view of this cycle
-  rdp_pkt_t [  NUM_IVCS-1:0]                 iss_pkt;
+  slot_t    [  NUM_IVCS-1:0]                 iss_entry;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] iss_out;
   logic     [  NUM_IVCS-1:0]                 iss_has;
   logic     [  NUM_IVCS-1:0]                 link_now;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_ptr;
@@ -147,16 +180,48 @@ module bpsw_ordq_rdp
   logic                                      rsp_refuse;
   // Only some fields of the packet go on the cell or into the reports
   /* verilator lint_off UNUSEDSIGNAL */
-  rdp_pkt_t                                  rsp_pkt;
-  rdp_pkt_t                                  show_pkt;
+  slot_t                                     rsp_pkt;
+  slot_t                                     show_pkt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      show;
   logic                                      done_valid;
   buf_ptr_t                                  done_ptr;
   logic                                      rel_valid;
+  logic                                      free_valid;
   rel_t                                      rel;
   logic                                      bcast_end;
   logic                                      walk_idle;
+
+  // Find the leaf output of a port and plane
+  function automatic logic [LEAF_OUT_W-1:0] out_of(logic [PORT_W-1:0] port,
+                                                   logic [PLANE_W-1:0] plane);
+    if ((port >> LOCAL_BITS) == PORT_W'(PORT_ID >> LOCAL_BITS)) begin
+      return LEAF_OUT_W'(port[LOCAL_BITS-1:0]);
+    end
+    return LEAF_OUT_W'(PORTS_PER_LEAF) + LEAF_OUT_W'(plane);
+  endfunction
+
+  // Keep the fields of a granted packet that cannot be rebuilt
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t slot_of(rdp_pkt_t pkt, logic [DESC_IDX_W-1:0] desc);
+    slot_t slot;
+    slot.desc = desc;
+    slot.dst_port = pkt.dst_port;
+    slot.plane = pkt.plane;
+    slot.ack_req = pkt.ack_req;
+    slot.tag = pkt.tag;
+    slot.bcast = pkt.bcast;
+    return slot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Find the internal VC of a context
+  function automatic ivc_t ivc_of(logic [IVC_W-1:0] ctx);
+    ivc_t ivc;
+    ivc.vc  = ctx >= IVC_W'(NUM_CLASSES);
+    ivc.cls = cls_e'(ivc.vc ? ctx - IVC_W'(NUM_CLASSES) : ctx);
+    return ivc;
+  endfunction
 
   // Step a queue pointer, toggling its wrap bit at the last slot
   function automatic logic [QP_W-1:0] ptr_inc(logic [QP_W-1:0] p);
@@ -175,11 +240,12 @@ module bpsw_ordq_rdp
   // Look at each context
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      iss_pkt[c] = q_pkt_r[c][iss_slot_r[c][QI_W-1:0]];
+      iss_entry[c] = q_slot_r[c][iss_slot_r[c][QI_W-1:0]];
+      iss_out[c] = out_of(iss_entry[c].dst_port, iss_entry[c].plane);
       iss_has[c] = iss_slot_r[c] != q_wr_r[c];
       link_now[c] = s1_r.valid && !s1_r.walker && (s1_r.ctx == IVC_W'(c)) && s1_r.link
           && (s1_r.epoch == epoch_r[c]);
-      if (iss_idx_r[c] == '0) iss_ptr[c] = iss_pkt[c].head;
+      if (iss_idx_r[c] == '0) iss_ptr[c] = iss_head_r[c];
       else if (iss_ptr_ok_r[c]) iss_ptr[c] = iss_ptr_r[c];
       else iss_ptr[c] = '{unit: i_rd_link, cell_idx: 1'b0};
       inflight[c] = 2'(s1_r.valid && !s1_r.walker && (s1_r.ctx == IVC_W'(c))
@@ -201,15 +267,15 @@ module bpsw_ordq_rdp
       logic [QI_W-1:0] prev_index;
       logic [FAB_CRD_W-1:0] crd;
       logic [CALC_W-1:0] have;
-      tgt = $clog2(NUM_TGT)'(iss_pkt[c].out);
+      tgt = $clog2(NUM_TGT)'(iss_out[c]);
       stat = i_start_stat[tgt][c];
       start = iss_idx_r[c] == '0;
       prev_index = (iss_slot_r[c][QI_W-1:0] == '0) ? QI_W'(QD - 1) : iss_slot_r[c][QI_W-1:0] - QI_W'(1);
-      prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c]
-          && (q_pkt_r[c][prev_index].out == iss_pkt[c].out);
+      prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c] &&
+          (out_of(q_slot_r[c][prev_index].dst_port, q_slot_r[c][prev_index].plane) == iss_out[c]);
       turn = !stat.named || (int'(stat.next) == LOCAL_INDEX);
       crd = (start ? prev_same : i_lane_open[c]) ? i_lane_crd[c] : stat.crd;
-      have = CALC_W'(crd) + CALC_W'(gnt_d2_r[c] && (int'(iss_pkt[c].out) >= PORTS_PER_LEAF));
+      have = CALC_W'(crd) + CALC_W'(gnt_d2_r[c] && (int'(iss_out[c]) >= PORTS_PER_LEAF));
       ready[c] = iss_has[c] && (iss_idx_r[c] == '0 || iss_ptr_ok_r[c] || link_now[c])
           && (have > CALC_W'(inflight[c]))
           && (!start || (turn && (prev_same || stat.free)));
@@ -264,13 +330,47 @@ module bpsw_ordq_rdp
       s0.slot = iss_slot_r[c];
       s0.ptr = iss_ptr[c];
       s0.idx = iss_idx_r[c];
+      s0.cells = iss_cells_r[c];
       s0.sop = iss_idx_r[c] == '0;
-      s0.eop = iss_idx_r[c] == iss_pkt[c].cells - CELL_CNT_W'(1);
+      s0.eop = iss_idx_r[c] == iss_cells_r[c] - CELL_CNT_W'(1);
       s0.epoch = epoch_r[c];
       s0.link = iss_ptr[c].cell_idx && !s0.eop;
       s0.read = 1'b1;
     end
     o_rd_valid = pick_valid && pick_read;
+  end
+
+  // Read the descriptor of the packet after the picked one, for when its end cell issues
+  always_comb begin
+    logic [IVC_W-1:0] c;
+    logic [ QI_W-1:0] next;
+    c = (pick == SRC_W'(WALKER)) ? '0 : IVC_W'(pick);
+    next = QI_W'(ptr_inc(iss_slot_r[c]));
+    o_desc_idx = q_slot_r[c][next].desc;
+  end
+
+  // Keep the head and length of each context's issue packet. A rewind takes
+  // them from the refused cell, which is the head when it is the start cell.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic arrive;
+      arrive = i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c));
+      if (rsp_refuse && (s3_r.ctx == IVC_W'(c))) begin
+        iss_head_r[c]  <= s3_r.ptr;
+        iss_cells_r[c] <= s3_r.cells;
+      end else if (issue && (pick == SRC_W'(c)) && s0.eop) begin
+        if (ptr_inc(iss_slot_r[c]) != q_wr_r[c]) begin
+          iss_head_r[c]  <= i_desc_head;
+          iss_cells_r[c] <= i_desc_cells;
+        end else if (arrive) begin
+          iss_head_r[c]  <= i_start.head;
+          iss_cells_r[c] <= i_start.cells;
+        end
+      end else if (arrive && (iss_slot_r[c] == q_wr_r[c])) begin
+        iss_head_r[c]  <= i_start.head;
+        iss_cells_r[c] <= i_start.cells;
+      end
+    end
   end
 
   // Accept the pick
@@ -283,14 +383,16 @@ module bpsw_ordq_rdp
     rsp_ctx = s3_r.valid && !s3_r.walker && s3_r.shown;
     rsp_grant = rsp_ctx && i_cell_rsp_grant;
     rsp_refuse = rsp_ctx && !i_cell_rsp_grant;
-    rsp_pkt = q_pkt_r[s3_r.ctx][s3_r.slot[QI_W-1:0]];
-    show_pkt = q_pkt_r[s2_r.ctx][s2_r.slot[QI_W-1:0]];
+    rsp_pkt = q_slot_r[s3_r.ctx][s3_r.slot[QI_W-1:0]];
+    show_pkt = q_slot_r[s2_r.ctx][s2_r.slot[QI_W-1:0]];
+    o_show_desc = show_pkt.desc;
+    o_rsp_desc = rsp_pkt.desc;
     show = s2_r.valid && !s2_r.walker && (s2_r.epoch == epoch_r[s2_r.ctx])
         && !(rsp_refuse && (s3_r.ctx == s2_r.ctx));
     o_cell_valid = show;
     o_cell.sop = s2_r.sop;
     o_cell.eop = s2_r.eop;
-    o_cell.ivc = show_pkt.ivc;
+    o_cell.ivc = ivc_of(s2_r.ctx);
     o_cell.dw_cnt = DW_CNT_W'(CELL_DWS);
     if (s2_r.eop) o_cell.dw_cnt = s2_r.sop ? end_dw_count(i_rd_data[31:0]) : dw_r[s2_r.ctx];
     // The unit's mark can belong to the TLP before a single-cell one, which never nullifies
@@ -298,7 +400,7 @@ module bpsw_ordq_rdp
     o_cell.sb.dst_port = show_pkt.dst_port;
     o_cell.sb.src_port = PORT_W'(PORT_ID);
     o_cell.sb.plane = show_pkt.plane;
-    o_cell.sb.cfg_t0 = show_pkt.cfg_t0;
+    o_cell.sb.cfg_t0 = i_show_cfg_t0;
     o_cell.sb.ack_req = show_pkt.ack_req;
     o_cell.sb.tag = show_pkt.tag;
     o_cell.data = i_rd_data;
@@ -309,7 +411,11 @@ module bpsw_ordq_rdp
     done_valid = 1'b0;
     done_ptr = s3_r.ptr;
     rel_valid = 1'b0;
-    rel = rsp_pkt.rel;
+    rel.vc = i_rsp_vc;
+    rel.cls = ivc_of(s3_r.ctx).cls;
+    rel.cells = s3_r.cells;
+    rel.inj = i_rsp_inj;
+    free_valid = 1'b0;
     bcast_end = 1'b0;
     if (s3_r.valid && s3_r.walker) begin
       done_valid = 1'b1;
@@ -318,6 +424,7 @@ module bpsw_ordq_rdp
     end else if (rsp_grant) begin
       done_valid = !rsp_pkt.bcast;
       rel_valid  = s3_r.eop && !rsp_pkt.bcast;
+      free_valid = s3_r.eop && !rsp_pkt.bcast;
       bcast_end  = s3_r.eop && rsp_pkt.bcast;
     end
   end
@@ -340,7 +447,7 @@ module bpsw_ordq_rdp
 
         // Take granted packets
         if (i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c))) begin
-          q_pkt_r[c][q_wr_r[c][QI_W-1:0]] <= i_start;
+          q_slot_r[c][q_wr_r[c][QI_W-1:0]] <= slot_of(i_start, i_start_desc);
           q_wr_r[c] <= ptr_inc(q_wr_r[c]);
         end
 
@@ -431,11 +538,13 @@ module bpsw_ordq_rdp
       end
 
       // Free a broadcast once its last copy is handed over and every copy's end is granted
-      if (bcast_last_r && (bcast_cnt_r == '0)) bcast_free_r <= 1'b1;
+      if (bcast_done) bcast_free_r <= 1'b1;
     end
   end
 
   // Count broadcast copies
+  assign bcast_done = bcast_last_r && (bcast_cnt_r == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bcast_cnt_r  <= '0;
@@ -445,9 +554,10 @@ module bpsw_ordq_rdp
       if (i_start_valid && i_start.bcast && i_start.bcast_last) begin
         bcast_last_r  <= 1'b1;
         bcast_head_r  <= i_start.head;
+        bcast_desc_r  <= i_start_desc;
         bcast_cells_r <= i_start.cells;
         bcast_rel_r   <= i_start.rel;
-      end else if (bcast_last_r && (bcast_cnt_r == '0)) begin
+      end else if (bcast_done) begin
         bcast_last_r <= 1'b0;
       end
     end
@@ -474,16 +584,22 @@ module bpsw_ordq_rdp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_done_valid <= 1'b0;
-      o_rel_valid  <= 1'b0;
+      o_rel_valid <= 1'b0;
+      o_free_valid <= 1'b0;
+      o_bcast_free_valid <= 1'b0;
     end else begin
       o_done_valid <= done_valid;
-      o_rel_valid  <= rel_valid;
+      o_rel_valid <= rel_valid;
+      o_free_valid <= free_valid;
+      o_bcast_free_valid <= bcast_done;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_done_ptr <= done_ptr;
     o_rel <= rel;
+    o_free_desc <= rsp_pkt.desc;
+    o_bcast_free_desc <= bcast_desc_r;
   end
 
   // The walker is idle once its last cell has left the pipeline
@@ -505,6 +621,22 @@ module bpsw_ordq_rdp
   end
 
 `ifndef SYNTHESIS
+  // Leaf outputs of the queued packets, under the names that the top-level probe reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  rdp_pkt_t [NUM_IVCS-1:0][QD-1:0] q_pkt_r;
+  rdp_pkt_t [NUM_IVCS-1:0] iss_pkt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    q_pkt_r = '0;
+    iss_pkt = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      for (int k = 0; k < QD; k++) begin
+        q_pkt_r[c][k].out = out_of(q_slot_r[c][k].dst_port, q_slot_r[c][k].plane);
+      end
+      iss_pkt[c].out = iss_out[c];
+    end
+  end
+
   initial begin
     assert (FAB_RSP_LAT == 1);
     assert (BUF_RD_LAT == 2 && BUF_LINK_LAT == 1);

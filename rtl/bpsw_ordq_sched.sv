@@ -15,10 +15,10 @@ module bpsw_ordq_sched
     input port_cfg_t [MAX_PORTS-1:0] i_cfg,
 
     // Enqueue from rx, with the TLP's TC
-    input logic              i_enq_valid,
-    input logic              i_enq_vc,
-    input desc_t             i_enq_desc,
-    input logic [TC_W-1:0]   i_enq_tc,
+    input logic             i_enq_valid,
+    input logic             i_enq_vc,
+    input desc_t            i_enq_desc,
+    input logic  [TC_W-1:0] i_enq_tc,
 
     // Plane selection
     output logic    o_ps_req_valid,
@@ -31,7 +31,20 @@ module bpsw_ordq_sched
     // Read port
     output logic                                      o_start_valid,
     output rdp_pkt_t                                  o_start,
+    output logic     [DESC_IDX_W-1:0]                 o_start_desc,
     input  logic     [  NUM_IVCS-1:0][RDP_ROOM_W-1:0] i_ivc_room,
+    input  logic     [DESC_IDX_W-1:0]                 i_desc_idx,
+    output buf_ptr_t                                  o_desc_head,
+    output logic     [CELL_CNT_W-1:0]                 o_desc_cells,
+    input  logic     [DESC_IDX_W-1:0]                 i_show_desc,
+    output logic                                      o_show_cfg_t0,
+    input  logic     [DESC_IDX_W-1:0]                 i_rsp_desc,
+    output logic                                      o_rsp_vc,
+    output logic                                      o_rsp_inj,
+    input  logic                                      i_free_valid,
+    input  logic     [DESC_IDX_W-1:0]                 i_free_desc,
+    input  logic                                      i_bcast_free_valid,
+    input  logic     [DESC_IDX_W-1:0]                 i_bcast_free_desc,
     output logic                                      o_walk_valid,
     output buf_ptr_t                                  o_walk_head,
     output logic     [CELL_CNT_W-1:0]                 o_walk_cells,
@@ -132,6 +145,7 @@ module bpsw_ordq_sched
   logic grant;
   logic deny;
   logic last_copy;
+  logic hand_over;
   ord_entry_t due_entry;
   oq_slot_t take_slot;
   ord_entry_t take_entry;
@@ -142,8 +156,8 @@ module bpsw_ordq_sched
   logic [DESC_IDX_W-1:0] bc_idx_r;
   logic [NUM_PORTS-1:0] bc_mask_r;
   logic [NUM_PORTS-1:0] bc_mask_now;
-  logic [QUEUES-1:0][NUM_PORTS-1:0] bc_vc;
-  logic [QUEUES-1:0][NUM_PORTS-1:0] bc_ready;
+  logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_vc;
+  logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_ready;
   logic pick_vc;
 
   // Walker hand-over
@@ -257,7 +271,8 @@ module bpsw_ordq_sched
     assign pown_zero[d] = p_own_r[d] == '0;
   end
 
-  // Keep the descriptor flags
+  // Keep the descriptor flags. A granted entry leaves its queue, but its
+  // descriptor is held until the read port has read the packet.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
@@ -265,9 +280,11 @@ module bpsw_ordq_sched
       seq_r <= '0;
     end else begin
       if (remove) begin
-        used_r[remove_idx] <= 1'b0;
         behind_p_r[remove_idx] <= 1'b0;
+        if (!hand_over) used_r[remove_idx] <= 1'b0;
       end
+      if (i_free_valid) used_r[i_free_desc] <= 1'b0;
+      if (i_bcast_free_valid) used_r[i_bcast_free_desc] <= 1'b0;
       if (enq_valid_r && alloc_ok) begin
         used_r[alloc_idx] <= 1'b1;
         behind_p_r[alloc_idx] <= enq_desc_r.cls != CLS_P;
@@ -378,12 +395,14 @@ module bpsw_ordq_sched
     logic [QUEUES-1:0] oldest;
     for (int q = 0; q < QUEUES; q++) begin
       ivc_t ivc;
-      ivc.vc = q_cand[q].key.dst_vc;
+      ivc.vc  = q_cand[q].key.dst_vc;
       ivc.cls = cls_of(QUEUE_W'(q));
-      ok[q] = q_cand_valid[q] && !(req_valid_r && req_r.desc == q_cand[q].idx);
-      if (q_cand[q].key.disp == DISP_BCAST) begin
+      ok[q]   = q_cand_valid[q] && !(req_valid_r && req_r.desc == q_cand[q].idx);
+      if (cls_of(QUEUE_W'(q)) == CLS_P && q_cand[q].key.disp == DISP_BCAST) begin
         if ((bc_active_r && q_cand[q].idx != bc_idx_r) || (!bc_active_r && !i_bcast_idle)
-            || bc_ready[q] == '0)
+            || bc_ready[vc_of(
+                QUEUE_W'(q)
+            )] == '0)
           ok[q] = 1'b0;
       end else if (!ivc_ok[ivc_index(ivc)]) begin
         ok[q] = 1'b0;
@@ -412,18 +431,19 @@ module bpsw_ordq_sched
     pick_retry = fresh == '0;
   end
 
-  // Find the ports a broadcast copy may go to now, each on the VC its port maps the TC to
+  // Find the ports a broadcast copy may go to now, each on the VC its port maps
+  // the TC to. Only the P queues hold broadcasts.
   always_comb begin
     bc_mask_now = bc_active_r ? bc_mask_r : OTHER_PORTS;
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
       logic [TC_W-1:0] tc;
-      tc = TC_W'(q_cand[q].key.dst_port);
+      tc = TC_W'(q_cand[queue_of(1'(v), CLS_P)].key.dst_port);
       for (int p = 0; p < NUM_PORTS; p++) begin
         ivc_t ivc;
-        bc_vc[q][p] = i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[tc] && tc != '0;
-        ivc.vc = bc_vc[q][p];
+        bc_vc[v][p] = i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[tc] && tc != '0;
+        ivc.vc = bc_vc[v][p];
         ivc.cls = CLS_P;
-        bc_ready[q][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)] && ivc_ok[ivc_index(ivc)];
+        bc_ready[v][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)] && ivc_ok[ivc_index(ivc)];
       end
     end
   end
@@ -434,9 +454,9 @@ module bpsw_ordq_sched
     pick_vc  = pick.key.dst_vc;
     if (pick.key.disp == DISP_BCAST) begin
       for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-        if (bc_ready[pick_queue][p]) pick_dst = PORT_W'(p);
+        if (bc_ready[vc_of(pick_queue)][p]) pick_dst = PORT_W'(p);
       end
-      pick_vc = bc_vc[pick_queue][port_bits(pick_dst)];
+      pick_vc = bc_vc[vc_of(pick_queue)][port_bits(pick_dst)];
     end
   end
 
@@ -513,6 +533,7 @@ module bpsw_ordq_sched
     logic [PORT_W-1:0] dst;
     dst = due.dst_port;
     o_start_valid = grant;
+    o_start_desc = due.idx;
     o_start.head = due_entry.head;
     o_start.cells = due_entry.cells;
     o_start.ivc.vc = due.vc;
@@ -531,6 +552,13 @@ module bpsw_ordq_sched
     o_start.rel.cells = due_entry.cells;
     o_start.rel.inj = due_entry.inj;
   end
+
+  // Read descriptors for the read port
+  assign o_desc_head = entry_r[i_desc_idx].head;
+  assign o_desc_cells = entry_r[i_desc_idx].cells;
+  assign o_show_cfg_t0 = entry_r[i_show_desc].cfg_t0;
+  assign o_rsp_vc = dvc_r[i_rsp_desc];
+  assign o_rsp_inj = entry_r[i_rsp_desc].inj;
 
   // Hand a discard or a configuration request to the walker when no answer is due
   always_comb begin
@@ -562,11 +590,13 @@ module bpsw_ordq_sched
   end
 
   // Remove at most one entry a cycle
+  assign hand_over = grant && last_copy;
+
   always_comb begin
     remove = 1'b0;
     remove_queue = due.queue_id;
     remove_idx = due.idx;
-    if (grant && last_copy) begin
+    if (hand_over) begin
       remove = 1'b1;
     end else if (take) begin
       remove = 1'b1;
@@ -576,6 +606,17 @@ module bpsw_ordq_sched
   end
 
 `ifndef SYNTHESIS
+  // Track the descriptors whose entries are still queued
+  logic [PORT_DESCS-1:0] queued_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      if (remove) queued_r[remove_idx] <= 1'b0;
+      if (enq_valid_r && alloc_ok) queued_r[alloc_idx] <= 1'b1;
+    end
+  end
+
   logic [AHEAD_W+2:0] total_entries;
   always_comb begin
     total_entries = '0;
@@ -587,14 +628,25 @@ module bpsw_ordq_sched
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       total_entries <= (AHEAD_W + 3)'(PORT_DESCS) && total_entries == (AHEAD_W + 3)'($countones(
-      used_r
+      queued_r
   )));
+  a_queued_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queued_r & ~used_r) == '0);
+  a_free_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free_valid |-> used_r[i_free_desc] && !queued_r[i_free_desc]);
+  a_bcast_free_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bcast_free_valid |-> used_r[i_bcast_free_desc] && !queued_r[i_bcast_free_desc]);
+  a_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free_valid && i_bcast_free_valid |-> i_free_desc != i_bcast_free_desc);
   a_answer_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ps_rsp_valid == due.valid);
   a_answer_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due.valid |-> i_ps_rsp.desc == due.idx);
-  a_answer_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) due.valid |-> used_r[due.idx]);
+  a_answer_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due.valid |-> queued_r[due.idx]);
   a_room_for_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start_valid |-> i_ivc_room[ivc_index(
       o_start.ivc

@@ -82,6 +82,17 @@ module tb_ordq;
   logic [NUM_PORTS-1:0][NUM_IVCS-1:0] cong;
   logic start_valid;
   rdp_pkt_t start;
+  logic [DESC_IDX_W-1:0] start_desc;
+  logic [DESC_IDX_W-1:0] desc_idx;
+  buf_ptr_t desc_head;
+  logic [CELL_CNT_W-1:0] desc_cells;
+  logic show_cfg_t0;
+  logic rsp_vc;
+  logic rsp_inj;
+  logic free_valid;
+  logic [DESC_IDX_W-1:0] free_desc;
+  logic bcast_free_valid;
+  logic [DESC_IDX_W-1:0] bcast_free_desc;
   logic [NUM_IVCS-1:0][RDP_ROOM_W-1:0] ivc_room;
   logic walk_valid;
   buf_ptr_t walk_head;
@@ -112,7 +123,20 @@ module tb_ordq;
       .i_cong(cong),
       .o_start_valid(start_valid),
       .o_start(start),
+      .o_start_desc(start_desc),
       .i_ivc_room(ivc_room),
+      .i_desc_idx(desc_idx),
+      .o_desc_head(desc_head),
+      .o_desc_cells(desc_cells),
+      .i_show_desc(start_desc),
+      .o_show_cfg_t0(show_cfg_t0),
+      .i_rsp_desc(start_desc),
+      .o_rsp_vc(rsp_vc),
+      .o_rsp_inj(rsp_inj),
+      .i_free_valid(free_valid),
+      .i_free_desc(free_desc),
+      .i_bcast_free_valid(bcast_free_valid),
+      .i_bcast_free_desc(bcast_free_desc),
       .o_walk_valid(walk_valid),
       .o_walk_head(walk_head),
       .o_walk_cells(walk_cells),
@@ -122,6 +146,9 @@ module tb_ordq;
       .i_bcast_idle(bcast_idle)
   );
 
+
+  // Read the descriptor of each granted packet as the read port would
+  assign desc_idx = start_desc;
 
   always #5 clk = ~clk;
 
@@ -158,6 +185,11 @@ module tb_ordq;
   decision_t decisions[$];
   Tlp cfg_pending[$];
   Tlp forced[$];
+  // Granted TLPs whose descriptors the read-port model has yet to free, one a cycle per port
+  Tlp free_q[$];
+  Tlp bcast_free_q[$];
+  // Requested TLPs by descriptor, until the descriptor is freed
+  Tlp desc_owner[int];
   int free_heads[$];
   longint next_arrival_at = 0;
 
@@ -484,7 +516,13 @@ module tb_ordq;
     check(match != null, $sformatf("request for port %0d %s vc%0d desc %0d ro %0b ido %0b pass_p %0b flow %0d matches no queued TLP",
                                    ps_req.dst_port, ps_req.cls.name(), ps_req.dst_vc, ps_req.desc,
                                    ps_req.ro, ps_req.ido, ps_req.pass_p, ps_req.flow_idx));
-    if (match != null) match.desc = int'(ps_req.desc);
+    if (match != null) begin
+      check(!desc_owner.exists(int'(ps_req.desc)) || desc_owner[int'(ps_req.desc)] == match,
+            $sformatf("%s: asked with descriptor %0d, which still holds %s", kind(match), ps_req.desc,
+                      desc_owner.exists(int'(ps_req.desc)) ? kind(desc_owner[int'(ps_req.desc)]) : "?"));
+      match.desc = int'(ps_req.desc);
+      desc_owner[match.desc] = match;
+    end
     check(now - cong_since[ps_req.dst_port][ivc] < CONG_LAG || !cong[ps_req.dst_port][ivc],
           $sformatf("request for %s to port %0d internal VC %0d while it has been congested for %0d cycles",
                     match != null ? kind(match) : "?", ps_req.dst_port, ivc, now - cong_since[ps_req.dst_port][ivc]),
@@ -525,6 +563,12 @@ module tb_ordq;
           t.desc == int'(g.req.desc),
           $sformatf("%s: start to port %0d ivc %0d does not match the grant to port %0d desc %0d", kind(t), dst, ivc,
                     g.req.dst_port, g.req.desc));
+    check(int'(start_desc) == t.desc, $sformatf("%s: start names descriptor %0d, requested as %0d", kind(t),
+                                                start_desc, t.desc));
+    check(int'(desc_head) == t.head && int'(desc_cells) == t.cells && show_cfg_t0 == t.cfg_t0 && rsp_vc == t.vc &&
+          rsp_inj == t.inj,
+          $sformatf("%s: descriptor %0d reads head %0d cells %0d cfg_t0 %0b vc %0b inj %0b", kind(t), desc_idx,
+                    desc_head, desc_cells, show_cfg_t0, rsp_vc, rsp_inj));
     check(int'(start.cells) == t.cells && start.cfg_t0 == t.cfg_t0 && start.plane == ps_rsp.plane &&
           start.ack_req == ps_rsp.ack_req && start.tag == ps_rsp.tag,
           $sformatf("%s: start cells %0d cfg_t0 %0b plane %0d ack_req %0b", kind(t), start.cells, start.cfg_t0,
@@ -563,8 +607,19 @@ module tb_ordq;
     rdp_wait[ivc].push_back(h);
   endtask
 
-  // Let go of a stored TLP, as the read port's release does
-  task automatic release_tlp(Tlp t);
+  // Give back a TLP's descriptor and cells
+  task automatic count_free(Tlp t);
+    if (t.desc >= 0 && desc_owner.exists(t.desc) && desc_owner[t.desc] == t) desc_owner.delete(t.desc);
+    if (t.inj) inj_descs--;
+    else begin
+      descs_used--;
+      cells_used -= t.cells;
+    end
+  endtask
+
+  // Let go of a stored TLP, as the read port's release does. A granted TLP's
+  // descriptor is counted free only when the read port frees it.
+  task automatic release_tlp(Tlp t, bit granted = 1'b0);
     foreach (live[k])
       if (live[k] == t) begin
         live.delete(k);
@@ -576,10 +631,26 @@ module tb_ordq;
     free_heads.push_back(t.head);
     n_released++;
     last_progress = now;
-    if (t.inj) inj_descs--;
-    else begin
-      descs_used--;
-      cells_used -= t.cells;
+    if (!granted) count_free(t);
+    else if (t.disp == DISP_BCAST) bcast_free_q.push_back(t);
+    else free_q.push_back(t);
+  endtask
+
+  // Free the descriptors of read packets, one of each kind a cycle
+  task automatic free_descs();
+    free_valid = 1'b0;
+    bcast_free_valid = 1'b0;
+    if (free_q.size() > 0) begin
+      Tlp t = free_q.pop_front();
+      free_valid = 1'b1;
+      free_desc = DESC_IDX_W'(t.desc);
+      count_free(t);
+    end
+    if (bcast_free_q.size() > 0) begin
+      Tlp t = bcast_free_q.pop_front();
+      bcast_free_valid = 1'b1;
+      bcast_free_desc = DESC_IDX_W'(t.desc);
+      count_free(t);
     end
   endtask
 
@@ -600,7 +671,7 @@ module tb_ordq;
           void'(rdp_open[v].pop_front());
           rdp_answer_at[v].push_back(now + ANSWER_LAG);
           t.done_copies++;
-          if (!h.pkt.bcast || (t.last_seen && t.done_copies == t.copies)) release_tlp(t);
+          if (!h.pkt.bcast || (t.last_seen && t.done_copies == t.copies)) release_tlp(t, 1'b1);
         end
       end
       if (rdp_open[v].size() == 0 && rdp_wait[v].size() > 0) rdp_open[v].push_back(rdp_wait[v].pop_front());
@@ -711,6 +782,7 @@ module tb_ordq;
       end
       if (live.size() == 0) last_progress = now;
       environment(congest_on);
+      free_descs();
       arrivals(avoid_dst);
       plsel_model();
       walker_progress();
@@ -749,6 +821,11 @@ module tb_ordq;
       ivc_room[v] = RDP_ROOM_W'(RDP_WAIT_DEPTH);
     end
     forced.delete();
+    free_q.delete();
+    bcast_free_q.delete();
+    desc_owner.delete();
+    free_valid = 1'b0;
+    bcast_free_valid = 1'b0;
     walk_busy = 1'b0;
     descs_used = 0;
     cells_used = 0;

@@ -37,6 +37,19 @@ module tb_rdp;
   logic [PPL-1:0] loc_ready;
   logic [PPL-1:0] rel_valid;
   rel_t [PPL-1:0] rel;
+  logic [PPL-1:0][DESC_IDX_W-1:0] start_desc;
+  logic [PPL-1:0][DESC_IDX_W-1:0] desc_idx;
+  buf_ptr_t [PPL-1:0] desc_head;
+  logic [PPL-1:0][CELL_CNT_W-1:0] desc_cells;
+  logic [PPL-1:0][DESC_IDX_W-1:0] show_desc;
+  logic [PPL-1:0] show_cfg_t0;
+  logic [PPL-1:0][DESC_IDX_W-1:0] rsp_desc;
+  logic [PPL-1:0] rsp_vc;
+  logic [PPL-1:0] rsp_inj;
+  logic [PPL-1:0] free_valid;
+  logic [PPL-1:0][DESC_IDX_W-1:0] free_desc;
+  logic [PPL-1:0] bcast_free_valid;
+  logic [PPL-1:0][DESC_IDX_W-1:0] bcast_free_desc;
 
   // Read ports, buffer side
   logic [PPL-1:0] rd_valid;
@@ -82,7 +95,20 @@ module tb_rdp;
         .i_rst_n         (rst_n),
         .i_start_valid   (start_valid[i]),
         .i_start         (start[i]),
+        .i_start_desc    (start_desc[i]),
         .o_ivc_room      (ivc_room[i]),
+        .o_desc_idx      (desc_idx[i]),
+        .i_desc_head     (desc_head[i]),
+        .i_desc_cells    (desc_cells[i]),
+        .o_show_desc     (show_desc[i]),
+        .i_show_cfg_t0   (show_cfg_t0[i]),
+        .o_rsp_desc      (rsp_desc[i]),
+        .i_rsp_vc        (rsp_vc[i]),
+        .i_rsp_inj       (rsp_inj[i]),
+        .o_free_valid    (free_valid[i]),
+        .o_free_desc     (free_desc[i]),
+        .o_bcast_free_valid(bcast_free_valid[i]),
+        .o_bcast_free_desc (bcast_free_desc[i]),
         .i_walk_valid    (walk_valid[i]),
         .i_walk_head     (walk_head[i]),
         .i_walk_cells    (walk_cells[i]),
@@ -217,12 +243,70 @@ module tb_rdp;
     bit nullify;
     int dw;
     rel_t rel;
+    int desc;
     int kind;  // 0 forward, 1 discard, 2 configuration, 3 broadcast
     cell_sb_t sb;
     int written;
   } pkt_t;
 
   pkt_t pkts[int unsigned];
+
+  // Descriptor store of each ordering side, read by the read port. A freed
+  // descriptor reads as garbage, so a read after the free shows in the data.
+  int unsigned desc_owner[PPL][PORT_DESCS];
+  buf_ptr_t desc_head_m[PPL][PORT_DESCS];
+  logic [CELL_CNT_W-1:0] desc_cells_m[PPL][PORT_DESCS];
+  logic desc_cfg_t0_m[PPL][PORT_DESCS];
+  logic desc_vc_m[PPL][PORT_DESCS];
+  logic desc_inj_m[PPL][PORT_DESCS];
+  int descs_freed = 0;
+
+  always_comb begin
+    for (int i = 0; i < PPL; i++) begin
+      desc_head[i]  = desc_head_m[i][int'(desc_idx[i])];
+      desc_cells[i] = desc_cells_m[i][int'(desc_idx[i])];
+      show_cfg_t0[i] = desc_cfg_t0_m[i][int'(show_desc[i])];
+      rsp_vc[i] = desc_vc_m[i][int'(rsp_desc[i])];
+      rsp_inj[i] = desc_inj_m[i][int'(rsp_desc[i])];
+    end
+  end
+
+  // Take a free descriptor for a packet, or -1 when none is free
+  function automatic int alloc_desc(int port, int unsigned id);
+    int free[$];
+    int d;
+    for (int k = 0; k < PORT_DESCS; k++) if (desc_owner[port][k] == 0) free.push_back(k);
+    if (free.size() == 0) return -1;
+    d = free[$urandom_range(free.size() - 1)];
+    desc_owner[port][d] = id;
+    desc_head_m[port][d] = pkts[id].head;
+    desc_cells_m[port][d] = CELL_CNT_W'(pkts[id].cells);
+    desc_cfg_t0_m[port][d] = pkts[id].sb.cfg_t0;
+    desc_vc_m[port][d] = pkts[id].rel.vc;
+    desc_inj_m[port][d] = pkts[id].rel.inj;
+    return d;
+  endfunction
+
+  function automatic void release_desc(int port, int d);
+    desc_owner[port][d] = 0;
+    desc_head_m[port][d] = buf_ptr_t'($urandom);
+    desc_cells_m[port][d] = CELL_CNT_W'($urandom);
+    desc_cfg_t0_m[port][d] = 1'($urandom);
+    desc_vc_m[port][d] = 1'($urandom);
+    desc_inj_m[port][d] = 1'($urandom);
+  endfunction
+
+  function automatic void clear_descs();
+    for (int i = 0; i < PPL; i++)
+      for (int d = 0; d < PORT_DESCS; d++) release_desc(i, d);
+  endfunction
+
+  function automatic int descs_held();
+    int n = 0;
+    for (int i = 0; i < PPL; i++)
+      for (int d = 0; d < PORT_DESCS; d++) if (desc_owner[i][d] != 0) n++;
+    return n;
+  endfunction
   int unsigned next_id = 1;
   int unsigned write_q[PPL][$];
   int unsigned hand_q[PPL][$];
@@ -312,6 +396,7 @@ module tb_rdp;
     p.bcast = (kind == 3);
     p.copies = 0;
     p.copies_done = 0;
+    p.desc = -1;
     p.kind = kind;
     // Single-cell TLPs are checked in full before they are queued, so they never nullify
     p.nullify = (cells > 1) && ($urandom_range(15) == 0);
@@ -519,6 +604,7 @@ module tb_rdp;
     for (int i = 0; i < PPL; i++) begin
       start_valid[i] = 1'b0;
       start[i] = '0;
+      start_desc[i] = '0;
       walk_valid[i] = 1'b0;
       walk_head[i] = '0;
       walk_cells[i] = '0;
@@ -533,8 +619,10 @@ module tb_rdp;
         v = int'(ivc_index(pkts[id].ivc));
         earlier = 1'b0;
         for (int m = 0; m < n; m++) if (int'(ivc_index(pkts[hand_q[i][m]].ivc)) == v) earlier = 1'b1;
-        if (!earlier && ivc_room[i][v] != '0) begin
+        if (!earlier && ivc_room[i][v] != '0 && pkts[id].desc < 0) pkts[id].desc = alloc_desc(i, id);
+        if (!earlier && ivc_room[i][v] != '0 && pkts[id].desc >= 0) begin
           start_valid[i] = 1'b1;
+          start_desc[i] = DESC_IDX_W'(pkts[id].desc);
           if (pkts[id].bcast) begin
             int copy;
             copy = pkts[id].copies;
@@ -715,6 +803,24 @@ module tb_rdp;
         check(loc_ack[i].src_port == PORT_W'(LEAF_ID * PPL + i), "local ack from the wrong input");
         ack_seen[int'(loc_ack[i])]++;
       end
+      if (free_valid[i]) begin
+        int unsigned id;
+        id = desc_owner[i][int'(free_desc[i])];
+        check(id != 0 && !pkts[id].bcast,
+              $sformatf("port %0d: descriptor %0d freed, which holds %s", i, free_desc[i],
+                        id == 0 ? "nothing" : "a broadcast"));
+        release_desc(i, int'(free_desc[i]));
+        descs_freed++;
+      end
+      if (bcast_free_valid[i]) begin
+        int unsigned id;
+        id = desc_owner[i][int'(bcast_free_desc[i])];
+        check(id != 0 && pkts[id].bcast && pkts[id].copies == PPL,
+              $sformatf("port %0d: broadcast descriptor %0d freed before its last copy was handed over",
+                        i, bcast_free_desc[i]));
+        release_desc(i, int'(bcast_free_desc[i]));
+        descs_freed++;
+      end
       if (rel_valid[i]) begin
         int key;
         key = rel_key(rel[i]);
@@ -868,6 +974,7 @@ module tb_rdp;
       for (int v = 0; v < NUM_IVCS; v++) order_q[i][v] = {};
     end
     rel_expect.delete();
+    clear_descs();
     ack_seen.delete();
     ack_want.delete();
     cfg_expect = {};
@@ -899,6 +1006,7 @@ module tb_rdp;
     end
     foreach (rel_expect[k]) if (rel_expect[k] != 0) return 0;
     if (cfg_expect.size() != 0) return 0;
+    if (descs_held() != 0) return 0;
     return 1;
   endfunction
 
@@ -965,6 +1073,7 @@ module tb_rdp;
     if (mode == "stall") gen_cycles = 13000;
     $display("tb_rdp: leaf %0d, %0d ports, %0d planes, seed %0d, mode %s, %0d cycles", LEAF_ID, PPL, NPL,
              seed, mode, gen_cycles);
+    clear_descs();
 
     for (int i = 0; i < PPL; i++) begin
       free_units[i] = {};
@@ -1063,6 +1172,7 @@ module tb_rdp;
             $sformatf("port %0d: %0d units free of %0d", i, free_units[i].size(), GROUP_UNITS));
     end
     foreach (rel_expect[k]) check(rel_expect[k] == 0, $sformatf("release %0h missing", k));
+    check(descs_held() == 0, $sformatf("%0d descriptors never freed", descs_held()));
     foreach (ack_want[k]) begin
       check(ack_seen.exists(k) && ack_seen[k] == ack_want[k], $sformatf("local ack %0h missing", k));
     end
@@ -1076,6 +1186,7 @@ module tb_rdp;
       for (int i = 0; i < PPL; i++) total += grants[i];
       $display("reads %0d, cells granted %0d, refused %0d, unwritten refusals %0d, bank refusals %0d",
                reads, total, refusals.sum(), unwritten_refusals, bank_refusals);
+      $display("descriptors freed by the read ports %0d", descs_freed);
     end
     // A slow writer must make readers wait for unwritten cells, replays included
     if (write_pct < 60) begin
