@@ -380,6 +380,12 @@ tagged with the port's arrival sequence number. Ordering is kept per stream,
 where a stream is (ingress port, egress port, egress VC). This is at least as
 strong as ordering per traffic class.
 
+A granted entry leaves its queue, but its descriptor stays allocated until
+the read port has read the packet. A discard or configuration request frees
+its descriptor when it is handed to the walker. Both happen before rx gets
+the credits back, so the descriptors cover every TLP that rx has accepted
+and not yet released.
+
 Sequence numbers are free running and wrap while an entry can wait without
 limit. They are therefore used only to choose among eligible entries and
 never to decide a pass. Ordering between queues is kept by counts instead. A
@@ -420,7 +426,11 @@ packets, because a single-cell packet holds its place for seven cycles,
 from the cycle after the scheduler picks it until the leaf answers its
 cell. One stream of single-cell writes is then granted once a cycle
 against the read-port model of the ordq testbench (``make test``,
-``ordq_small_tlp_stream_p8``). It reads a
+``ordq_small_tlp_stream_p8``). A queued packet keeps its descriptor index
+and what the grant adds (egress port, plane, ack request and tag). The head
+and length of a packet are read from its descriptor when the end cell of
+the packet before it is read, and the configuration and release fields
+when each cell is shown to the leaf and answered. The read port reads a
 cell without reserving credit. Each cycle it picks, in rotation, an open
 packet whose next cell will find credit on its leaf lane when it arrives.
 The leaf publishes, per lane and internal VC, its credit count together with
@@ -445,7 +455,9 @@ next owner, and no other input may start on it until the named input has,
 so no input is starved. The read port reports to the buffer every cell that
 will never be read again: a granted cell, a cell passed by a discard walk,
 and every cell of a broadcast once every copy's end cell has been granted.
-It then releases the TLP to the ordering queue.
+It then releases the TLP to the ordering queue. The descriptor is freed
+when the end cell is granted, and a broadcast's when every copy's end cell
+has been granted.
 
 A local egress port is reached through the leaf switch only. The leaf
 acknowledges a local start cell that asks for it when it grants the cell,
@@ -767,7 +779,7 @@ that unit has not yet finished on the current RTL.
      - 52,128 (synth)
    * - Ordq descriptors, scheduler arrays and read-port contexts
      - 121,856
-     - 278,784
+     - 240,384 (synth)
    * - Plsel stream and flow tables, 4 units
      - 40,960
      - 34,112 (synth)
