@@ -22,12 +22,22 @@ module bpsw_fab_crd
 
   // Count shared cells as they change rather than summing every VC
   always_comb begin
-    shared_nxt = shared_r;
     for (int v = 0; v < NUM_IVCS; v++) begin
       shared_up[v]   = i_send[v] && !i_ret[v] && (taken_r[v] != '0);
       shared_down[v] = i_ret[v] && !i_send[v] && (taken_r[v] > FAB_CRD_W'(1));
-      shared_nxt     = shared_nxt + FAB_CRD_W'(shared_up[v]) - FAB_CRD_W'(shared_down[v]);
     end
+  end
+
+  // Step the pool by one at most. A link carries one cell and one return a cycle, so the
+  // late send selects a precomputed count instead of entering an adder chain.
+  always_comb begin
+    case ({
+      shared_up != '0, shared_down != '0
+    })
+      2'b10:   shared_nxt = shared_r + FAB_CRD_W'(1);
+      2'b01:   shared_nxt = shared_r - FAB_CRD_W'(1);
+      default: shared_nxt = shared_r;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -67,6 +77,8 @@ module bpsw_fab_crd
 
   a_one_cell_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_send));
+  a_one_return_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_ret));
   a_shared_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_r <= FAB_CRD_W'(SHARED_CELLS));
   a_shared_count :

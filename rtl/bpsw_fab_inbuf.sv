@@ -58,10 +58,15 @@ module bpsw_fab_inbuf
   logic   [     NUM_IVCS-1:0][SLOT_W-1:0] tail_slot_r;
   logic   [     NUM_IVCS-1:0][QCNT_W-1:0] count_r;
   head_t  [     NUM_IVCS-1:0]             head_r;
+  head_t  [     NUM_IVCS-1:0]             second_r;
+  logic                                   pend_valid_r;
+  logic   [        IVC_W-1:0]             pend_ivc_r;
+  logic   [     NUM_IVCS-1:0]             pend;
+  logic   [     NUM_IVCS-1:0][SLOT_W-1:0] second_slot;
+  head_t  [     NUM_IVCS-1:0]             third;
   logic   [        IVC_W-1:0]             wr_ivc;
   logic                                   wr_slot_found;
   logic   [       SLOT_W-1:0]             wr_slot;
-  logic   [       SLOT_W-1:0]             pop_slot;
   head_t                                  wr_head;
 
   assign wr_ivc  = ivc_index(i_wr_cell.ivc);
@@ -79,18 +84,31 @@ module bpsw_fab_inbuf
     end
   end
 
-  // Expose the head of every VC
+  // Look ahead two cells behind every head
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
-      o_head_valid[v] = (count_r[v] != '0);
-      o_head_slot[v]  = head_slot_r[v];
-      o_head_sop[v]   = head_r[v].sop;
-      o_head_eop[v]   = head_r[v].eop;
-      o_head_dst[v]   = head_r[v].dst;
+      logic [SLOT_W-1:0] third_slot;
+      pend[v] = pend_valid_r && (pend_ivc_r == IVC_W'(v));
+      second_slot[v] = link_r[head_slot_r[v]];
+      third_slot = link_r[second_slot[v]];
+      third[v] = '{
+          sop: ctrl_r[third_slot].sop,
+          eop: ctrl_r[third_slot].eop,
+          dst: route_r[third_slot].dst_port
+      };
     end
   end
 
-  assign pop_slot = head_slot_r[i_pop_ivc];
+  // Expose the head of every VC, skipping a cell granted in the last cycle
+  always_comb begin
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      o_head_valid[v] = pend[v] ? (count_r[v] > QCNT_W'(1)) : (count_r[v] != '0);
+      o_head_slot[v]  = pend[v] ? second_slot[v] : head_slot_r[v];
+      o_head_sop[v]   = pend[v] ? second_r[v].sop : head_r[v].sop;
+      o_head_eop[v]   = pend[v] ? second_r[v].eop : head_r[v].eop;
+      o_head_dst[v]   = pend[v] ? second_r[v].dst : head_r[v].dst;
+    end
+  end
 
   // Read a granted cell
   always_comb begin
@@ -115,7 +133,7 @@ module bpsw_fab_inbuf
       free_nxt[wr_slot] = 1'b0;
     end
     if (i_pop_valid) begin
-      free_nxt[pop_slot] = 1'b1;
+      free_nxt[o_head_slot[i_pop_ivc]] = 1'b1;
     end
   end
 
@@ -139,7 +157,8 @@ module bpsw_fab_inbuf
     end
   end
 
-  // Track the VC queues as lists threaded through the slots
+  // Track the VC queues as lists threaded through the slots. A grant frees its slot at
+  // once but leaves the queue at the next edge, to keep the grant off the head registers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
@@ -148,28 +167,36 @@ module bpsw_fab_inbuf
       tail_slot_r <= '0;
       count_r <= '0;
       head_r <= '0;
+      second_r <= '0;
+      pend_valid_r <= 1'b0;
+      pend_ivc_r <= '0;
     end else begin
       free_r <= free_nxt;
+      pend_valid_r <= i_pop_valid;
+      pend_ivc_r <= i_pop_ivc;
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic push;
-        logic pop;
-        push = i_wr_valid && (wr_ivc == IVC_W'(v));
-        pop  = i_pop_valid && (i_pop_ivc == IVC_W'(v));
-        count_r[v] <= count_r[v] + QCNT_W'(push) - QCNT_W'(pop);
+        logic [QCNT_W-1:0] shown;
+        push  = i_wr_valid && (wr_ivc == IVC_W'(v));
+        shown = count_r[v] - QCNT_W'(pend[v]);
+        count_r[v] <= shown + QCNT_W'(push);
         if (push) begin
           tail_slot_r[v] <= wr_slot;
           if (count_r[v] != '0) link_r[tail_slot_r[v]] <= wr_slot;
         end
 
-        // Move the head to the next cell, or to the one written now
-        if (push && ((count_r[v] == '0) || (pop && (count_r[v] == QCNT_W'(1))))) begin
+        // Drop the granted head, then place the written cell first or second
+        if (pend[v]) begin
+          head_slot_r[v] <= second_slot[v];
+          head_r[v] <= second_r[v];
+          second_r[v] <= third[v];
+        end
+        if (push && (shown == '0)) begin
           head_slot_r[v] <= wr_slot;
           head_r[v] <= wr_head;
-        end else if (pop && (count_r[v] != QCNT_W'(1))) begin
-          head_slot_r[v] <= link_r[head_slot_r[v]];
-          head_r[v].sop  <= ctrl_r[link_r[head_slot_r[v]]].sop;
-          head_r[v].eop  <= ctrl_r[link_r[head_slot_r[v]]].eop;
-          head_r[v].dst  <= route_r[link_r[head_slot_r[v]]].dst_port;
+        end
+        if (push && (shown == QCNT_W'(1))) begin
+          second_r[v] <= wr_head;
         end
       end
     end
@@ -211,7 +238,8 @@ module bpsw_fab_inbuf
   a_shared_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_used <= SHARED_CELLS);
   a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_cells == FAB_BUF_CELLS - $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_cells - int'(pend_valid_r) == FAB_BUF_CELLS - $countones(
       free_r
   ));
   for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc_check
@@ -222,6 +250,11 @@ module bpsw_fab_inbuf
         count_r[v] != '0 |-> head_r[v].sop == ctrl_r[head_slot_r[v]].sop
         && head_r[v].eop == ctrl_r[head_slot_r[v]].eop
         && head_r[v].dst == route_r[head_slot_r[v]].dst_port);
+    a_second_matches_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_r[v] > QCNT_W'(1) |-> second_r[v].sop == ctrl_r[second_slot[v]].sop
+        && second_r[v].eop == ctrl_r[second_slot[v]].eop
+        && second_r[v].dst == route_r[second_slot[v]].dst_port);
   end
 `endif
 

@@ -57,80 +57,99 @@ module bpsw_leaf
   localparam int SLOT_W = $clog2(FAB_BUF_CELLS);
   localparam int TX_CRD_W = $clog2(STG_CELLS + 1);
   localparam int CRD_MAX = 2 ** FAB_CRD_W - 1;
-
-  // Head cells of every input and VC
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                head_valid;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                head_sop;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                head_eop;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][   PORT_W-1:0] head_dst;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][  PLANE_W-1:0] head_plane;
+  localparam int VC_CODES_W = $bits(ivc_t);
+  localparam int VC_CODES = 2 ** VC_CODES_W;
 
   // Downlink buffers
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0]                dn_head_valid;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0]                dn_head_sop;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0]                dn_head_eop;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0][   PORT_W-1:0] dn_head_dst;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0][   SLOT_W-1:0] dn_head_slot;
-  cell_t [NUM_PLANES-1:0]                              dn_rd_cell;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_valid;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_sop;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_eop;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   PORT_W-1:0] dn_head_dst;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   SLOT_W-1:0] dn_head_slot;
+  cell_t [NUM_PLANES-1:0]                                dn_rd_cell;
 
   // Open packets per input and VC
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                open_r;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                open_nxt;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][    OUT_W-1:0] lane_r;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][    OUT_W-1:0] lane_nxt;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                open_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                open_nxt;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] lane_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] lane_nxt;
 
   // Output lanes held by a packet, and the next owner named per target
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                held_r;
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                held_nxt;
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0]                named_r;
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0]                named_nxt;
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0][     IN_W-1:0] next_r;
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0][     IN_W-1:0] next_nxt;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                held_r;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                held_nxt;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                named_r;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                named_nxt;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] next_r;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] next_nxt;
 
   // Credit state
-  logic  [ NUM_LANES-1:0][NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_r;
-  logic  [ NUM_LANES-1:0][NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_nxt;
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                out_can;
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                out_ret;
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] out_pub;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0]                up_can;
-  logic  [NUM_PLANES-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] up_avail;
-  logic                                                toggle_r;
+  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_r;
+  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_nxt;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_can;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_ret;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] out_pub;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_can;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] up_avail;
+  logic                                                  toggle_r;
 
   // Start lanes per target
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0]                tgt_free;
-  logic  [   NUM_TGT-1:0][NUM_IVCS-1:0][    OUT_W-1:0] tgt_lane;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                tgt_free;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] tgt_lane;
 
-  // Requests
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                req;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][    OUT_W-1:0] req_out;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                start_ask;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][    OUT_W-1:0] start_tgt;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                refused_r;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0][    OUT_W-1:0] refused_tgt_r;
+  // Read-port requests, one internal VC each
+  logic  [       PPL-1:0][     IVC_W-1:0]                rp_ivc;
+  logic  [       PPL-1:0]                                rp_req;
+  logic  [       PPL-1:0][     OUT_W-1:0]                rp_out;
+
+  // Downlink requests per VC
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_req;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] dn_req_out;
+
+  // Readiness from registered state, per read port and VC code
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                start_ok;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                cont_ok;
+  logic  [       PPL-1:0][  VC_CODES-1:0]                code_open;
+  logic  [       PPL-1:0][  VC_CODES-1:0]                code_cont;
+  logic  [       PPL-1:0][  VC_CODES-1:0][    OUT_W-1:0] code_lane;
+  logic  [       PPL-1:0][       PPL-1:0][ VC_CODES-1:0] local_ready;
+  logic  [       PPL-1:0][MAX_PLANES-1:0][ VC_CODES-1:0] remote_ready;
+  logic  [       PPL-1:0][  VC_CODES-1:0][    OUT_W-1:0] local_lane;
+  logic  [MAX_PLANES-1:0][  VC_CODES-1:0][    OUT_W-1:0] remote_lane;
+
+  // Start refusals and next-owner candidates
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                pick_found;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] pick;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                start_ask;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] start_tgt;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                refused_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] refused_tgt_r;
 
   // Allocation
-  logic  [    NUM_IN-1:0]                              in_gnt;
-  logic  [    NUM_IN-1:0][   IVC_W-1:0]                in_ivc;
-  logic  [   NUM_OUT-1:0]                              out_gnt;
-  logic  [   NUM_OUT-1:0][    IN_W-1:0]                out_in;
-  logic  [   NUM_OUT-1:0][   IVC_W-1:0]                out_ivc;
-  logic  [    NUM_IN-1:0]                              gnt_sop;
-  logic  [    NUM_IN-1:0]                              gnt_eop;
-  logic  [    NUM_IN-1:0][   OUT_W-1:0]                gnt_out;
-  logic  [   NUM_OUT-1:0][NUM_IVCS-1:0]                take;
-  logic  [    NUM_IN-1:0][NUM_IVCS-1:0]                started;
+  logic  [    NUM_IN-1:0]                                in_valid;
+  logic  [    NUM_IN-1:0][     IVC_W-1:0]                in_ivc;
+  logic  [    NUM_IN-1:0][     OUT_W-1:0]                in_out;
+  logic  [    NUM_IN-1:0]                                in_gnt;
+  logic  [   NUM_OUT-1:0]                                out_gnt;
+  logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                out_sel;
+  logic  [   NUM_OUT-1:0][      IN_W-1:0]                out_in;
+  logic  [   NUM_OUT-1:0][     IVC_W-1:0]                out_ivc;
+  logic  [   NUM_OUT-1:0]                                out_sop;
+  logic  [   NUM_OUT-1:0]                                out_eop;
+  logic  [    NUM_IN-1:0]                                gnt_sop;
+  logic  [    NUM_IN-1:0]                                gnt_eop;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                take;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                started;
 
   // Data path
-  cell_t [       PPL-1:0]                              rp_cell_r;
-  logic  [NUM_PLANES-1:0][  SLOT_W-1:0]                dn_slot_r;
-  logic  [NUM_PLANES-1:0][   IVC_W-1:0]                dn_ivc_r;
-  cell_t [    NUM_IN-1:0]                              in_cell;
-  cell_t [   NUM_OUT-1:0]                              xbar_cell;
-  logic  [   NUM_OUT-1:0]                              xbar_valid_r;
-  logic  [   NUM_OUT-1:0][    IN_W-1:0]                xbar_sel_r;
-  logic  [   NUM_OUT-1:0]                              out_valid_r;
-  cell_t [   NUM_OUT-1:0]                              out_cell_r;
+  cell_t [       PPL-1:0]                                rp_cell_r;
+  logic  [NUM_PLANES-1:0][    SLOT_W-1:0]                dn_slot_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_ivc_r;
+  cell_t [    NUM_IN-1:0]                                in_cell;
+  cell_t [   NUM_OUT-1:0]                                xbar_cell;
+  logic  [   NUM_OUT-1:0]                                xbar_valid_r;
+  logic  [   NUM_OUT-1:0][      IN_W-1:0]                xbar_sel_r;
+  logic  [   NUM_OUT-1:0]                                out_valid_r;
+  cell_t [   NUM_OUT-1:0]                                out_cell_r;
 
   // Output lane of a target: lane 0 of a tx port, or an uplink
   function automatic logic [OUT_W-1:0] first_lane(int t);
@@ -155,26 +174,6 @@ module bpsw_leaf
         .o_rd_cell   (dn_rd_cell[d]),
         .o_crd       (o_dn_crd[d])
     );
-  end
-
-  // Gather the head of every input and VC
-  always_comb begin
-    for (int i = 0; i < PPL; i++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        head_valid[i][v] = i_rp_valid[i] && (ivc_index(i_rp_cell[i].ivc) == IVC_W'(v));
-        head_sop[i][v]   = i_rp_cell[i].sop;
-        head_eop[i][v]   = i_rp_cell[i].eop;
-        head_dst[i][v]   = i_rp_cell[i].sb.dst_port;
-        head_plane[i][v] = i_rp_cell[i].sb.plane;
-      end
-    end
-    for (int d = 0; d < NUM_PLANES; d++) begin
-      head_valid[PPL+d] = dn_head_valid[d];
-      head_sop[PPL+d]   = dn_head_sop[d];
-      head_eop[PPL+d]   = dn_head_eop[d];
-      head_dst[PPL+d]   = dn_head_dst[d];
-      head_plane[PPL+d] = '0;
-    end
   end
 
   // Uplink credit counters
@@ -229,60 +228,151 @@ module bpsw_leaf
     end
   end
 
-  // Route every head to one output
+  // Precompute what a start or a continuation finds, so the read-port cell only selects
+  // among results. The tables are indexed by the raw VC code, which avoids the index
+  // arithmetic on the cell's path.
   always_comb begin
+    for (int t = 0; t < NUM_TGT; t++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        start_ok[t][v] = !held_r[tgt_lane[t][v]][v] && out_can[tgt_lane[t][v]][v];
+      end
+    end
     for (int i = 0; i < NUM_IN; i++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        cont_ok[i][v] = out_can[lane_r[i][v]][v];
+      end
+    end
+
+    code_open = '0;
+    code_cont = '0;
+    code_lane = '0;
+    local_ready = '0;
+    remote_ready = '0;
+    local_lane = '0;
+    remote_lane = '0;
+    for (int c = 0; c < VC_CODES; c++) begin
+      ivc_t code;
+      int   v;
+      code = ivc_t'(c);
+      v = int'(ivc_index(code));
+      if (code.cls != 2'd3) begin
+        for (int i = 0; i < PPL; i++) begin
+          code_open[i][c] = open_r[i][v];
+          code_cont[i][c] = cont_ok[i][v];
+          code_lane[i][c] = lane_r[i][v];
+          for (int p = 0; p < PPL; p++) begin
+            local_ready[i][p][c] = start_ok[p][v] && (!named_r[p][v] || (next_r[p][v] == IN_W'(i)));
+          end
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            remote_ready[i][k][c] = start_ok[PPL+k][v]
+                && (!named_r[PPL+k][v] || (next_r[PPL+k][v] == IN_W'(i)));
+          end
+        end
+        for (int p = 0; p < PPL; p++) begin
+          local_lane[p][c] = tgt_lane[p][v];
+        end
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          remote_lane[k][c] = tgt_lane[PPL+k][v];
+        end
+      end
+    end
+  end
+
+  // Route read-port cells: a start takes its target's published lane, an open packet
+  // keeps its lane
+  always_comb begin
+    for (int i = 0; i < PPL; i++) begin
+      logic [VC_CODES_W-1:0] code;
+      logic [LOCAL_BITS-1:0] port;
+      logic [PLANE_W-1:0] plane;
+      logic is_local;
+      logic start_ready;
+      logic [OUT_W-1:0] start_lane;
+      int t;
+
+      code = i_rp_cell[i].ivc;
+      port = i_rp_cell[i].sb.dst_port[LOCAL_BITS-1:0];
+      plane = i_rp_cell[i].sb.plane;
+      is_local = (i_rp_cell[i].sb.dst_port >> LOCAL_BITS) == PORT_W'(LEAF_ID);
+      start_ready = is_local ? local_ready[i][port][code] : remote_ready[i][plane][code];
+      start_lane = is_local ? local_lane[port][code] : remote_lane[plane][code];
+
+      rp_ivc[i] = ivc_index(i_rp_cell[i].ivc);
+      if (code_open[i][code]) begin
+        rp_out[i] = code_lane[i][code];
+        rp_req[i] = i_rp_valid[i] && !i_rp_cell[i].sop && code_cont[i][code];
+      end else begin
+        rp_out[i] = start_lane;
+        rp_req[i] = i_rp_valid[i] && i_rp_cell[i].sop && start_ready;
+      end
+
+      // Record a refused start for naming, away from the grant path
+      t = is_local ? int'(port) : PPL + int'(plane);
+      if (t >= NUM_TGT) t = 0;
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        start_ask[i][v] = i_rp_valid[i] && i_rp_cell[i].sop && (is_local || (int'(plane) < NUM_PLANES))
+            && (rp_ivc[i] == IVC_W'(v));
+        start_tgt[i][v] = OUT_W'(t);
+      end
+    end
+
+    // Route downlink heads to their tx port, alternating lanes to spread starts
+    for (int d = 0; d < NUM_PLANES; d++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [LOCAL_BITS-1:0] port;
         logic [OUT_W-1:0] lane0;
         logic [OUT_W-1:0] lane1;
-        logic [OUT_W-1:0] uplink;
-        logic is_local;
         logic ok0;
         logic ok1;
         logic prefer1;
         logic turn;
-        int t;
-        port = head_dst[i][v][LOCAL_BITS-1:0];
-        is_local = (i >= PPL) || ((head_dst[i][v] >> LOCAL_BITS) == PORT_W'(LEAF_ID));
-        t = is_local ? int'(port) : PPL + int'(head_plane[i][v]);
-        if (t >= NUM_TGT) t = 0;
+
+        port = dn_head_dst[d][v][LOCAL_BITS-1:0];
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         lane1 = lane0 + OUT_W'(1);
-        uplink = OUT_W'(NUM_LANES) + OUT_W'(head_plane[i][v]);
-        turn = !named_r[t][v] || (next_r[t][v] == IN_W'(i));
+        turn = !named_r[port][v] || (next_r[port][v] == IN_W'(PPL + d));
         ok0 = !held_r[lane0][v] && out_can[lane0][v];
         ok1 = !held_r[lane1][v] && out_can[lane1][v];
-        prefer1 = ((i % 2) == 1) ^ toggle_r;
-        start_tgt[i][v] = OUT_W'(t);
-        start_ask[i][v] = 1'b0;
-        req[i][v] = 1'b0;
-        req_out[i][v] = lane0;
+        prefer1 = (((PPL + d) % 2) == 1) ^ toggle_r;
 
-        if (open_r[i][v]) begin
-          // Continue an open packet on its lane
-          req_out[i][v] = lane_r[i][v];
-          req[i][v] = head_valid[i][v] && !head_sop[i][v] && out_can[lane_r[i][v]][v];
-        end else if (is_local) begin
-          // Read ports take the published lane, downlinks alternate to spread starts
-          if (i < PPL) begin
-            req_out[i][v] = tgt_lane[t][v];
-            req[i][v] = head_valid[i][v] && head_sop[i][v] && turn
-                && !held_r[tgt_lane[t][v]][v] && out_can[tgt_lane[t][v]][v];
-          end else begin
-            req_out[i][v] = (ok1 && (prefer1 || !ok0)) ? lane1 : lane0;
-            req[i][v] = head_valid[i][v] && head_sop[i][v] && turn && (ok0 || ok1);
-          end
-          start_ask[i][v] = head_valid[i][v] && head_sop[i][v];
+        if (open_r[PPL+d][v]) begin
+          dn_req_out[d][v] = lane_r[PPL+d][v];
+          dn_req[d][v] = dn_head_valid[d][v] && !dn_head_sop[d][v] && cont_ok[PPL+d][v];
         end else begin
-          // Start on the uplink chosen upstream
-          req_out[i][v] = uplink;
-          req[i][v] = head_valid[i][v] && head_sop[i][v] && turn
-              && (int'(head_plane[i][v]) < NUM_PLANES) && !held_r[uplink][v] && out_can[uplink][v];
-          start_ask[i][v] = head_valid[i][v] && head_sop[i][v] && (int'(head_plane[i][v]) < NUM_PLANES);
+          dn_req_out[d][v] = (ok1 && (prefer1 || !ok0)) ? lane1 : lane0;
+          dn_req[d][v] = dn_head_valid[d][v] && dn_head_sop[d][v] && turn && (ok0 || ok1);
         end
+
+        start_ask[PPL+d][v] = dn_head_valid[d][v] && dn_head_sop[d][v];
+        start_tgt[PPL+d][v] = OUT_W'(port);
       end
     end
+  end
+
+  // Choose one VC per downlink
+  for (genvar d = 0; d < NUM_PLANES; d++) begin : g_dn_vc
+    bpsw_fab_rr #(
+        .NUM_REQ(NUM_IVCS)
+    ) u_vc_arb (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_req   (dn_req[d]),
+        .i_update(in_gnt[PPL+d]),
+        .o_valid (in_valid[PPL+d]),
+        .o_idx   (in_ivc[PPL+d])
+    );
+
+    assign in_out[PPL+d]  = dn_req_out[d][in_ivc[PPL+d]];
+    assign gnt_sop[PPL+d] = dn_head_sop[d][in_ivc[PPL+d]];
+    assign gnt_eop[PPL+d] = dn_head_eop[d][in_ivc[PPL+d]];
+  end
+
+  for (genvar i = 0; i < PPL; i++) begin : g_rp_in
+    assign in_valid[i] = rp_req[i];
+    assign in_ivc[i]   = rp_ivc[i];
+    assign in_out[i]   = rp_out[i];
+    assign gnt_sop[i]  = i_rp_cell[i].sop;
+    assign gnt_eop[i]  = i_rp_cell[i].eop;
   end
 
   // Allocate in the cycle a head is seen. A later stage here would stretch every credit
@@ -293,21 +383,27 @@ module bpsw_leaf
   ) u_alloc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (req),
-      .i_req_out(req_out),
+      .i_req    (in_valid),
+      .i_req_out(in_out),
       .o_in_gnt (in_gnt),
-      .o_in_ivc (in_ivc),
       .o_out_gnt(out_gnt),
-      .o_out_in (out_in),
-      .o_out_ivc(out_ivc)
+      .o_out_sel(out_sel),
+      .o_out_in (out_in)
   );
 
-  // Look up the granted cell per input
+  // Collect the winner's VC and cell kind per output
   always_comb begin
-    for (int i = 0; i < NUM_IN; i++) begin
-      gnt_sop[i] = head_sop[i][in_ivc[i]];
-      gnt_eop[i] = head_eop[i][in_ivc[i]];
-      gnt_out[i] = req_out[i][in_ivc[i]];
+    out_ivc = '0;
+    out_sop = '0;
+    out_eop = '0;
+    for (int o = 0; o < NUM_OUT; o++) begin
+      for (int i = 0; i < NUM_IN; i++) begin
+        if (out_sel[o][i]) begin
+          out_ivc[o] = out_ivc[o] | in_ivc[i];
+          out_sop[o] = out_sop[o] | gnt_sop[i];
+          out_eop[o] = out_eop[o] | gnt_eop[i];
+        end
+      end
     end
   end
 
@@ -319,7 +415,7 @@ module bpsw_leaf
       if (in_gnt[i]) begin
         if (gnt_sop[i] && !gnt_eop[i]) begin
           open_nxt[i][in_ivc[i]] = 1'b1;
-          lane_nxt[i][in_ivc[i]] = gnt_out[i];
+          lane_nxt[i][in_ivc[i]] = in_out[i];
         end
         if (gnt_eop[i]) begin
           open_nxt[i][in_ivc[i]] = 1'b0;
@@ -335,10 +431,10 @@ module bpsw_leaf
     for (int o = 0; o < NUM_OUT; o++) begin
       if (out_gnt[o]) begin
         take[o][out_ivc[o]] = 1'b1;
-        if (gnt_sop[out_in[o]] && !gnt_eop[out_in[o]]) begin
+        if (out_sop[o] && !out_eop[o]) begin
           held_nxt[o][out_ivc[o]] = 1'b1;
         end
-        if (gnt_eop[out_in[o]]) begin
+        if (out_eop[o]) begin
           held_nxt[o][out_ivc[o]] = 1'b0;
         end
       end
@@ -356,41 +452,57 @@ module bpsw_leaf
     end
   end
 
+  // Pick a candidate per target from the registered refusals only
   always_comb begin
-    named_nxt = named_r;
-    next_nxt  = next_r;
     for (int t = 0; t < NUM_TGT; t++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [NUM_IN-1:0] asked;
         logic found_after;
-        logic found_any;
         logic [IN_W-1:0] pick_after;
         logic [IN_W-1:0] pick_any;
-        logic [IN_W-1:0] pick;
-
-        if (named_r[t][v] && started[next_r[t][v]][v]) named_nxt[t][v] = 1'b0;
 
         // Pick the first refused input after the last one named, else the first one
         found_after = 1'b0;
-        found_any = 1'b0;
+        pick_found[t][v] = 1'b0;
         pick_after = '0;
         pick_any = '0;
         for (int i = NUM_IN - 1; i >= 0; i--) begin
           asked[i] = refused_r[i][v] && (refused_tgt_r[i][v] == OUT_W'(t));
           if (asked[i]) begin
-            found_any = 1'b1;
-            pick_any  = IN_W'(i);
+            pick_found[t][v] = 1'b1;
+            pick_any = IN_W'(i);
           end
           if (asked[i] && (IN_W'(i) > next_r[t][v])) begin
             found_after = 1'b1;
             pick_after  = IN_W'(i);
           end
         end
-        pick = found_after ? pick_after : pick_any;
+        pick[t][v] = found_after ? pick_after : pick_any;
+      end
+    end
+  end
 
-        if (!named_r[t][v] && found_any && !started[pick][v]) begin
+  // Clear a name when its input starts, and name the candidate unless it starts now.
+  // The starts enter last, through one-hot masks, because they follow the grant.
+  always_comb begin
+    named_nxt = named_r;
+    next_nxt  = next_r;
+    for (int t = 0; t < NUM_TGT; t++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        logic [NUM_IN-1:0] named_mask;
+        logic [NUM_IN-1:0] pick_mask;
+        logic [NUM_IN-1:0] started_vc;
+
+        for (int i = 0; i < NUM_IN; i++) begin
+          named_mask[i] = next_r[t][v] == IN_W'(i);
+          pick_mask[i]  = pick[t][v] == IN_W'(i);
+          started_vc[i] = started[i][v];
+        end
+
+        if (named_r[t][v] && ((started_vc & named_mask) != '0)) named_nxt[t][v] = 1'b0;
+        if (!named_r[t][v] && pick_found[t][v] && ((started_vc & pick_mask) == '0)) begin
           named_nxt[t][v] = 1'b1;
-          next_nxt[t][v]  = pick;
+          next_nxt[t][v]  = pick[t][v];
         end
       end
     end
@@ -400,7 +512,9 @@ module bpsw_leaf
   always_comb begin
     for (int o = 0; o < NUM_LANES; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        lane_crd_nxt[o][v] = lane_crd_r[o][v] - TX_CRD_W'(take[o][v]) + TX_CRD_W'(out_ret[o][v]);
+        logic [TX_CRD_W-1:0] kept;
+        kept = lane_crd_r[o][v] + TX_CRD_W'(out_ret[o][v]);
+        lane_crd_nxt[o][v] = take[o][v] ? kept - TX_CRD_W'(1) : kept;
       end
     end
   end
@@ -497,15 +611,16 @@ module bpsw_leaf
 
   assign o_up_crd_avail = up_avail;
 
-  // Capture granted cells
+  // Capture every offered cell. The enables leave the grant out to keep it off these
+  // wide registers, and the crossbar reads a captured cell only after its grant.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < PPL; i++) begin
-      if (in_gnt[i]) begin
+      if (i_rp_valid[i]) begin
         rp_cell_r[i] <= i_rp_cell[i];
       end
     end
     for (int d = 0; d < NUM_PLANES; d++) begin
-      if (in_gnt[PPL+d]) begin
+      if (in_valid[PPL+d]) begin
         dn_slot_r[d] <= dn_head_slot[d][in_ivc[PPL+d]];
         dn_ivc_r[d]  <= in_ivc[PPL+d];
       end

@@ -24,43 +24,47 @@ module bpsw_spine
   localparam int SLOT_W = $clog2(FAB_BUF_CELLS);
 
   // Input buffers
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             head_valid;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             head_sop;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             head_eop;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0][PORT_W-1:0] head_dst;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0][SLOT_W-1:0] head_slot;
-  cell_t [NUM_LEAVES-1:0]                           rd_cell;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             head_valid;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             head_sop;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             head_eop;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][PORT_W-1:0] head_dst;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][SLOT_W-1:0] head_slot;
+  cell_t [NUM_LEAVES-1:0]                             rd_cell;
 
   // Open packets per input and VC, held outputs per VC
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             open_r;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             open_nxt;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0][LEAF_W-1:0] lane_r;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0][LEAF_W-1:0] lane_nxt;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             held_r;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             held_nxt;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             open_r;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             open_nxt;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][LEAF_W-1:0] lane_r;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][LEAF_W-1:0] lane_nxt;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             held_r;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             held_nxt;
 
   // Allocation
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             out_can;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             req;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0][LEAF_W-1:0] req_out;
-  logic  [NUM_LEAVES-1:0]                           in_gnt;
-  logic  [NUM_LEAVES-1:0][   IVC_W-1:0]             in_ivc;
-  logic  [NUM_LEAVES-1:0]                           out_gnt;
-  logic  [NUM_LEAVES-1:0][  LEAF_W-1:0]             out_in;
-  logic  [NUM_LEAVES-1:0][   IVC_W-1:0]             out_ivc;
-  logic  [NUM_LEAVES-1:0]                           gnt_sop;
-  logic  [NUM_LEAVES-1:0]                           gnt_eop;
-  logic  [NUM_LEAVES-1:0][  LEAF_W-1:0]             gnt_out;
-  logic  [NUM_LEAVES-1:0][NUM_IVCS-1:0]             take;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             out_can;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             req;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][LEAF_W-1:0] req_out;
+  logic  [NUM_LEAVES-1:0]                             in_valid;
+  logic  [NUM_LEAVES-1:0]                             in_gnt;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             in_ivc;
+  logic  [NUM_LEAVES-1:0]                             out_gnt;
+  logic  [NUM_LEAVES-1:0][NUM_LEAVES-1:0]             out_sel;
+  logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             out_in;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             out_ivc;
+  logic  [NUM_LEAVES-1:0]                             out_sop;
+  logic  [NUM_LEAVES-1:0]                             out_eop;
+  logic  [NUM_LEAVES-1:0]                             gnt_sop;
+  logic  [NUM_LEAVES-1:0]                             gnt_eop;
+  logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             gnt_out;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             take;
 
   // Data path
-  logic  [NUM_LEAVES-1:0][  SLOT_W-1:0]             slot_r;
-  logic  [NUM_LEAVES-1:0][   IVC_W-1:0]             ivc_r;
-  cell_t [NUM_LEAVES-1:0]                           in_cell;
-  logic  [NUM_LEAVES-1:0]                           xbar_valid_r;
-  logic  [NUM_LEAVES-1:0][  LEAF_W-1:0]             xbar_sel_r;
-  logic  [NUM_LEAVES-1:0]                           out_valid_r;
-  cell_t [NUM_LEAVES-1:0]                           out_cell_r;
+  logic  [NUM_LEAVES-1:0][    SLOT_W-1:0]             slot_r;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             ivc_r;
+  cell_t [NUM_LEAVES-1:0]                             in_cell;
+  logic  [NUM_LEAVES-1:0]                             xbar_valid_r;
+  logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             xbar_sel_r;
+  logic  [NUM_LEAVES-1:0]                             out_valid_r;
+  cell_t [NUM_LEAVES-1:0]                             out_cell_r;
 
   for (genvar j = 0; j < NUM_LEAVES; j++) begin : g_in
     bpsw_fab_inbuf u_inbuf (
@@ -99,27 +103,51 @@ module bpsw_spine
     end
   end
 
+  // Choose one VC per input
+  for (genvar j = 0; j < NUM_LEAVES; j++) begin : g_vc
+    bpsw_fab_rr #(
+        .NUM_REQ(NUM_IVCS)
+    ) u_vc_arb (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_req   (req[j]),
+        .i_update(in_gnt[j]),
+        .o_valid (in_valid[j]),
+        .o_idx   (in_ivc[j])
+    );
+
+    assign gnt_sop[j] = head_sop[j][in_ivc[j]];
+    assign gnt_eop[j] = head_eop[j][in_ivc[j]];
+    assign gnt_out[j] = req_out[j][in_ivc[j]];
+  end
+
   bpsw_fab_alloc #(
       .NUM_IN (NUM_LEAVES),
       .NUM_OUT(NUM_LEAVES)
   ) u_alloc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (req),
-      .i_req_out(req_out),
+      .i_req    (in_valid),
+      .i_req_out(gnt_out),
       .o_in_gnt (in_gnt),
-      .o_in_ivc (in_ivc),
       .o_out_gnt(out_gnt),
-      .o_out_in (out_in),
-      .o_out_ivc(out_ivc)
+      .o_out_sel(out_sel),
+      .o_out_in (out_in)
   );
 
-  // Look up the granted cell per input
+  // Collect the winner's VC and cell kind per output
   always_comb begin
-    for (int j = 0; j < NUM_LEAVES; j++) begin
-      gnt_sop[j] = head_sop[j][in_ivc[j]];
-      gnt_eop[j] = head_eop[j][in_ivc[j]];
-      gnt_out[j] = req_out[j][in_ivc[j]];
+    out_ivc = '0;
+    out_sop = '0;
+    out_eop = '0;
+    for (int o = 0; o < NUM_LEAVES; o++) begin
+      for (int j = 0; j < NUM_LEAVES; j++) begin
+        if (out_sel[o][j]) begin
+          out_ivc[o] = out_ivc[o] | in_ivc[j];
+          out_sop[o] = out_sop[o] | gnt_sop[j];
+          out_eop[o] = out_eop[o] | gnt_eop[j];
+        end
+      end
     end
   end
 
@@ -143,10 +171,10 @@ module bpsw_spine
     for (int o = 0; o < NUM_LEAVES; o++) begin
       if (out_gnt[o]) begin
         take[o][out_ivc[o]] = 1'b1;
-        if (gnt_sop[out_in[o]] && !gnt_eop[out_in[o]]) begin
+        if (out_sop[o] && !out_eop[o]) begin
           held_nxt[o][out_ivc[o]] = 1'b1;
         end
-        if (gnt_eop[out_in[o]]) begin
+        if (out_eop[o]) begin
           held_nxt[o][out_ivc[o]] = 1'b0;
         end
       end
