@@ -380,6 +380,12 @@ tagged with the port's arrival sequence number. Ordering is kept per stream,
 where a stream is (ingress port, egress port, egress VC). This is at least as
 strong as ordering per traffic class.
 
+A granted entry leaves its queue, but its descriptor stays allocated until
+the read port has read the packet. A discard or configuration request frees
+its descriptor when it is handed to the walker. Both happen before rx gets
+the credits back, so the descriptors cover every TLP that rx has accepted
+and not yet released.
+
 Sequence numbers are free running and wrap while an entry can wait without
 limit. They are therefore used only to choose among eligible entries and
 never to decide a pass. Ordering between queues is kept by counts instead. A
@@ -420,7 +426,11 @@ packets, because a single-cell packet holds its place for seven cycles,
 from the cycle after the scheduler picks it until the leaf answers its
 cell. One stream of single-cell writes is then granted once a cycle
 against the read-port model of the ordq testbench (``make test``,
-``ordq_small_tlp_stream_p8``). It reads a
+``ordq_small_tlp_stream_p8``). A queued packet keeps its descriptor index
+and what the grant adds (egress port, plane, ack request and tag). The head
+and length of a packet are read from its descriptor when the end cell of
+the packet before it is read, and the configuration and release fields
+when each cell is shown to the leaf and answered. The read port reads a
 cell without reserving credit. Each cycle it picks, in rotation, an open
 packet whose next cell will find credit on its leaf lane when it arrives.
 The leaf publishes, per lane and internal VC, its credit count together with
@@ -445,7 +455,9 @@ next owner, and no other input may start on it until the named input has,
 so no input is starved. The read port reports to the buffer every cell that
 will never be read again: a granted cell, a cell passed by a discard walk,
 and every cell of a broadcast once every copy's end cell has been granted.
-It then releases the TLP to the ordering queue.
+It then releases the TLP to the ordering queue. The descriptor is freed
+when the end cell is granted, and a broadcast's when every copy's end cell
+has been granted.
 
 A local egress port is reached through the leaf switch only. The leaf
 acknowledges a local start cell that asks for it when it grants the cell,
@@ -512,17 +524,22 @@ cycle, and the dispatches still in the pipeline are forwarded to every
 later read. A flow takes a new plane only when its count, including those
 dispatches, is zero.
 
-Where a rule allows any plane, plsel takes the plane with the lowest score
-for the internal VC and destination leaf. The score puts planes with uplink
-credit in that internal VC first and then orders them by a depth estimate,
-the number of start cells with ``ack_req`` sent to that leaf on the plane
-and not yet acknowledged (6 bits, held at 63). Ties rotate from the local
-port index, which spreads eight flows that bind at once over eight planes.
-The planes of least score are registered for every destination leaf and
-internal VC, from the credits and depths of the cycle before, so a request
-only selects its row and takes the first plane set in it. A TLP that needs
-an ack is granted only while fewer than seven TLPs of its leaf to the same
-egress port await their acks (``ACK_DEPTH``).
+Where a rule allows any plane, plsel takes a plane of lowest score for the
+internal VC and destination leaf. The score puts planes with uplink credit
+in that internal VC first and then orders them by a depth estimate, the
+number of TLPs with ``ack_req`` granted to that leaf on the plane and not
+yet acknowledged (6 bits, held at 63). The planes of least score are
+registered for every destination leaf and internal VC, from the credits and
+depths of the cycle before, so a request only selects its row. A grant
+reaches the row only three cycles after it is decided, and until then its
+plane is taken out of the row of its leaf. The requests of one cycle that
+choose from the same row take the planes left in it in turn, one each, in
+the rotating port order and from the lowest plane up, so eight flows that
+bind at once land on eight planes. A P without RO or IDO rebinds only when a
+plane is left for it. Any other choice that finds none takes the first plane
+of the row, rotating from the local port index. A TLP that needs an ack is
+granted only while fewer than seven TLPs of its leaf to the same egress port
+await their acks (``ACK_DEPTH``).
 
 Acks travel on a dedicated network. Every tx offers at most one ``ack_t``
 a cycle to every plsel. Each plsel keeps those whose ``src_port`` is on its
@@ -769,10 +786,10 @@ that unit has not yet finished on the current RTL.
      - 52,128 (synth)
    * - Ordq descriptors, scheduler arrays and read-port contexts
      - 121,856
-     - 278,784
+     - 240,384 (synth)
    * - Plsel stream and flow tables, 4 units
      - 40,960
-     - 34,112 (synth, before the plane ranking was registered)
+     - 34,112 (synth)
    * - Error logs and queues, configuration arrays
      - 12,000
      - 10,240 (synth, error units only)
