@@ -513,8 +513,12 @@ and the off-bound counts it depends on are zero. While an entry of a
 stream waits, no new P of that stream leaves the bound plane, so the
 off-bound counts can only fall and no wait starves. The bound plane changes
 only when nothing of the stream is in flight on it and nothing waits, and
-only to a plane with a lower score. After reset every stream of local
-port i is bound to plane i modulo the number of planes.
+only to a plane with a lower score. A stream of P without RO or IDO whose
+bound plane holds at least four TLPs of other streams to its leaf
+(``CROWD_DEPTH``) is held until it drains, when a free plane of lower score
+exists, so that a stream that never runs dry can still leave a crowded
+plane. After reset every stream of local port i is bound to plane i modulo
+the number of planes.
 
 The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),
 indexed by ``flow_hash`` of the IDO or completion flow key, each entry with a

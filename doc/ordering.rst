@@ -347,6 +347,15 @@ for it and its earlier choices are forwarded. Plsel rebinds only to a plane
 whose score is lower than that of the bound plane. After reset every
 stream of local port i is bound to plane i modulo the number of planes.
 
+A stream of P without RO or IDO that never runs dry would keep its plane
+for good, even when other streams crowd onto it. Plsel therefore refuses
+such a P, without taking a wait slot, while the stream has P in flight, its
+bound plane holds at least four TLPs of other streams to the same leaf
+(``CROWD_DEPTH``, counted by the depth estimate less the stream's own P on
+the plane) and a free plane of less score exists. The stream then drains
+and rebinds with a later P. The hold ends once the stream is idle, so it
+cannot starve the P.
+
 A flow may take a new plane only when its count, including dispatches still
 in the pipeline, is zero.
 

@@ -108,6 +108,7 @@ module bpsw_plsel
   logic [PPL-1:0] s2_found;
   logic [PPL-1:0][PLANE_W-1:0] s2_pick;
   logic [PPL-1:0] s2_better;
+  logic [PPL-1:0] s2_crowded;
   stream_t [PPL-1:0] s2_entry;
   logic [PPL-1:0][CNT_W-1:0] s2_local;
   logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt;
@@ -334,6 +335,7 @@ module bpsw_plsel
     for (int p = 0; p < PPL; p++) begin
       logic [LOCAL_BITS:0] rank;
       logic [PLANE_BITS:0] seen;
+      logic [ DEPTH_W+1:0] others;
       rank = '0;
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
@@ -355,6 +357,11 @@ module bpsw_plsel
 
       // A plain P leaves its bound plane only for a free plane of less score
       s2_better[p] = !s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)] && s2_found[p];
+
+      // Find other streams on the bound plane to the same leaf
+      others = {2'b00, depth_r[PLANE_BITS'(s2_entry_r[p].plane)][s2_leaf[p]]}
+          - (DEPTH_W + 2)'(s2_entry_r[p].bound);
+      s2_crowded[p] = !others[DEPTH_W+1] && others >= (DEPTH_W + 2)'(CROWD_DEPTH);
     end
   end
 
@@ -493,6 +500,7 @@ module bpsw_plsel
         .i_flow_plane (s2_flow_plane[p]),
         .i_best_plane (s2_pick[p]),
         .i_best_better(s2_better[p]),
+        .i_crowded    (s2_crowded[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
         .o_grant      (grant[p]),

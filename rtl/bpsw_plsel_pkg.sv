@@ -26,6 +26,10 @@ package bpsw_plsel_pkg;
   // Cycles after a refused P in which a P of its stream is refused as well
   localparam int CHAIN_CYCLES = 3;
 
+  // TLPs of other streams on a bound plane, to the same leaf, at which a
+  // stream of plain P stops to move to a free plane
+  localparam int CROWD_DEPTH = 4;
+
   // Streams of one ingress port: remote egress ports, or local ones
   localparam int STREAM_IDX_W = $clog2((NUM_LEAVES - 1) * MAX_PORTS_PER_LEAF * NUM_VCS);
 

@@ -27,6 +27,7 @@ module bpsw_plsel_rule
     input logic [PLANE_W-1:0] i_flow_plane,
     input logic [PLANE_W-1:0] i_best_plane,
     input logic i_best_better,
+    input logic i_crowded,
     input logic i_no_room,
     input logic i_chained,
 
@@ -48,6 +49,7 @@ module bpsw_plsel_rule
   logic reached;
   logic offs_zero;
   logic idle;
+  logic drain;
   logic pinned;
   logic go;
   logic on_bound;
@@ -71,6 +73,9 @@ module bpsw_plsel_rule
     idle = i_stream.bound == '0 && !i_wait_hit;
     pinned = i_flow_cnt != '0;
 
+    // Hold a crowded stream of plain P until it is idle, so that it can rebind
+    drain = plain_p && i_remote && i_crowded && i_best_better && !idle;
+
     // Apply the table of waits and planes
     go = 1'b1;
     rebind = 1'b0;
@@ -81,7 +86,7 @@ module bpsw_plsel_rule
     end else if (ro_p) begin
       if (other_waits) plane = i_stream.plane;
     end else if (plain_p) begin
-      go = offs_zero;
+      go = offs_zero && !drain;
       rebind = idle && i_best_better;
       if (!rebind) plane = i_stream.plane;
     end else if (ido_p) begin
@@ -123,7 +128,8 @@ module bpsw_plsel_rule
     o_stream_wr.plane = plane;
     // A refused P may follow an older P that was refused before it was sent,
     // so its count of P ahead would miss that one and it must not wait
-    o_stream_wr.set_wait = i_valid && !go && !i_wait_hit && i_free_valid && !(is_p && i_chained)
+    o_stream_wr.set_wait = i_valid && !go && !drain && !i_wait_hit && i_free_valid
+        && !(is_p && i_chained)
         && (i_remote ? (plain_p || ido_p || ordered) : ordered);
     o_stream_wr.set_slot = i_free_slot;
     o_stream_wr.wait_desc = i_req.desc;
