@@ -140,6 +140,9 @@ module tb_leaf;
   int rate_cells[3];
   bit contend_mode = 0;
   int contend_cells[PPL];
+  localparam int SHARE_HOLD = 100;
+  bit share_mode = 0;
+  int share_cells[2];
 
   // Downlink buffer fill
   localparam int FILL_HOLD = 600;
@@ -463,6 +466,24 @@ module tb_leaf;
     end
   endtask
 
+  // Share: downlink 0 sends VC 1 to port 0 and VC 4 to port 1, both without pause. The
+  // tx ports grant nothing at first, so the buffer fills with both VCs before the two
+  // share the downlink.
+  task automatic share_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (cycle == 0) tx_frozen = 1'b1;
+    if (cycle == SHARE_HOLD) tx_frozen = 1'b0;
+    if (dn_id[0][1] == 0) begin
+      dn_id[0][1]  = new_packet(MAX_TLP_CELLS, 1, LEAF_ID * PPL, remote, 0);
+      dn_idx[0][1] = 0;
+    end
+    if (dn_id[0][4] == 0) begin
+      dn_id[0][4]  = new_packet(MAX_TLP_CELLS, 4, LEAF_ID * PPL + 1, remote, 0);
+      dn_idx[0][4] = 0;
+    end
+  endtask
+
   // Fill: every downlink sends long packets on every VC while the tx ports grant no
   // credit, so each downlink buffer holds all ten cells before the tx ports resume
   task automatic fill_flows();
@@ -625,6 +646,14 @@ module tb_leaf;
       end
     end
 
+    // Count each shared VC's cells
+    if (share_mode && cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[0][l] && ivc_index(tx_cell[0][l].ivc) == 1) share_cells[0]++;
+        if (tx_valid[1][l] && ivc_index(tx_cell[1][l].ivc) == 4) share_cells[1]++;
+      end
+    end
+
     // Return credits
     rx_drain();
     tx_grant();
@@ -642,6 +671,7 @@ module tb_leaf;
     read_port_results();
     if (rate_mode && gen_on) rate_flows();
     if (contend_mode && gen_on) contend_flows();
+    if (share_mode && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
     if (race_mode) race_script();
     drive_downlinks();
@@ -659,16 +689,17 @@ module tb_leaf;
     void'($value$plusargs("reset_at=%d", reset_at));
     rate_mode = $test$plusargs("rate");
     contend_mode = $test$plusargs("contend");
+    share_mode = $test$plusargs("share");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
-    directed  = rate_mode || race_mode || contend_mode || fill_mode;
-    if (rate_mode || contend_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode;
+    if (rate_mode || contend_mode || share_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
     if (fill_mode) gen_cycles = 2 * FILL_HOLD;
     if (race_mode) gen_cycles = 300;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
-             fill_mode ? "fill" : "random", gen_cycles);
+             fill_mode ? "fill" : share_mode ? "share" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
@@ -773,6 +804,19 @@ module tb_leaf;
               "read port %0d got %0d of %0d cells on a contended uplink", i, contend_cells[i], total));
       end
       check(total >= RATE_WINDOW * 95 / 100, $sformatf("contended uplink carried only %0d cells", total));
+    end
+
+    // Each of two VCs must get at least 40 percent of a saturated downlink
+    if (share_mode) begin
+      int total;
+      total = share_cells[0] + share_cells[1];
+      $display("share: downlink 0 sent %0d cells on VC 1 and %0d on VC 4", share_cells[0],
+               share_cells[1]);
+      for (int f = 0; f < 2; f++) begin
+        check(share_cells[f] * 10 >= total * 4, $sformatf(
+              "VC %0d got %0d of %0d downlink cells", f == 0 ? 1 : 4, share_cells[f], total));
+      end
+      check(total >= RATE_WINDOW * 95 / 100, $sformatf("shared downlink carried only %0d cells", total));
     end
 
     if (rate_mode) begin
