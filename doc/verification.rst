@@ -214,7 +214,8 @@ meant to check.
    * - ``top_random``, ``top_random_full``
      - Mixed traffic of every kind and TC on both VCs, with throttled
        credits in both directions, partner classes held for up to 1,800
-       cycles, configuration reads and broadcasts.
+       cycles, configuration reads and broadcasts. The test sends 200 TLPs
+       a port unless ``+tlps`` gives another total.
      - R1, R2
    * - ``top_ord_ro_burst``, ``top_ord_ro_burst_full``
      - A burst of RO writes onto congested planes, then a non-RO write, a
@@ -259,6 +260,13 @@ meant to check.
      - Two writes of an idle stream a few cycles apart under changing
        load.
      -
+   * - ``top_ord_atomic_mix``
+     - AtomicOps and reads of one stream interleaved while the rest of the
+       leaf loads both planes, so that either may pass the other. Then
+       128-bit CAS from every port of the other leaves are held three times
+       at a port with no NP header credit, where none may leave, and
+       released at once.
+     -
    * - ``top_vc0_stall_vc1_flow``
      - VC1 writes keep flowing while VC0 P credits of the egress are zero.
      - S4
@@ -290,6 +298,12 @@ meant to check.
        held by zero VC1 P credit, while writes from port 0 reuse the
        buffer. The held copy must keep its own payload.
      - C2
+   * - ``top_bcast_vc_off``
+     - Broadcasts on TCs that one port maps to its disabled VC1. The copy
+       for that port goes on VC0, so it waits for VC0 posted credit with a
+       TC0 write, while writes and reads on those TCs routed to the port
+       have no route.
+     -
    * - ``top_window_rewrite_reads``, ``top_window_rewrite_reads_full``
      - A window moved while reads through it are outstanding.
      -
@@ -336,6 +350,18 @@ meant to check.
    * - ``top_intx_collapse``
      - Two ports four devices apart assert and deassert the same INTx
        lines in random order.
+     -
+   * - ``top_intx_contained``
+     - A contained port discards Deassert_INTx, so its wire keeps the
+       upstream line asserted and another port's INTx on that line sends
+       nothing. The line falls with a Deassert sent after the release, or
+       with a link-down of the contained port.
+     -
+   * - ``top_vc1_enable_np_ceiling``
+     - VC1 enabled while the VC0 NP class of a port holds all eight
+       headers. VC1 must stay at zero until the partner uses one VC0 NP
+       header and then step to its minimum, and both VCs carry traffic
+       afterwards.
      -
    * - ``top_link_down_mid_tlp``, ``top_link_down_mid_tlp_full``
      - A link taken down in the middle of a received 512-byte write,
@@ -627,8 +653,8 @@ Results
      - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 37 of 38 pass. ``top_random`` fails and is a known issue.
-     - ``make test``
+     - 41 of 42 pass. ``top_random`` fails and is a known issue.
+     - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - 13 of 16 pass. ``top_random_full`` fails (a receive port's Cpl
        advertisement stays below what the held completions need), and
@@ -646,9 +672,10 @@ Results
        50.1% of the link rate.
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
-     - 63 of 66 hit. ``c_b4_passed``, ``c_c3_passed`` and
-       ``c_back_to_back_np`` are not hit.
-     - ``make coverage``
+     - 66 of 66 hit by the top-level tests at two ports per leaf.
+       ``c_b4_passed``, ``c_c3_passed`` and ``c_back_to_back_np`` are hit
+       by ``top_ord_atomic_mix``.
+     - ``make coverage`` (on the data of those tests)
    * - Line and branch coverage
      - 99.5% of RTL line points and 99.2% of branch points, target 90% each
      - ``make coverage``

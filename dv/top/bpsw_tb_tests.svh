@@ -139,6 +139,10 @@ class bpsw_tests;
       "top_intx_collapse": intx_collapse();
       "top_mse_bme_toggle": mse_bme_toggle();
       "top_reserved_type": reserved_type();
+      "top_ord_atomic_mix": ord_atomic_mix();
+      "top_bcast_vc_off": bcast_vc_off();
+      "top_intx_contained": intx_contained();
+      "top_vc1_enable_np_ceiling": vc1_enable_np_ceiling();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -186,7 +190,7 @@ class bpsw_tests;
 
   // Random mixed traffic with throttled partners
   task random_traffic();
-    int count;
+    int total;
     foreach (env.rx[p]) begin
       env.rx[p].delay = 1 + $urandom_range(479);
       env.rx[p].idle_percent = $urandom_range(30);
@@ -196,8 +200,11 @@ class bpsw_tests;
     end
     start();
     env.enumerate(1, 1, 2, 1);
-    count = 200 * num_ports / 8;
-    for (int n = 0; n < count * 8; n++) begin
+
+    // Number of TLPs, from +tlps if given
+    if (!$value$plusargs("tlps=%d", total)) total = 200 * num_ports;
+    $display("[%0d] %0d random TLPs to send", env.cycle, total);
+    for (int n = 0; n < total; n++) begin
       int src;
       int dst;
       src = $urandom_range(num_ports - 1);
@@ -1788,5 +1795,307 @@ class bpsw_tests;
       if (n % 4 == 0) env.send(src, read(src, dst, 16));
     end
     env.drain(40000, "traffic after the retrain");
+  endtask
+
+  // AtomicOp of a random kind and operand size, on a 64-byte boundary
+  function bpsw_tlp atomic(int src, int dst);
+    bpsw_tlp tlp;
+    tb_kind_e kind;
+    int dw;
+    case ($urandom_range(3))
+      0: kind = TK_FETCHADD;
+      1: kind = TK_SWAP;
+      default: kind = TK_CAS;
+    endcase
+    dw = kind == TK_CAS ? 2 << $urandom_range(2) : $urandom_range(1, 2);
+    tlp = env.mem_request(kind, src, dst, dw);
+    tlp.addr = tlp.addr & ~64'h3f;
+    return tlp;
+  endfunction
+
+  // AtomicOps and reads of one stream on congested planes, then two-beat CAS from many ports
+  task ord_atomic_mix();
+    int src;
+    int held;
+    int senders[$];
+    int count;
+    int entered;
+    src = 1;
+    held = 3 * ppl;
+    env.tx[held].init_hdr[0][CLS_NP] = 0;
+    env.tx[held].set_mode(0, CLS_NP, PC_HOLD);
+    start();
+    env.enumerate();
+
+    // Interleave AtomicOps and reads to one egress while the leaf loads both planes
+    for (int round = 0; round < 60; round++) begin
+      int dst;
+      do dst = other_port(src, 1); while (dst == held);
+      for (int k = 0; k < ppl; k++) begin
+        int other;
+        other = leaf_of(src) * ppl + k;
+        if (other == src) continue;
+        for (int n = 0; n < 3; n++) env.send(other, write(other, other_port(other, 1), 128));
+      end
+      for (int n = 0; n < 6; n++) begin
+        if ($urandom_range(1)) begin
+          env.send(src, atomic(src, dst));
+          env.send(src, read(src, dst, 1 + $urandom_range(15)));
+        end else begin
+          env.send(src, read(src, dst, 1 + $urandom_range(15)));
+          env.send(src, atomic(src, dst));
+        end
+      end
+      throttle(src, 4);
+      if (round % 20 == 19) $display("[%0d] round %0d of AtomicOps and reads queued", env.cycle,
+                                     round + 1);
+    end
+    env.drain(60000, "AtomicOps and reads");
+    $display("[%0d] passes examined %0d, B4 passed %0d, C3 passed %0d", env.cycle,
+             env.sb.ordering_checks, cover_hits[CV_B4_PASSED], cover_hits[CV_C3_PASSED]);
+
+    // Queue 128-bit CAS from every other leaf at a port with no NP header credit
+    for (int p = 0; p < num_ports; p++) if (leaf_of(p) != leaf_of(held)) senders.push_back(p);
+    for (int round = 0; round < 3; round++) begin
+      longint np_before;
+      $display("[%0d] round %0d: 128-bit CAS from %0d ports held at port %0d", env.cycle, round,
+               senders.size(), held);
+      np_before = env.tx[held].tlps_cls[CLS_NP];
+      count = 0;
+      for (int n = 0; n < 3; n++) begin
+        foreach (senders[i]) begin
+          bpsw_tlp cas;
+          cas = env.mem_request(TK_CAS, senders[i], held, 8);
+          cas.addr = cas.addr & ~64'h3f;
+          env.send(senders[i], cas);
+          count++;
+        end
+      end
+      env.wait_cycles(3000);
+
+      // Count only the CAS that entered, since a sender's advertisement need not cover all three
+      entered = count;
+      foreach (senders[i]) entered -= env.rx[senders[i]].queued_class(CLS_NP);
+      $display("[%0d] %0d of %0d CAS entered the switch", env.cycle, entered, count);
+      env.check(env.tx[held].tlps_cls[CLS_NP] == np_before,
+                $sformatf("port %0d: %0d NP left with no NP header credit", held,
+                          env.tx[held].tlps_cls[CLS_NP] - np_before));
+      env.check(env.sb.outstanding_at(held) == entered, $sformatf(
+                "port %0d: %0d TLPs outstanding, expected the %0d CAS that entered", held,
+                env.sb.outstanding_at(held), entered));
+
+      // Release them at once so that they leave back to back
+      env.tx[held].grant(0, CLS_NP, count, 2 * count);
+      env.drain(20000, "released CAS");
+      $display("[%0d] %0d CAS left port %0d, back to back from different ports %0d times so far",
+               env.cycle, env.tx[held].tlps_cls[CLS_NP] - np_before, held,
+               cover_hits[CV_BACK_TO_BACK_NP]);
+    end
+  endtask
+
+  // Broadcasts and forwarded TLPs on TCs that one port maps to its disabled VC1
+  task bcast_vc_off();
+    int off;
+    off = ppl + 1;
+    env.tx[off].init_hdr[0][CLS_P] = 0;
+    env.tx[off].init_data[0][CLS_P] = 0;
+    start();
+    env.enumerate();
+
+    // Map TC4 to TC7 to VC1 of one port and leave VC1 disabled
+    env.cfg_write(off, CFG_VC1_CTRL, 32'h0000_00f0);
+    env.tx[off].set_mode(0, CLS_P, PC_HOLD);
+    for (int round = 0; round < 6; round++) begin
+      bpsw_tlp msg;
+      bpsw_tlp tlp;
+      int data;
+      int held;
+      msg = new();
+      msg.kind = round % 2 ? TK_MSG : TK_MSGD;
+      msg.len_dw = round % 2 ? 0 : 11'(1 + $urandom_range(31));
+      msg.fill();
+      msg.msg_route = MRT_BCAST;
+      msg.req_id = 16'h0000;
+      msg.tc = 3'(4 + $urandom_range(3));
+      $display("[%0d] round %0d: broadcast on TC%0d, port %0d maps it to its disabled VC1",
+               env.cycle, round, msg.tc, off);
+      env.send(0, msg);
+      data = msg.data_credits();
+      held = 1;
+
+      // A TC0 write waits with the copy, while the moved TCs have no route to the port
+      tlp = write(0, off, 8);
+      env.send(0, tlp);
+      data += tlp.data_credits();
+      held++;
+      tlp = write(0, off, 1 + $urandom_range(31));
+      tlp.tc = msg.tc;
+      env.send(0, tlp);
+      tlp = read(0, off, 4);
+      tlp.tc = 3'(4 + $urandom_range(3));
+      env.send(0, tlp);
+
+      // The copy goes on VC0, so only VC0 P credit releases it
+      env.wait_cycles(2500);
+      env.check(env.sb.outstanding_at(off) == held, $sformatf(
+                "port %0d: %0d TLPs outstanding with VC0 posted credit at zero, expected the broadcast copy and the TC0 write",
+                off, env.sb.outstanding_at(off)));
+      for (int p = 0; p < num_ports; p++) begin
+        if (p == off) continue;
+        env.check(env.sb.outstanding_at(p) == 0, $sformatf(
+                  "port %0d: %0d TLPs outstanding while only port %0d is held", p,
+                  env.sb.outstanding_at(p), off));
+      end
+      env.tx[off].grant(0, CLS_P, held, data);
+      env.drain(20000, "broadcast copy on VC0");
+    end
+  endtask
+
+  // Count INTx messages that leave port 0 over a quiet spell
+  task expect_intx_count(int count_before, int added, string what);
+    env.drain(5000, what);
+    env.wait_cycles(500);
+    env.check(env.tx[0].intx_seen() == count_before + added, $sformatf(
+              "%s: %0d INTx messages left port 0, expected %0d", what,
+              env.tx[0].intx_seen() - count_before, added));
+  endtask
+
+  // Assert one INTx wire of a port, contain the port and send the Deassert
+  task contain_with_wire(int port, int pin);
+    bit [31:0] data;
+    int count_before;
+    count_before = env.tx[0].intx_seen();
+    env.send(port, pm_message(port, 8'(8'h20 + pin), MRT_LOCAL));
+    expect_intx_count(count_before, 1, "Assert_INTx before containment");
+    $display("[%0d] containing port %0d with INT%c asserted", env.cycle, port, 8'(8'h41 + pin));
+    env.cfg_write(port, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
+    env.cfg_read(port, CFG_VSEC_CONTAINED, data);
+    env.check(data[0], $sformatf("port %0d: Contained reads 0 after Contain", port));
+    count_before = env.tx[0].intx_seen();
+    env.send(port, pm_message(port, 8'(8'h24 + pin), MRT_LOCAL));
+    expect_intx_count(count_before, 0, "Deassert_INTx of a contained port");
+  endtask
+
+  task release_port(int port);
+    env.cfg_write(port, CFG_VSEC_STATUS, 32'h1ff);
+    env.cfg_write(port, 'h160, 32'h1);
+    env.cfg_write(port, CFG_VSEC_CONTAINED, 32'h1);
+  endtask
+
+  // A contained port discards Deassert_INTx, so its wire holds the upstream line
+  task intx_contained();
+    int port;
+    int other;
+    int count_before;
+    start();
+    env.enumerate();
+    port = 1;
+    other = 5 % num_ports;
+    for (int pin = 0; pin < 4; pin++) begin
+      contain_with_wire(port, pin);
+
+      // Another port's pin on the same line changes nothing while the line is held
+      count_before = env.tx[0].intx_seen();
+      env.send(other, pm_message(other, 8'(8'h20 + pin), MRT_LOCAL));
+      env.wait_cycles(200);
+      env.send(other, pm_message(other, 8'(8'h24 + pin), MRT_LOCAL));
+      expect_intx_count(count_before, 0, "INTx of another port on a held line");
+
+      // Let the wire fall through a release and a new Deassert, or through a link-down
+      count_before = env.tx[0].intx_seen();
+      if (pin % 2 == 0) begin
+        $display("[%0d] releasing port %0d, then Deassert_INTx", env.cycle, port);
+        release_port(port);
+        expect_intx_count(count_before, 0, "release with the wire asserted");
+        env.send(port, pm_message(port, 8'(8'h24 + pin), MRT_LOCAL));
+        expect_intx_count(count_before, 1, "Deassert_INTx after the release");
+      end else begin
+        $display("[%0d] link of port %0d down while contained", env.cycle, port);
+        env.set_link(port, 0);
+        expect_intx_count(count_before, 1, "link-down of a contained port");
+        env.set_link(port, 1);
+        env.wait_cycles(100);
+        release_port(port);
+      end
+    end
+
+    // Ordinary traffic through the released port
+    for (int n = 0; n < 20; n++) begin
+      env.send(port, write(port, other_port(port), 1 + $urandom_range(63)));
+      env.send(other, read(other, port, 4));
+    end
+    env.drain(20000, "traffic after the releases");
+  endtask
+
+  // Outstanding NP headers of one VC of a port's advertisement
+  function int np_outstanding(int port, int vc);
+    return (int'(env.vif.fc_hdr[port][vc][CLS_NP]) - env.rx[port].consumed_hdr[vc][CLS_NP] + 256) %
+        256;
+  endfunction
+
+  // VC1 enabled while the VC0 NP class of the port holds all eight headers
+  task vc1_enable_np_ceiling();
+    int port;
+    int dst;
+    longint start_cycle;
+    bit stepped;
+    port = 1;
+    dst = 2 * ppl + 1;
+    start();
+    env.enumerate();
+
+    // Keep VC0 NP active until its advertisement reaches the eight-header ceiling
+    start_cycle = env.cycle;
+    while (np_outstanding(port, 0) < bpsw_env::ceiling_hdr(CLS_NP) &&
+           env.cycle - start_cycle < 4000) begin
+      if (env.rx[port].queued() == 0) env.send(port, read(port, dst, 1));
+      env.wait_cycles(40);
+    end
+    env.drain(4000, "reads before VC1 is enabled");
+    env.wait_cycles(200);
+    $display("[%0d] port %0d VC0 NP headers outstanding: %0d", env.cycle, port,
+             np_outstanding(port, 0));
+    env.check(np_outstanding(port, 0) == bpsw_env::ceiling_hdr(CLS_NP), $sformatf(
+              "port %0d: VC0 NP advertisement holds %0d headers after reads, expected its ceiling of %0d",
+              port, np_outstanding(port, 0), bpsw_env::ceiling_hdr(CLS_NP)));
+
+    // Enable VC1 and check that it stays at zero while the partner sends nothing
+    env.cfg_write(port, CFG_VC1_CTRL, 32'h8000_00f0);
+    $display("[%0d] VC1 enabled on port %0d", env.cycle, port);
+    repeat (1000) begin
+      env.wait_cycles(1);
+      if (env.vif.fc_hdr[port][1][CLS_NP] != 0) break;
+    end
+    env.check(env.vif.fc_hdr[port][1][CLS_NP] == 0, $sformatf(
+              "port %0d: VC1 NP header limit %0d at cycle %0d while VC0 holds all eight NP headers",
+              port, env.vif.fc_hdr[port][1][CLS_NP], env.cycle));
+
+    // One VC0 read from the partner makes room for the VC1 minimum
+    env.send(port, read(port, dst, 1));
+    start_cycle = env.cycle;
+    stepped = 0;
+    while (!stepped && env.cycle - start_cycle < 4000) begin
+      env.wait_cycles(1);
+      stepped = env.vif.fc_hdr[port][1][CLS_NP] != 0;
+    end
+    env.check(stepped, $sformatf(
+              "port %0d: VC1 NP limit still zero 4000 cycles after the partner used a VC0 NP header",
+              port));
+    $display("[%0d] VC1 of port %0d stepped %0d cycles after the VC0 read", env.cycle, port,
+             env.cycle - start_cycle);
+
+    // Both VCs carry traffic afterwards
+    for (int n = 0; n < 40; n++) begin
+      bpsw_tlp tlp;
+      int other;
+      other = other_port(port);
+      tlp = n % 2 ? read(port, other, 1 + $urandom_range(15)) : write(port, other, 1 + $urandom_range(63));
+      tlp.tc = 3'($urandom_range(7));
+      env.send(port, tlp);
+      tlp = n % 2 ? read(other, port, 1 + $urandom_range(15)) : write(other, port, 1 + $urandom_range(63));
+      tlp.tc = 3'($urandom_range(7));
+      env.send(other, tlp);
+    end
+    env.drain(40000, "traffic on both VCs");
   endtask
 endclass
