@@ -772,10 +772,10 @@ that unit has not yet finished on the current RTL.
      - Counted (bits)
    * - Leaf buffer SRAM, 4 x 128 KiB
      - 4,194,304
-     - 4,194,304
+     - 4,194,304 (synth)
    * - Buffer unit links and done bits
      - 73,728
-     - 73,440
+     - 73,440 (synth)
    * - Fabric input buffers, 64 x 10 cells
      - 172,000
      - 183,040
@@ -796,16 +796,16 @@ that unit has not yet finished on the current RTL.
      - 34,112 (synth)
    * - Error logs and queues, configuration arrays
      - 12,000
-     - 10,240 (synth, error units only)
+     - 10,726 (error units synth, configuration from the RTL)
    * - Total
      - 5,222,208
-     - at least 5,353,216
+     - at least 5,315,302
 
-The total is at least 110,336 bits above the target, which is therefore
-missed. The ordering queue keeps its windows, queue links, per-stream P
-counts and a read-port queue of eight packets per internal VC beside the
-56-bit descriptors, and the fabric input buffers keep the routing sideband
-with every cell. The misses are entered in the known-issues list.
+The total is at least 72,422 bits above the target, which is therefore
+missed. The ordering queue keeps its windows, queue links, per-entry P-ahead
+counts and a read-port queue of descriptor indices beside the 56-bit
+descriptors, and the fabric input buffers keep the routing sideband with
+every cell. The misses are entered in the known-issues list.
 
 Unit connections
 ----------------
