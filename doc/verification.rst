@@ -45,8 +45,13 @@ rules. All unit tests run in ``make test``.
      - Header decode and checks, routing, P2P redirect, error events and
        the credit advertisement with its minimum, ceiling and restarts
      - ``rx_directed``, ``rx_random_a``, ``rx_random_b``,
-       ``rx_random_redirect``, ``rx_credit``
+       ``rx_random_redirect``, ``rx_credit``, ``rx_np_minimum``,
+       ``rx_enable_lookup``, ``rx_cpl_share``
      - passes
+   * - ``bpsw_rx``
+     - VC1 enabled while the VC0 NP class holds its eight headers
+     - ``rx_vc1_enable_np_full``
+     - fails
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
        internal VC on a lane, NP reservation, credit loops, the sustained
@@ -56,8 +61,14 @@ rules. All unit tests run in ``make test``.
        ``leaf_reset_p8``, ``leaf_reset_p2``, ``leaf_race_p8``,
        ``leaf_race_p2``, ``spine_fabric_p8_s1``, ``spine_fabric_p2_s1``,
        ``spine_fabric_p2_s2``, ``spine_fabric_p2_s7``, ``spine_rate_p8``,
-       ``spine_rate_p2``
+       ``spine_rate_p2``, ``leaf_contend_p8``, ``leaf_contend_p2``,
+       ``leaf_fill_p8``, ``leaf_fill_p2``
      - passes
+   * - ``bpsw_leaf``
+     - Two VCs sharing one saturated downlink after a tx stall, each with
+       at least 40% of the cells
+     - ``leaf_share_p8``, ``leaf_share_p2``
+     - fails
    * - ``bpsw_tx``
      - Two lanes of one class, the guard cell, egress ordering across P, NP
        and Cpl, partner credit gating with the nullify refund, VC weights,
@@ -88,12 +99,11 @@ rules. All unit tests run in ``make test``.
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
        ``plsel_ro_burst_p8``, ``plsel_ro_burst_p2``, ``plsel_reset_p8``,
        ``plsel_ido_bound_p8``, ``plsel_ido_bound_p2``,
-       ``plsel_rebind_pending_p8``, ``plsel_rebind_pending_p2``
+       ``plsel_rebind_pending_p8``, ``plsel_rebind_pending_p2``,
+       ``plsel_reset_p2``, ``plsel_local_c1_p8``, ``plsel_local_c1_p2``,
+       ``plsel_local_np_writes_p8``, ``plsel_plane_choice_p8``,
+       ``plsel_plane_choice_p2``
      - passes
-   * - ``bpsw_plsel``
-     - Reset in mid-traffic at two ports per leaf
-     - ``plsel_reset_p2``
-     - fails
 
 Top-level environment
 ---------------------
@@ -511,8 +521,8 @@ Formal
 of two ports, two planes, one remote egress port, two flow entries, two
 descriptors per port and at most two dispatches in flight. Acks may come at
 any time after the grant, and P acks of one plane come back in dispatch
-order. Local egress ports, local acks and the uplink depth estimate are not
-in the harness. Any status other than PASS fails the target, and so does a
+order. Local egress ports, local acks, the depth estimate and the hold of
+a crowded plain-write stream are not in the harness. Any status other than PASS fails the target, and so does a
 missing tool or a task that runs past 1,800 s.
 
 .. list-table::
