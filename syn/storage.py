@@ -118,7 +118,7 @@ def is_array_type(type_name):
     return len(ranges) >= 1
 
 
-def addressed_variables(body):
+def addressed_variables(body, constants=frozenset()):
     """Names of the body's variables that some expression selects by a run-time value."""
     signals = {}
     loop_variables = set()
@@ -161,6 +161,7 @@ def addressed_variables(body):
 
     def is_run_time(index):
         return any("constant" not in value and symbol_addr(value["symbol"]) not in loop_variables
+                   and symbol_addr(value["symbol"]) not in constants
                    for value in named_values(index))
 
     def base_of(node):
@@ -229,7 +230,8 @@ def addressed_variables(body):
                     walk(node.get(key), False, keys)
                 return
             if kind == "MemberAccess":
-                walk(node.get("value"), written, keys)
+                # A decoder that sets one field of an entry marks a pipeline, not a memory
+                walk(node.get("value"), written, frozenset())
                 return
             keep = written and kind in ("Concatenation", "Streaming", "SimpleAssignmentPattern")
             for value in node.values():
@@ -270,7 +272,7 @@ def variable_types(ast):
         elif isinstance(body, dict) and "members" not in body:
             body = bodies.get(body.get("addr"))
         if body is not None and body["addr"] not in addressed:
-            addressed[body["addr"]] = addressed_variables(body)
+            addressed[body["addr"]] = addressed_variables(body, constants)
         return body
 
     def walk(members, prefix, body):
@@ -298,6 +300,19 @@ def variable_types(ast):
                     continue
                 walk(member.get("members"), prefix + (name + "." if name else ""), body)
 
+    # Parameters and enumeration values anywhere are constants
+    def find_constants(node):
+        if isinstance(node, dict):
+            if node.get("kind") in ("Parameter", "EnumValue") and "addr" in node:
+                constants.add(node["addr"])
+            for value in node.values():
+                find_constants(value)
+        elif isinstance(node, list):
+            for value in node:
+                find_constants(value)
+
+    constants = set()
+    find_constants(ast)
     index_bodies(ast)
     for member in ast.get("members", []):
         if member.get("kind") == "Instance":
