@@ -102,7 +102,7 @@ passing entries go.
      - critical
      - Two lanes into each tx port with a four-cell front buffer, and a depth
        estimate per plane and destination leaf.
-     - ``top_perf_uniform`` (fails, 48.0% against 92%)
+     - ``top_perf_uniform`` (fails, 47.7% against 92%)
    * - R9
      - With cells in random banks, reader bank conflicts cap reads near 0.78
        cells a cycle, below the 0.8 that the uniform target needs.
@@ -224,7 +224,7 @@ passing entries go.
        pipeline, and the read port gates on the credit the cell will find
        when it arrives.
      - ``rdp_rate_p8`` (passes) (one flow on one uplink, 1.000 cells a cycle),
-       ``leaf_rate_p8`` (passes), ``top_perf_uniform`` (fails), ``top_perf_perm`` (fails, 50.1% against 85%)
+       ``leaf_rate_p8`` (passes), ``top_perf_uniform`` (fails), ``top_perf_perm`` (fails, 80.1% against 85%)
    * - C5
      - With two-cell units per TLP, VC0 P at 48 headers and 752 data
        credits needs 472 cells and the floors of the other classes 60,

@@ -663,37 +663,37 @@ Results
      - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 41 of 42 pass. ``top_random`` fails and is a known issue.
+     - 42 of 42 pass.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
-     - 13 of 16 pass. ``top_random_full`` fails (a receive port's Cpl
-       advertisement stays below what the held completions need), and
-       ``top_perf_uniform`` and ``top_perf_perm`` miss their targets.
+     - 13 of 16 pass. ``top_random_full`` ran past the runner's 1,200 s
+       limit, and ``top_perf_uniform`` and ``top_perf_perm`` miss their
+       targets.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 48.0%, target at least 92%, missed. The load offered at ingress was
-       47.9% of the link rate.
+     - 47.7%, target at least 92%, missed. The load offered at ingress was
+       47.8% of the link rate.
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
-     - 50.1%, target at least 85%, missed. The load offered at ingress was
-       50.1% of the link rate.
+     - 80.1%, target at least 85%, missed
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
-     - 66 of 66 hit by the top-level tests at two ports per leaf.
+     - 64 of 66 hit by the top-level tests at two ports per leaf.
        ``c_b4_passed``, ``c_c3_passed`` and ``c_back_to_back_np`` are hit
-       by ``top_ord_atomic_mix``.
+       by ``top_ord_atomic_mix``. ``c_c2b_passed`` and ``c_c5_kept`` were
+       not hit in the last run.
      - ``make coverage`` (on the data of those tests)
    * - Line and branch coverage
-     - 99.5% of RTL line points and 99.2% of branch points, target 90% each
+     - 99.5% of RTL line points and 99.1% of branch points, target 90% each
      - ``make coverage``
    * - Ordering models
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 25 killed, 2 equivalent, 1 waived, 2 survivors listed as known issues
+     - 24 killed, 2 equivalent, 1 waived, 3 survivors listed as known issues
      - ``make mutants``
    * - Formal proof
      - four tasks pass; pinning and waits bounded at depth 14
