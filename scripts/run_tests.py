@@ -131,9 +131,13 @@ def run(test, outdir, timeout, coverage=False):
     exe = os.path.join(outdir, bname, "sim")
     if coverage:
         args = [*args, f"+verilator+coverage+file+{os.path.join(outdir, 'coverage', name)}.dat"]
+    # Flush every line, so that a test stopped by the time-out leaves its progress
+    command = [exe, *args]
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", "-eL", *command]
     try:
         with open(log, "w") as f:
-            rc = subprocess.call([exe, *args], cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
+            rc = subprocess.call(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
                                  timeout=timeout)
     except subprocess.TimeoutExpired:
         return False, "wall-clock time-out", log
