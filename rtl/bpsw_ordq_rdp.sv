@@ -215,14 +215,6 @@ module bpsw_ordq_rdp
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the internal VC of a context
-  function automatic ivc_t ivc_of(logic [IVC_W-1:0] ctx);
-    ivc_t ivc;
-    ivc.vc  = ctx >= IVC_W'(NUM_CLASSES);
-    ivc.cls = cls_e'(ivc.vc ? ctx - IVC_W'(NUM_CLASSES) : ctx);
-    return ivc;
-  endfunction
-
   // Step a queue pointer, toggling its wrap bit at the last slot
   function automatic logic [QP_W-1:0] ptr_inc(logic [QP_W-1:0] p);
     if (p[QI_W-1:0] == QI_W'(QD - 1)) return {!p[QI_W], QI_W'(0)};
@@ -392,7 +384,7 @@ module bpsw_ordq_rdp
     o_cell_valid = show;
     o_cell.sop = s2_r.sop;
     o_cell.eop = s2_r.eop;
-    o_cell.ivc = ivc_of(s2_r.ctx);
+    o_cell.ivc = ivc_of_index(s2_r.ctx);
     o_cell.dw_cnt = DW_CNT_W'(CELL_DWS);
     if (s2_r.eop) o_cell.dw_cnt = s2_r.sop ? end_dw_count(i_rd_data[31:0]) : dw_r[s2_r.ctx];
     // The unit's mark can belong to the TLP before a single-cell one, which never nullifies
@@ -412,7 +404,7 @@ module bpsw_ordq_rdp
     done_ptr = s3_r.ptr;
     rel_valid = 1'b0;
     rel.vc = i_rsp_vc;
-    rel.cls = ivc_of(s3_r.ctx).cls;
+    rel.cls = ivc_of_index(s3_r.ctx).cls;
     rel.cells = s3_r.cells;
     rel.inj = i_rsp_inj;
     free_valid = 1'b0;
