@@ -118,6 +118,17 @@ def is_array_type(type_name):
     return len(ranges) >= 1
 
 
+def tree_nodes(node):
+    """Every object node of a syntax tree, depth first."""
+    if isinstance(node, dict):
+        yield node
+        for value in node.values():
+            yield from tree_nodes(value)
+    elif isinstance(node, list):
+        for value in node:
+            yield from tree_nodes(value)
+
+
 def addressed_variables(body, constants=frozenset()):
     """Names of the body's variables that some expression selects by a run-time value."""
     signals = {}
@@ -137,14 +148,7 @@ def addressed_variables(body, constants=frozenset()):
         return int(str(text).split()[0])
 
     def named_values(node):
-        if isinstance(node, dict):
-            if node.get("kind") == "NamedValue":
-                yield node
-            for value in node.values():
-                yield from named_values(value)
-        elif isinstance(node, list):
-            for value in node:
-                yield from named_values(value)
+        return (item for item in tree_nodes(node) if item.get("kind") == "NamedValue")
 
     # Loop counters are the variables that loop steps update
     def find_loops(node):
@@ -174,7 +178,7 @@ def addressed_variables(body, constants=frozenset()):
     # Name the constant that a decoder compares with a run-time value
     def decoder_keys(condition):
         keys = set()
-        for node in walk_nodes(condition):
+        for node in tree_nodes(condition):
             if node.get("kind") == "BinaryOp" and node.get("op") == "Equality":
                 sides = (node.get("left"), node.get("right"))
                 for own, other in (sides, sides[::-1]):
@@ -182,15 +186,6 @@ def addressed_variables(body, constants=frozenset()):
                     if values and not is_run_time(own) and is_run_time(other):
                         keys.update(symbol_addr(value["symbol"]) for value in values)
         return keys
-
-    def walk_nodes(node):
-        if isinstance(node, dict):
-            yield node
-            for value in node.values():
-                yield from walk_nodes(value)
-        elif isinstance(node, list):
-            for value in node:
-                yield from walk_nodes(value)
 
     def selects_key(index, keys):
         return any(symbol_addr(value["symbol"]) in keys for value in named_values(index))
@@ -301,18 +296,8 @@ def variable_types(ast):
                 walk(member.get("members"), prefix + (name + "." if name else ""), body)
 
     # Parameters and enumeration values anywhere are constants
-    def find_constants(node):
-        if isinstance(node, dict):
-            if node.get("kind") in ("Parameter", "EnumValue") and "addr" in node:
-                constants.add(node["addr"])
-            for value in node.values():
-                find_constants(value)
-        elif isinstance(node, list):
-            for value in node:
-                find_constants(value)
-
-    constants = set()
-    find_constants(ast)
+    constants = {node["addr"] for node in tree_nodes(ast)
+                 if node.get("kind") in ("Parameter", "EnumValue") and "addr" in node}
     index_bodies(ast)
     for member in ast.get("members", []):
         if member.get("kind") == "Instance":
