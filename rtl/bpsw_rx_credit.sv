@@ -91,6 +91,25 @@ module bpsw_rx_credit
     return HDR_HALVES * MIN_HDR + min_data(cls);
   endfunction
 
+  // Room above the P and Cpl minimums with NP at its UR limit, and the
+  // ceiling of each of n active P and Cpl classes that share it
+  localparam int SHARE_DESCS = PORT_RES_DESCS - UR_QUEUE_DEPTH - 2 * NUM_VCS * MIN_HDR;
+  localparam int NP_FULL_HALVES =
+      HDR_HALVES * UR_QUEUE_DEPTH + NUM_VCS * ceil_data(int'(CLS_NP));
+  localparam int SHARE_HALVES =
+      PORT_HALVES - NP_FULL_HALVES - 2 * NUM_VCS * min_halves(int'(CLS_P));
+  localparam int BUSY_MAX = 2 * NUM_VCS;
+  localparam int BUSY_W = $clog2(BUSY_MAX + 1);
+
+  function automatic int share_hdr(int count);
+    return (count < 2) ? ceil_hdr(int'(CLS_P)) : MIN_HDR + SHARE_DESCS / count;
+  endfunction
+
+  function automatic int share_data(int count);
+    return (count < 2) ? ceil_data(int'(CLS_P)) :
+        min_data(int'(CLS_P)) + SHARE_HALVES / count - HDR_HALVES * (SHARE_DESCS / count);
+  endfunction
+
   function automatic int sum_min_halves();
     int sum;
     sum = 0;
@@ -139,6 +158,24 @@ module bpsw_rx_credit
       if (slot_r == SLOT_APPLY) begin
         np_turn_r <= !np_turn_r;
       end
+    end
+  end
+
+  // Count blocks of 256 cycles for the use of each class
+  localparam int BLOCK_W = 8;
+  localparam int USE_HDR_W = 8;
+  localparam int USE_DATA_W = FC_DATA_W;
+
+  logic [BLOCK_W-1:0] block_r;
+  logic block_end;
+
+  assign block_end = block_r == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+    end else begin
+      block_r <= block_r + 1'b1;
     end
   end
 
@@ -215,6 +252,39 @@ module bpsw_rx_credit
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] share_want_r;
   logic [SHIFT_W-1:0] share_shift_r;
 
+  // Lower the P and Cpl targets while several of those classes are active.
+  // Credit given to a class cannot be taken back once it goes idle, so none
+  // may collect more than its share, or much more than it recently used,
+  // while the others also want room.
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] busy;
+  logic [BUSY_MAX:0][FC_HDR_W-1:0] share_hdr_table;
+  logic [BUSY_MAX:0][FC_DATA_W-1:0] share_data_table;
+  logic [BUSY_W-1:0] busy_count_r;
+  logic shared_r;
+  logic [FC_HDR_W-1:0] share_hdr_r;
+  logic [FC_DATA_W-1:0] share_data_r;
+
+  for (genvar n = 0; n <= BUSY_MAX; n++) begin : g_share
+    assign share_hdr_table[n]  = FC_HDR_W'(share_hdr(n));
+    assign share_data_table[n] = FC_DATA_W'(share_data(n));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_count_r <= '0;
+      shared_r <= 1'b0;
+      share_hdr_r <= FC_HDR_W'(ceil_hdr(int'(CLS_P)));
+      share_data_r <= FC_DATA_W'(ceil_data(int'(CLS_P)));
+    end else begin
+      busy_count_r <= BUSY_W'($countones(
+          {busy[1][CLS_CPL], busy[1][CLS_P], busy[0][CLS_CPL], busy[0][CLS_P]}
+      ));
+      shared_r <= busy_count_r > BUSY_W'(1);
+      share_hdr_r <= share_hdr_table[busy_count_r];
+      share_data_r <= share_data_table[busy_count_r];
+    end
+  end
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
     for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_cls
       localparam int MIN_DATA = min_data(cls);
@@ -240,8 +310,84 @@ module bpsw_rx_credit
       assign charge = i_chg_valid && i_chg_ivc.vc == 1'(vc) && i_chg_ivc.cls == cls_e'(cls);
       assign release_ = i_rel_valid && i_rel_ivc.vc == 1'(vc) && i_rel_ivc.cls == cls_e'(cls);
       assign active = active_r != '0;
-      assign target_hdr = active ? FC_HDR_W'(CEIL_HDR) : FC_HDR_W'(MIN_HDR);
-      assign target_data = active ? FC_DATA_W'(CEIL_DATA) : FC_DATA_W'(MIN_DATA);
+      assign busy[vc][cls] = active && vc_on_r[vc];
+
+      if (cls == int'(CLS_NP)) begin : g_np_target
+        assign target_hdr  = active ? FC_HDR_W'(CEIL_HDR) : FC_HDR_W'(MIN_HDR);
+        assign target_data = active ? FC_DATA_W'(CEIL_DATA) : FC_DATA_W'(MIN_DATA);
+      end else begin : g_share_target
+        // Count what the class received in this block and the one before
+        logic [ USE_HDR_W-1:0] use_hdr_r;
+        logic [USE_DATA_W-1:0] use_data_r;
+        logic [ USE_HDR_W-1:0] last_hdr_r;
+        logic [USE_DATA_W-1:0] last_data_r;
+        logic [   USE_HDR_W:0] use_hdr_sum;
+        logic [  USE_DATA_W:0] use_data_sum;
+        logic [ USE_HDR_W-1:0] use_hdr_nxt;
+        logic [USE_DATA_W-1:0] use_data_nxt;
+        logic                  used;
+
+        assign used = charge && i_link_up;
+        assign use_hdr_sum = (USE_HDR_W + 1)'(use_hdr_r) + (USE_HDR_W + 1)'(used);
+        assign use_data_sum = (USE_DATA_W + 1)'(use_data_r) +
+            (USE_DATA_W + 1)'(used ? i_chg_data : '0);
+        assign use_hdr_nxt = use_hdr_sum[USE_HDR_W] ? '1 : use_hdr_sum[USE_HDR_W-1:0];
+        assign use_data_nxt = use_data_sum[USE_DATA_W] ? '1 : use_data_sum[USE_DATA_W-1:0];
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n || vc_clear[vc]) begin
+            use_hdr_r   <= '0;
+            use_data_r  <= '0;
+            last_hdr_r  <= '0;
+            last_data_r <= '0;
+          end else if (block_end) begin
+            use_hdr_r   <= '0;
+            use_data_r  <= '0;
+            last_hdr_r  <= use_hdr_nxt;
+            last_data_r <= use_data_nxt;
+          end else begin
+            use_hdr_r  <= use_hdr_nxt;
+            use_data_r <= use_data_nxt;
+          end
+        end
+
+        // Aim at twice that use above the minimum, within the share
+        localparam int DEMAND_HDR_W = USE_HDR_W + 2;
+        localparam int DEMAND_DATA_W = USE_DATA_W + 2;
+
+        logic [ DEMAND_HDR_W-1:0] demand_hdr;
+        logic [DEMAND_DATA_W-1:0] demand_data;
+        logic [     FC_HDR_W-1:0] target_hdr_r;
+        logic [    FC_DATA_W-1:0] target_data_r;
+
+        assign demand_hdr = DEMAND_HDR_W'(MIN_HDR) +
+            ((DEMAND_HDR_W'(use_hdr_r) + DEMAND_HDR_W'(last_hdr_r)) << 1);
+        assign demand_data = DEMAND_DATA_W'(MIN_DATA) +
+            ((DEMAND_DATA_W'(use_data_r) + DEMAND_DATA_W'(last_data_r)) << 1);
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            target_hdr_r  <= FC_HDR_W'(MIN_HDR);
+            target_data_r <= FC_DATA_W'(MIN_DATA);
+          end else begin
+            target_hdr_r  <= FC_HDR_W'(MIN_HDR);
+            target_data_r <= FC_DATA_W'(MIN_DATA);
+            if (active) begin
+              target_hdr_r  <= share_hdr_r;
+              target_data_r <= share_data_r;
+              if (shared_r && demand_hdr < DEMAND_HDR_W'(share_hdr_r)) begin
+                target_hdr_r <= FC_HDR_W'(demand_hdr);
+              end
+              if (shared_r && demand_data < DEMAND_DATA_W'(share_data_r)) begin
+                target_data_r <= FC_DATA_W'(demand_data);
+              end
+            end
+          end
+        end
+
+        assign target_hdr  = target_hdr_r;
+        assign target_data = target_data_r;
+      end
 
       assign open_hdr[vc][cls] = open_hdr_r;
       assign overrun[vc][cls] = charge &&
@@ -365,13 +511,35 @@ module bpsw_rx_credit
         data_restore_3_r <= data_restore_2_r;
       end
 
+      // Measure the data that the outstanding headers could still carry, at
+      // one TLP of the largest size the minimum admits per header
+      localparam int CARRY_W = FC_DATA_W + 2;
+
+      logic [CARRY_W-1:0] carry_full;
+      logic [DATA_GAP_W-1:0] carry_r;
+
+      assign carry_full = CARRY_W'(open_hdr_r) * CARRY_W'(MIN_DATA);
+
+      always_ff @(posedge i_clk) begin
+        if (carry_full <= CARRY_W'(open_data_r)) carry_r <= '0;
+        else if (carry_full - CARRY_W'(open_data_r) > CARRY_W'(DATA_STEP)) begin
+          carry_r <= DATA_GAP_W'(DATA_STEP);
+        end else begin
+          carry_r <= DATA_GAP_W'(carry_full - CARRY_W'(open_data_r));
+        end
+      end
+
       // Take the largest part of the excess that fits this class's share.
       // Halving headers and data together keeps the mix of the traffic that
-      // opened the gap.
+      // opened the gap. With no part that fits with its header, data alone
+      // is taken, up to what the outstanding headers can carry. A class can
+      // hold many headers and little data, and once every descriptor is
+      // taken it would otherwise get no data again.
       logic [HALF_W-1:0] share;
       logic [DESC_CNT_W-1:0] share_descs;
       logic [HDR_GAP_W-1:0] hdr_fit;
       logic [DATA_GAP_W-1:0] data_fit;
+      logic [DATA_GAP_W-1:0] data_only;
 
       always_comb begin
         if (share_want_r[vc][cls]) begin
@@ -381,14 +549,19 @@ module bpsw_rx_credit
           share = '0;
           share_descs = '0;
         end
-        hdr_fit  = '0;
-        data_fit = '0;
+        hdr_fit   = '0;
+        data_fit  = '0;
+        data_only = '0;
         for (int k = NUM_SCALES - 1; k >= 0; k--) begin
           if (part_cost_r[k] <= share && 32'(hdr_part(hdr_excess_2_r, k)) <= 32'(share_descs)) begin
             hdr_fit  = hdr_part(hdr_excess_2_r, k);
             data_fit = data_excess_2_r >> k;
           end
+          if (HALF_W'(data_excess_2_r >> k) <= share && (data_excess_2_r >> k) <= carry_r) begin
+            data_only = data_excess_2_r >> k;
+          end
         end
+        if (hdr_fit == '0 && data_fit == '0) data_fit = data_only;
       end
 
       logic [ HDR_GAP_W-1:0] hdr_fit_r;

@@ -1398,6 +1398,125 @@ module bpsw_rx_tb;
     settle();
   endtask
 
+  // Limits as the partner sees them, some cycles late
+  localparam int HISTORY = 512;
+  logic [FC_HDR_W-1:0] hist_hdr[HISTORY][PPL][NUM_VCS][NUM_CLASSES];
+  logic [FC_DATA_W-1:0] hist_data[HISTORY][PPL][NUM_VCS][NUM_CLASSES];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          hist_hdr[cycle%HISTORY][p][vc][cls]  <= fc_hdr[p][vc][cls];
+          hist_data[cycle%HISTORY][p][vc][cls] <= fc_data[p][vc][cls];
+        end
+      end
+    end
+  end
+
+  function automatic bit can_send_late(int p, int vc, cls_e cls, int data_dws, int late);
+    int slot;
+    logic [7:0] h;
+    logic [11:0] d;
+    slot = (cycle - late + HISTORY) % HISTORY;
+    h = hist_hdr[slot][p][vc][cls] - 8'(cons_hdr[p][vc][cls] + 1);
+    d = hist_data[slot][p][vc][cls] - 12'(cons_data[p][vc][cls] + (data_dws + 3) / 4);
+    return h <= 8'd128 && d <= 12'd2048;
+  endfunction
+
+  // Ceiling of each of n active P and Cpl classes: the room above their
+  // minimums, with NP at the UR limit, split evenly
+  function automatic int share_hdr(int n);
+    return (n < 2) ? ceil_hdr(CLS_P) : 1 + (66 - 8 - 4) / n;
+  endfunction
+
+  function automatic int share_data(int n);
+    int room;
+    room = 2 * 506 - (3 * 8 + 2 * 16) - 4 * (3 + 32);
+    return (n < 2) ? ceil_data(CLS_P) : 32 + room / n - 3 * ((66 - 8 - 4) / n);
+  endfunction
+
+  // Credit given to a class stays with it when the class goes idle. While
+  // Cpl is active, a P class that sends one small write every 200 cycles must
+  // be topped up only toward twice what it received in the last two 256-cycle
+  // blocks, at most three writes, or it parks the room that the completions
+  // need once it goes quiet. The partner sends against limits 300 cycles old.
+  // Beside P at 7/38 the 512-byte completions find room for more than ten a
+  // credit loop. Beside P at its ceiling (48/752) they find room for two.
+  task automatic run_idle_share();
+    localparam int LATE = 300;
+    localparam int CPL_DWS = 128;
+    localparam int P_GAP = 200;
+    int start, next_p, p_sent, cpl_sent, peak_hdr, peak_data, p_writes, want_hdr, want_data;
+    reset_dut();
+    settle(HISTORY);
+
+    // Stream completions alone, then add a small write every 200 cycles
+    start = cycle;
+    next_p = cycle + 600;
+    p_sent = 0;
+    cpl_sent = 0;
+    peak_hdr = 0;
+    peak_data = 0;
+    while (cycle - start < 4000) begin
+      if (cycle >= next_p && can_send_late(0, 0, CLS_P, 1, LATE)) begin
+        cons_hdr[0][0][CLS_P] += 1;
+        cons_data[0][0][CLS_P] += 1;
+        send(0, mem_hdr(1, 64'h0300_0000, 1, 16'h0100), 1, -1, -1, -1, 1);
+        next_p = cycle + P_GAP;
+        p_sent++;
+      end else if (can_send_late(0, 0, CLS_CPL, CPL_DWS, LATE)) begin
+        cons_hdr[0][0][CLS_CPL] += 1;
+        cons_data[0][0][CLS_CPL] += CPL_DWS / 4;
+        send(0, cpl_hdr(CPL_DWS, 16'h0100, 16'h1000), CPL_DWS, -1, -1, -1, 1);
+        cpl_sent++;
+      end else begin
+        idle(0);
+        @(posedge clk);
+      end
+      if (out_hdr(0, 0, CLS_P) > peak_hdr) peak_hdr = out_hdr(0, 0, CLS_P);
+      if (out_data(0, 0, CLS_P) > peak_data) peak_data = out_data(0, 0, CLS_P);
+    end
+    idle(0);
+    p_writes = (2 * 256 + P_GAP - 1) / P_GAP;
+    want_hdr = min_hdr(CLS_P) + 2 * p_writes;
+    want_data = min_data(CLS_P) + 2 * p_writes;
+    if (share_hdr(2) < want_hdr) want_hdr = share_hdr(2);
+    if (share_data(2) < want_data) want_data = share_data(2);
+    $display("cycle %0d: %0d writes and %0d completions sent, P outstanding peaked at %0d/%0d",
+             cycle, p_sent, cpl_sent, peak_hdr, peak_data);
+    check(p_sent >= 15, $sformatf("%0d writes kept P active beside the completions", p_sent));
+    check(peak_hdr <= want_hdr && peak_data <= want_data, $sformatf(
+          "P outstanding peaked at %0d/%0d beside active Cpl, want at most %0d/%0d", peak_hdr,
+          peak_data, want_hdr, want_data));
+
+    // Let P go idle with what it holds and count the completions
+    start = cycle;
+    cpl_sent = 0;
+    while (cycle - start < 3000) begin
+      if (can_send_late(0, 0, CLS_CPL, CPL_DWS, LATE)) begin
+        cons_hdr[0][0][CLS_CPL] += 1;
+        cons_data[0][0][CLS_CPL] += CPL_DWS / 4;
+        send(0, cpl_hdr(CPL_DWS, 16'h0100, 16'h1000), CPL_DWS, -1, -1, -1, 1);
+        cpl_sent++;
+      end else begin
+        idle(0);
+        @(posedge clk);
+      end
+    end
+    idle(0);
+    $display("cycle %0d: P idle at %0d/%0d, %0d completions sent in 3000 cycles", cycle,
+             out_hdr(0, 0, CLS_P), out_data(0, 0, CLS_P), cpl_sent);
+    check(cpl_sent >= 60, $sformatf(
+          "%0d completions of 512 bytes in 3000 cycles beside the idle P class, want at least 60",
+          cpl_sent));
+
+    // Drain and check every class
+    settle(1000);
+    flush();
+    expect_credits(0, "port 0 classes within minimum and ceiling after the completions", 0);
+  endtask
+
   // Random traffic on both ports with faults, link-down, containment and injection
   typedef enum int {
     EXP_STORED,
@@ -1840,6 +1959,7 @@ module bpsw_rx_tb;
     else if (test == "enable_lookup") run_enable_lookup();
     else if (test == "cpl_share") run_cpl_share();
     else if (test == "vc1_enable_np_full") run_vc1_enable_np_full();
+    else if (test == "idle_share") run_idle_share();
     else $fatal(1, "unknown test %s", test);
 
     settle();
