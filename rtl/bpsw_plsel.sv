@@ -298,7 +298,13 @@ module bpsw_plsel
     end
   end
 
-  // Settle conflicts: one dispatch per flow entry and per egress port each cycle
+  // Requests the rule allows, before the room and conflict checks
+  logic [PPL-1:0] ready;
+
+  // Settle conflicts: one dispatch per flow entry and per egress port each cycle.
+  // Only a request that the rule allows takes the entry or the port from a later
+  // one. A refused request would otherwise hold off a waiting request of another
+  // port that is asked in step with the rotation, for as long as both keep asking.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       s2_need_ack[p] = s2_valid_r[p] && s2_remote_r[p] && s2_req_r[p].cls != CLS_NP;
@@ -308,10 +314,11 @@ module bpsw_plsel
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
         earlier = LOCAL_BITS'(q - int'(s2_rr_r)) < LOCAL_BITS'(p - int'(s2_rr_r));
-        if (q != p && earlier && s2_touch_flow_r[p] && s2_touch_flow_r[q]
+        if (q != p && earlier && ready[q] && s2_touch_flow_r[p] && s2_touch_flow_r[q]
             && s2_req_r[q].flow_idx == s2_req_r[p].flow_idx)
           s2_lose[p] = 1'b1;
-        if (q != p && earlier && s2_need_ack[p] && s2_need_ack[q] && s2_dst_r[q] == s2_dst_r[p])
+        if (q != p && earlier && ready[q] && s2_need_ack[p] && s2_need_ack[q]
+            && s2_dst_r[q] == s2_dst_r[p])
           s2_lose[p] = 1'b1;
       end
     end
@@ -503,6 +510,7 @@ module bpsw_plsel
         .i_crowded    (s2_crowded[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
+        .o_ready      (ready[p]),
         .o_grant      (grant[p]),
         .o_plane      (plane[p]),
         .o_ack_req    (ack_req[p]),

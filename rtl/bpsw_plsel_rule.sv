@@ -31,6 +31,8 @@ module bpsw_plsel_rule
     input logic i_no_room,
     input logic i_chained,
 
+    // Allowed by the rule, before the room and conflict checks
+    output logic o_ready,
     output logic o_grant,
     output logic [PLANE_W-1:0] o_plane,
     output logic o_ack_req,
@@ -103,9 +105,15 @@ module bpsw_plsel_rule
     end
 
     on_bound = i_remote && is_p && (plane == i_stream.plane || rebind);
-    o_grant = i_valid && go && !i_no_room && !(is_p && i_chained);
-    o_plane = plane;
+    o_ready  = i_valid && go && !(is_p && i_chained);
+    o_plane  = plane;
+  end
 
+  // Keep the grant and the table changes out of the block above, because the
+  // conflict check reads o_ready and would otherwise close a loop through i_no_room
+  assign o_grant = o_ready && !i_no_room;
+
+  always_comb begin
     // Local P are acked by the leaf when it grants their start cells
     o_ack_req = i_remote ? i_req.cls != CLS_NP : is_p;
     o_tag = '0;

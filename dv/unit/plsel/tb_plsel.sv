@@ -159,6 +159,12 @@ module tb_plsel;
   bit credit_rotate = 1'b0;
   bit credits_held = 1'b0;
 
+  // Conflict test: port 0 asks only in its phase, port 1 asks every cycle but not for its held TLP
+  bit steady_on = 1'b0;
+  int steady_period;
+  int steady_phase;
+  Tlp steady_held;
+
   // Coverage of the scenarios the directed tests must reach
   int n_grants = 0;
   int n_denies = 0;
@@ -593,11 +599,19 @@ module tb_plsel;
     for (int i = 0; i < PPL; i++) begin
       int pick = -1;
       int choices[$];
-      if (!chance(80)) continue;
-      foreach (queue[i][k])
-        if (eligible(i, k)) choices.push_back(k);
-      if (choices.size() == 0) continue;
-      pick = chance(50) ? choices[0] : choices[urand(0, choices.size() - 1)];
+      if (steady_on) begin
+        if (i > 1 || (i == 0 && now % steady_period != steady_phase)) continue;
+        foreach (queue[i][k])
+          if (eligible(i, k) && queue[i][k] != steady_held) choices.push_back(k);
+        if (choices.size() == 0) continue;
+        pick = choices[0];
+      end else begin
+        if (!chance(80)) continue;
+        foreach (queue[i][k])
+          if (eligible(i, k)) choices.push_back(k);
+        if (choices.size() == 0) continue;
+        pick = chance(50) ? choices[0] : choices[urand(0, choices.size() - 1)];
+      end
       begin
         Tlp t = queue[i][pick];
         pend_t p;
@@ -988,6 +1002,59 @@ module tb_plsel;
     $display("[%0d] local_np_writes: %0d rounds, %0d writes granted behind a local read", now, rounds, n_behind);
   endtask
 
+  // A completion that is free to go, asked in step with refused completions of
+  // another port to the same egress port. Every phase of the arbitration's
+  // rotation is tried, and the completion must be granted in each.
+  task automatic steady_conflict(int rounds);
+    int dst = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    int starved = 0;
+    generate_on = 1'b0;
+    steady_on = 1'b1;
+    steady_period = (PPL >= 3) ? PPL : 2 * PPL;
+    for (int round = 0; round < rounds; round++) begin
+      Tlp write;
+      Tlp waiter;
+      Tlp free_cpl;
+      longint start;
+      steady_phase = round % steady_period;
+      steady_held = null;
+
+      // Leave a completion of port 1 waiting behind an unacked write
+      for (int p = 0; p < NUM_PLANES; p++) plane_frozen[p] = 1'b1;
+      write = make_tlp(1, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 4, 2);
+      waiter = make_tlp(1, dst, 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 50, 1);
+      queue[1].push_back(write);
+      queue[1].push_back(waiter);
+      start = now;
+      while (waiter.denies == 0 && now < start + 200) step();
+      check(waiter.denies > 0, "steady_conflict: the completion behind the write was never refused");
+
+      // Hold it back, and keep port 1 asking for completions its wait refuses
+      steady_held = waiter;
+      for (int k = 0; k < 3; k++) queue[1].push_back(make_tlp(1, dst, 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 51 + k, 1));
+      for (int p = 0; p < NUM_PLANES; p++) plane_frozen[p] = 1'b0;
+      repeat (60) step();
+
+      // A completion of port 0 has nothing ahead of it
+      free_cpl = make_tlp(0, dst, 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 60, 1);
+      queue[0].push_back(free_cpl);
+      start = now;
+      while (!free_cpl.granted && now < start + 40 * steady_period) step();
+      if (!free_cpl.granted) starved++;
+      check(free_cpl.granted, $sformatf("steady_conflict: %s refused %0d times in phase %0d", kind(free_cpl),
+                                        free_cpl.denies, steady_phase));
+
+      // Let port 1 go and drain
+      steady_held = null;
+      start = now;
+      while ((queued_total() > 0 || fabric_total() > 0) && now < start + 2000) step();
+      $display("[%0d] steady_conflict round %0d phase %0d: port 0 completion %s after %0d refusals", now, round,
+               steady_phase, free_cpl.granted ? "granted" : "starved", free_cpl.denies);
+    end
+    steady_on = 1'b0;
+    check(starved == 0, $sformatf("steady_conflict: %0d of %0d rounds starved", starved, rounds));
+  endtask
+
   // Unacked remote grants that need an ack, per plane, to one leaf
   function automatic int depth_of(int plane, int leaf);
     int n = 0;
@@ -1139,6 +1206,7 @@ module tb_plsel;
       "local_c1": local_c1(cycles / 500);
       "local_np_writes": local_np_writes(cycles / 500);
       "plane_choice": plane_choice(cycles / 500);
+      "steady_conflict": steady_conflict(cycles / 500);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
