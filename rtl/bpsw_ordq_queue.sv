@@ -29,8 +29,7 @@ module bpsw_ordq_queue
     output logic [     WIN_W-1:0] o_remove_pos,
 
     // Request and answer marks
-    input logic                  i_req,
-    input logic [DESC_IDX_W-1:0] i_req_idx,
+    input logic                  i_pick,
     input logic                  i_deny,
     input logic [DESC_IDX_W-1:0] i_deny_idx,
     input logic                  i_grant,
@@ -62,13 +61,20 @@ module bpsw_ordq_queue
   logic [AHEAD_W-1:0] list_len_r;
   logic [AHEAD_W-1:0] list_len_nxt;
 
+  // Eligibility is worked out both without and with a pick of the candidate
+  // in this cycle, and the pick only selects between the two at the end.
   logic [SCHED_WINDOW-1:0] slot_valid;
-  logic [SCHED_WINDOW-1:0] in_flight;
-  logic [SCHED_WINDOW-1:0] order_ok;
-  logic [SCHED_WINDOW-1:0] ask_ok;
+  logic [SCHED_WINDOW-1:0] cand_hit;
+  logic [1:0][SCHED_WINDOW-1:0] in_flight;
+  logic [SCHED_WINDOW-1:0] order_base;
+  logic [SCHED_WINDOW-1:0][SCHED_WINDOW-1:0] wait_older;
+  logic [SCHED_WINDOW-1:0][SCHED_WINDOW-1:0] hold_younger;
+  logic [1:0][SCHED_WINDOW-1:0] ask_ok;
   logic [SCHED_WINDOW-1:0] take_ok;
   logic [SCHED_WINDOW-1:0] remove_hit;
 
+  logic [1:0] cand_found;
+  oq_slot_t [1:0] cand_best;
   logic cand_valid_nxt;
   oq_slot_t cand_nxt;
   logic take_valid_nxt;
@@ -92,8 +98,9 @@ module bpsw_ordq_queue
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       slot_valid[s] = (WIN_W + 1)'(s) < win_cnt_r;
       remove_hit[s] = slot_valid[s] && win_r[s].idx == i_remove_idx;
-      in_flight[s] = (win_r[s].pending && !(i_deny && win_r[s].idx == i_deny_idx))
-          || (i_req && win_r[s].idx == i_req_idx);
+      cand_hit[s] = slot_valid[s] && win_r[s].idx == cand_r.idx;
+      in_flight[0][s] = win_r[s].pending && !(i_deny && win_r[s].idx == i_deny_idx);
+      in_flight[1][s] = in_flight[0][s] || cand_hit[s];
     end
     o_remove_pos = '0;
     for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
@@ -101,31 +108,33 @@ module bpsw_ordq_queue
     end
   end
 
-  // Check each window entry against the older entries of its stream
+  // Check each window entry against the other entries of its stream. What
+  // depends on the entries in flight is kept apart, as masks over the window.
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       oq_key_t mine;
       mine = win_r[s].key;
-      order_ok[s] = 1'b1;
+      order_base[s] = 1'b1;
+      wait_older[s] = '0;
+      hold_younger[s] = '0;
       if (CLS == CLS_P) begin
         for (int k = 0; k < s; k++) begin
           oq_key_t older;
           logic may_pass;
-          logic follows;
+          logic blocks;
           older = win_r[k].key;
+          may_pass = (mine.disp != DISP_BCAST) && older.disp != DISP_BCAST &&
+              (code_ro(mine.code) || (code_ido(mine.code) && older.flow_idx != mine.flow_idx));
+          blocks = !local_take(older.disp) && (older.disp == DISP_BCAST
+              || mine.disp == DISP_BCAST || same_stream(
+              older.dst_port, older.dst_vc, mine.dst_port, mine.dst_vc
+          )) && (mine.disp == DISP_BCAST || !may_pass);
 
           // Let a P follow an older P of its stream that is already at plane
           // selection. Plane selection refuses it if that older P is refused.
-          may_pass = (mine.disp != DISP_BCAST) && older.disp != DISP_BCAST &&
-              (code_ro(mine.code) || (code_ido(mine.code) && older.flow_idx != mine.flow_idx));
-          follows = mine.disp != DISP_BCAST && older.disp != DISP_BCAST && in_flight[k];
-          if (!local_take(
-                  older.disp
-              ) && (older.disp == DISP_BCAST || mine.disp == DISP_BCAST || same_stream(
-                  older.dst_port, older.dst_vc, mine.dst_port, mine.dst_vc
-              )) && (mine.disp == DISP_BCAST || !may_pass) && !follows)
-            order_ok[s] = 1'b0;
+          if (blocks && (mine.disp == DISP_BCAST || older.disp == DISP_BCAST)) order_base[s] = 1'b0;
+          else if (blocks) wait_older[s][k] = 1'b1;
         end
 
         // Hold a P while a younger P of its stream is at plane selection. The
@@ -134,14 +143,13 @@ module bpsw_ordq_queue
         for (int k = s + 1; k < SCHED_WINDOW; k++) begin
           oq_key_t younger;
           younger = win_r[k].key;
-          if (slot_valid[k] && in_flight[k] && mine.disp != DISP_BCAST
+          hold_younger[s][k] = slot_valid[k] && mine.disp != DISP_BCAST
               && younger.disp != DISP_BCAST && same_stream(
-                  younger.dst_port, younger.dst_vc, mine.dst_port, mine.dst_vc
-              ))
-            order_ok[s] = 1'b0;
+              younger.dst_port, younger.dst_vc, mine.dst_port, mine.dst_vc
+          );
         end
       end else begin
-        if (!code_pass_p(mine.code) && !i_pown_zero[win_r[s].idx]) order_ok[s] = 1'b0;
+        if (!code_pass_p(mine.code) && !i_pown_zero[win_r[s].idx]) order_base[s] = 1'b0;
         if (CLS == CLS_CPL) begin
           for (int k = 0; k < s; k++) begin
             oq_key_t older;
@@ -151,60 +159,73 @@ module bpsw_ordq_queue
                 ) && same_stream(
                     older.dst_port, older.dst_vc, mine.dst_port, mine.dst_vc
                 ) && older.flow_idx == mine.flow_idx)
-              order_ok[s] = 1'b0;
+              order_base[s] = 1'b0;
           end
         end
       end
     end
   end
 
-  // Combine with congestion and read-port context
+  // Combine with the entries in flight, congestion and read-port context
   always_comb begin
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       oq_key_t mine;
       ivc_t ivc;
       logic [IVC_W-1:0] ivc_idx;
+      logic base_ok;
       mine = win_r[s].key;
       ivc.vc = mine.dst_vc;
       ivc.cls = CLS;
       ivc_idx = ivc_index(ivc);
       take_ok[s] = slot_valid[s] && local_take(mine.disp);
       // The scheduler checks room and congestion of a broadcast per copy
-      ask_ok[s] = slot_valid[s] && !local_take(mine.disp) && order_ok[s] && !in_flight[s] &&
-          (mine.disp == DISP_BCAST || (i_ivc_free[ivc_idx]
-          && !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]));
+      base_ok = slot_valid[s] && !local_take(mine.disp) && order_base[s] && (mine.disp == DISP_BCAST
+          || (i_ivc_free[ivc_idx] && !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]));
+      for (int b = 0; b < 2; b++) begin
+        ask_ok[b][s] = base_ok && !in_flight[b][s] && (wait_older[s] & ~in_flight[b]) == '0
+            && (hold_younger[s] & in_flight[b]) == '0;
+      end
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick the oldest eligible entry, fresh entries before retried ones
   always_comb begin
-    logic found_fresh;
-    logic found_retry;
-    oq_slot_t fresh;
-    oq_slot_t retried;
-    found_fresh = 1'b0;
-    found_retry = 1'b0;
-    fresh = win_r[0];
-    retried = win_r[0];
+    for (int b = 0; b < 2; b++) begin
+      logic found_fresh;
+      logic found_retry;
+      oq_slot_t fresh;
+      oq_slot_t retried;
+      found_fresh = 1'b0;
+      found_retry = 1'b0;
+      fresh = win_r[0];
+      retried = win_r[0];
+      for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
+        if (ask_ok[b][s] && !win_r[s].retry) begin
+          found_fresh = 1'b1;
+          fresh = win_r[s];
+        end
+        if (ask_ok[b][s] && win_r[s].retry) begin
+          found_retry = 1'b1;
+          retried = win_r[s];
+        end
+      end
+      cand_found[b] = found_fresh || found_retry;
+      cand_best[b]  = found_fresh ? fresh : retried;
+    end
+
+    // Apply this cycle's pick last
+    cand_valid_nxt = cand_found[i_pick];
+    cand_nxt = cand_best[i_pick];
+
     take_valid_nxt = 1'b0;
     take_nxt = win_r[0];
     for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
-      if (ask_ok[s] && !win_r[s].retry) begin
-        found_fresh = 1'b1;
-        fresh = win_r[s];
-      end
-      if (ask_ok[s] && win_r[s].retry) begin
-        found_retry = 1'b1;
-        retried = win_r[s];
-      end
       if (take_ok[s]) begin
         take_valid_nxt = 1'b1;
         take_nxt = win_r[s];
       end
     end
-    cand_valid_nxt = found_fresh || found_retry;
-    cand_nxt = found_fresh ? fresh : retried;
   end
 
   // Update the window and the overflow list
@@ -225,7 +246,7 @@ module bpsw_ordq_queue
     // Mark requests and answers
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       if (i_retry_clear) win_nxt[s].retry = 1'b0;
-      if (i_req && win_r[s].idx == i_req_idx) win_nxt[s].pending = 1'b1;
+      if (i_pick && cand_hit[s]) win_nxt[s].pending = 1'b1;
       if (i_deny && win_r[s].idx == i_deny_idx) begin
         win_nxt[s].pending = 1'b0;
         win_nxt[s].retry   = 1'b1;
@@ -323,7 +344,10 @@ module bpsw_ordq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(remove_hit));
   a_remove_not_pending_ask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_remove && i_req |-> i_req_idx != i_remove_idx);
+      i_remove && i_pick |-> cand_r.idx != i_remove_idx);
+  a_pick_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick |-> cand_valid_r && $onehot(cand_hit) && (cand_hit & in_flight[0]) == '0);
 `endif
 
 endmodule

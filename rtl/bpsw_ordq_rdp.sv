@@ -81,6 +81,8 @@ module bpsw_ordq_rdp
   localparam int BCAST_W = PORT_W + 1;
   localparam int CALC_W = FAB_CRD_W + 1;
   localparam int LOCAL_BITS = $clog2(PORTS_PER_LEAF);
+  localparam int TGT_W = $clog2(NUM_TGT);
+  localparam int SRC_POW = 1 << SRC_W;
 
   // Read pipeline entry, one per issue slot
   typedef struct packed {
@@ -99,7 +101,15 @@ module bpsw_ordq_rdp
     logic deliver;
     logic last;
     logic shown;
+    logic [LEAF_OUT_W-1:0] out;
+    logic same;
   } stage_t;
+
+  // Buffer read request of one source
+  typedef struct packed {
+    logic skip;
+    buf_ptr_t ptr;
+  } rd_req_t;
 
   // Queued packet. What the descriptor holds is read from it, the internal VC
   // is the context, and the leaf output follows from the port and plane.
@@ -118,6 +128,13 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] q_wr_r;
   logic     [  NUM_IVCS-1:0][      QP_W-1:0] iss_slot_r;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_head_r;
+  logic     [  NUM_IVCS-1:0]                 head_ok_r;
+  buf_ptr_t [  NUM_IVCS-1:0]                 next_head_r;
+  logic     [  NUM_IVCS-1:0][CELL_CNT_W-1:0] next_cells_r;
+  logic     [  NUM_IVCS-1:0]                 next_ok_r;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] iss_out_r;
+  logic     [  NUM_IVCS-1:0]                 iss_same_r;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] last_out_r;
   logic     [  NUM_IVCS-1:0][CELL_CNT_W-1:0] iss_cells_r;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_ptr_r;
   logic     [  NUM_IVCS-1:0]                 iss_ptr_ok_r;
@@ -158,13 +175,24 @@ module bpsw_ordq_rdp
   logic     [     SRC_W-1:0]                 rr_r;
 
   // Per-context view of this cycle
-  slot_t    [  NUM_IVCS-1:0]                 iss_entry;
-  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] iss_out;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] next_out;
   logic     [  NUM_IVCS-1:0]                 iss_has;
+  logic     [  NUM_IVCS-1:0]                 next_has;
+  logic                                      desc_cur;
+  logic                                      desc_next;
+  logic     [     IVC_W-1:0]                 desc_ctx;
+  logic     [  NUM_IVCS-1:0]                 load_cur;
+  logic     [  NUM_IVCS-1:0]                 load_next;
   logic     [  NUM_IVCS-1:0]                 link_now;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_ptr;
   logic     [  NUM_IVCS-1:0][           1:0] inflight;
   logic     [       SRC-1:0]                 ready;
+  logic     [       SRC-1:0]                 rr_mask;
+  rd_req_t  [       SRC-1:0]                 src_req;
+  rd_req_t                                   rd_req;
+  logic     [       SRC-1:0]                 grant;
+  logic     [       SRC-1:0]                 taken;
+  logic     [  NUM_IVCS-1:0]                 iss_eop;
   logic                                      pick_valid;
   logic     [     SRC_W-1:0]                 pick;
   logic                                      pick_read;
@@ -229,12 +257,34 @@ module bpsw_ordq_rdp
     return span;
   endfunction
 
+  // Pick the first source whose bit is set, through a tree of two-way choices
+  function automatic rd_req_t first_req(logic [SRC-1:0] sel, rd_req_t [SRC-1:0] req);
+    logic [SRC_POW-1:0] found;
+    rd_req_t [SRC_POW-1:0] best;
+    found = '0;
+    best  = '0;
+    for (int s = 0; s < SRC; s++) begin
+      found[s] = sel[s];
+      best[s]  = req[s];
+    end
+    for (int span = 1; span < SRC_POW; span = span * 2) begin
+      for (int s = 0; s < SRC_POW; s = s + 2 * span) begin
+        if (!found[s]) best[s] = best[s+span];
+        found[s] = found[s] || found[s+span];
+      end
+    end
+    return best[0];
+  endfunction
+
   // Look at each context
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      iss_entry[c] = q_slot_r[c][iss_slot_r[c][QI_W-1:0]];
-      iss_out[c] = out_of(iss_entry[c].dst_port, iss_entry[c].plane);
+      logic [QI_W-1:0] next;
+      next = QI_W'(ptr_inc(iss_slot_r[c]));
+      next_out[c] = out_of(q_slot_r[c][next].dst_port, q_slot_r[c][next].plane);
       iss_has[c] = iss_slot_r[c] != q_wr_r[c];
+      iss_eop[c] = iss_idx_r[c] == iss_cells_r[c] - CELL_CNT_W'(1);
+      next_has[c] = iss_has[c] && ptr_inc(iss_slot_r[c]) != q_wr_r[c];
       link_now[c] = s1_r.valid && !s1_r.walker && (s1_r.ctx == IVC_W'(c)) && s1_r.link
           && (s1_r.epoch == epoch_r[c]);
       if (iss_idx_r[c] == '0) iss_ptr[c] = iss_head_r[c];
@@ -249,28 +299,40 @@ module bpsw_ordq_rdp
   // Find the contexts whose next cell will find credit when it reaches the leaf. The leaf
   // count includes this cycle's returns; on an uplink a cell granted three cycles ago is
   // also counted back, because the plane returns it before this read reaches the leaf.
+  // Every target's status is judged before the context's own target is selected,
+  // against a credit floor worked out from registers, so that the leaf's status
+  // passes through as few gates as possible.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      logic [$clog2(NUM_TGT)-1:0] tgt;
-      fab_start_t stat;
       logic start;
       logic prev_same;
-      logic turn;
-      logic [QI_W-1:0] prev_index;
-      logic [FAB_CRD_W-1:0] crd;
-      logic [CALC_W-1:0] have;
-      tgt = $clog2(NUM_TGT)'(iss_out[c]);
-      stat = i_start_stat[tgt][c];
+      logic lane_ok;
+      logic uplink;
+      logic credit;
+      logic [CALC_W-1:0] floor_local;
+      logic [CALC_W-1:0] floor_uplink;
+      logic [NUM_TGT-1:0] tgt_crd_ok;
+      logic [NUM_TGT-1:0] tgt_turn;
+      logic [NUM_TGT-1:0] tgt_start_ok;
+      logic [TGT_W-1:0] tgt;
       start = iss_idx_r[c] == '0;
-      prev_index = (iss_slot_r[c][QI_W-1:0] == '0) ? QI_W'(QD - 1) : iss_slot_r[c][QI_W-1:0] - QI_W'(1);
-      prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c] &&
-          (out_of(q_slot_r[c][prev_index].dst_port, q_slot_r[c][prev_index].plane) == iss_out[c]);
-      turn = !stat.named || (int'(stat.next) == LOCAL_INDEX);
-      crd = (start ? prev_same : i_lane_open[c]) ? i_lane_crd[c] : stat.crd;
-      have = CALC_W'(crd) + CALC_W'(gnt_d2_r[c] && (int'(iss_out[c]) >= PORTS_PER_LEAF));
-      ready[c] = iss_has[c] && (iss_idx_r[c] == '0 || iss_ptr_ok_r[c] || link_now[c])
-          && (have > CALC_W'(inflight[c]))
-          && (!start || (turn && (prev_same || stat.free)));
+      uplink = int'(iss_out_r[c]) >= PORTS_PER_LEAF;
+      prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c] && iss_same_r[c];
+      floor_local = CALC_W'(inflight[c]) + CALC_W'(1);
+      floor_uplink = floor_local - CALC_W'(gnt_d2_r[c]);
+      lane_ok = CALC_W'(i_lane_crd[c]) >= (uplink ? floor_uplink : floor_local);
+      for (int t = 0; t < NUM_TGT; t++) begin
+        fab_start_t stat;
+        stat = i_start_stat[t][c];
+        tgt_crd_ok[t] = CALC_W'(stat.crd) >= ((t >= PORTS_PER_LEAF) ? floor_uplink : floor_local);
+        tgt_turn[t] = !stat.named || (int'(stat.next) == LOCAL_INDEX);
+        tgt_start_ok[t] = tgt_crd_ok[t] && tgt_turn[t] && stat.free;
+      end
+      tgt = TGT_W'(iss_out_r[c]);
+      if (!start) credit = i_lane_open[c] ? lane_ok : tgt_crd_ok[tgt];
+      else if (prev_same) credit = lane_ok && tgt_turn[tgt];
+      else credit = tgt_start_ok[tgt];
+      ready[c] = iss_has[c] && head_ok_r[c] && (start || iss_ptr_ok_r[c] || link_now[c]) && credit;
     end
   end
 
@@ -284,18 +346,25 @@ module bpsw_ordq_rdp
         && !(walk_need_data && loc_valid_r);
   end
 
-  // Pick one source in rotation
+  // Grant one source in rotation: the first ready one at or after the
+  // rotation point, else the first ready one. The context registers take the
+  // one-hot grant, which needs no decode.
   always_comb begin
-    pick_valid = 1'b0;
+    logic [SRC-1:0] upper;
+    logic [SRC-1:0] pool;
+    logic seen;
+    for (int s = 0; s < SRC; s++) rr_mask[s] = SRC_W'(s) >= rr_r;
+    upper = ready & rr_mask;
+    pool = (upper != '0) ? upper : ready;
+    seen = 1'b0;
+    for (int s = 0; s < SRC; s++) begin
+      grant[s] = pool[s] && !seen;
+      seen = seen || pool[s];
+    end
+    pick_valid = ready != '0;
     pick = '0;
-    for (int n = SRC - 1; n >= 0; n--) begin
-      int s;
-      s = int'(rr_r) + n;
-      if (s >= SRC) s = s - SRC;
-      if (ready[s]) begin
-        pick_valid = 1'b1;
-        pick = SRC_W'(s);
-      end
+    for (int s = 0; s < SRC; s++) begin
+      if (grant[s]) pick = pick | SRC_W'(s);
     end
   end
 
@@ -304,10 +373,8 @@ module bpsw_ordq_rdp
     logic [IVC_W-1:0] c;
     s0 = '0;
     c  = IVC_W'(pick);
-    if (pick == SRC_W'(WALKER)) begin
+    if (grant[WALKER]) begin
       pick_read = walk_need_link || walk_need_data;
-      o_rd_ptr = walk_ptr;
-      o_rd_skip = !walk_need_data;
       s0.walker = 1'b1;
       s0.ptr = walk_ptr;
       s0.link = walk_need_link;
@@ -316,59 +383,145 @@ module bpsw_ordq_rdp
       s0.last = walk_left_r == CELL_CNT_W'(1);
     end else begin
       pick_read = 1'b1;
-      o_rd_ptr = iss_ptr[c];
-      o_rd_skip = 1'b0;
       s0.ctx = c;
       s0.slot = iss_slot_r[c];
       s0.ptr = iss_ptr[c];
       s0.idx = iss_idx_r[c];
       s0.cells = iss_cells_r[c];
       s0.sop = iss_idx_r[c] == '0;
-      s0.eop = iss_idx_r[c] == iss_cells_r[c] - CELL_CNT_W'(1);
+      s0.eop = iss_eop[c];
       s0.epoch = epoch_r[c];
       s0.link = iss_ptr[c].cell_idx && !s0.eop;
       s0.read = 1'b1;
+      s0.out = iss_out_r[c];
+      s0.same = iss_same_r[c];
     end
-    o_rd_valid = pick_valid && pick_read;
   end
 
-  // Read the descriptor of the packet after the picked one, for when its end cell issues
+  // Drive the buffer request from the ready sources themselves, in the same
+  // rotation as the pick. Taken from the encoded pick, the request waited for
+  // a select net that also loads every context register.
   always_comb begin
-    logic [IVC_W-1:0] c;
-    logic [ QI_W-1:0] next;
-    c = (pick == SRC_W'(WALKER)) ? '0 : IVC_W'(pick);
-    next = QI_W'(ptr_inc(iss_slot_r[c]));
-    o_desc_idx = q_slot_r[c][next].desc;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      src_req[c].skip = 1'b0;
+      src_req[c].ptr  = iss_ptr[c];
+    end
+    src_req[WALKER].skip = !walk_need_data;
+    src_req[WALKER].ptr = walk_ptr;
+    rd_req = ((ready & rr_mask) != '0) ? first_req(ready & rr_mask, src_req) : first_req(ready, src_req);
+
+    // The walker is the last source, so it goes first only when no context at
+    // or after the rotation point is ready
+    o_rd_valid = ready != '0 && !(ready[WALKER] && (ready[WALKER-1:0] & rr_mask[WALKER-1:0]) == '0
+        && !walk_need_link && !walk_need_data);
+    o_rd_ptr = rd_req.ptr;
+    o_rd_skip = rd_req.skip;
   end
 
-  // Keep the head and length of each context's issue packet. A rewind takes
-  // them from the refused cell, which is the head when it is the start cell.
+  // Read one descriptor a cycle, chosen from registers only. A context whose
+  // issue packet still lacks its head goes first, else the first context whose
+  // next packet has not been read yet. The pick then finds the next head in a
+  // register, or on the read port when it is read in the same cycle.
+  always_comb begin
+    logic [QI_W-1:0] slot;
+    desc_cur  = 1'b0;
+    desc_next = 1'b0;
+    desc_ctx  = '0;
+    for (int c = NUM_IVCS - 1; c >= 0; c--) begin
+      if (next_has[c] && !next_ok_r[c]) begin
+        desc_next = 1'b1;
+        desc_ctx  = IVC_W'(c);
+      end
+    end
+    for (int c = NUM_IVCS - 1; c >= 0; c--) begin
+      if (iss_has[c] && !head_ok_r[c]) begin
+        desc_cur = 1'b1;
+        desc_ctx = IVC_W'(c);
+      end
+    end
+    if (desc_cur) desc_next = 1'b0;
+    slot = desc_cur ? iss_slot_r[desc_ctx][QI_W-1:0] : QI_W'(ptr_inc(iss_slot_r[desc_ctx]));
+    o_desc_idx = q_slot_r[desc_ctx][slot].desc;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      load_cur[c]  = desc_cur && desc_ctx == IVC_W'(c);
+      load_next[c] = desc_next && desc_ctx == IVC_W'(c);
+    end
+  end
+
+  // Keep the head and length of each context's issue packet and of the packet
+  // after it. A rewind takes them from the refused cell, which is the head
+  // when it is the start cell. The leaf output of the issue packet, and
+  // whether the packet before it takes the same one, are kept beside them.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic arrive;
+      logic [LEAF_OUT_W-1:0] start_out;
       arrive = i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c));
+      start_out = out_of(i_start.dst_port, i_start.plane);
+      if (arrive) last_out_r[c] <= start_out;
+      if (load_next[c]) begin
+        next_head_r[c]  <= i_desc_head;
+        next_cells_r[c] <= i_desc_cells;
+      end
       if (rsp_refuse && (s3_r.ctx == IVC_W'(c))) begin
         iss_head_r[c]  <= s3_r.ptr;
         iss_cells_r[c] <= s3_r.cells;
-      end else if (issue && (pick == SRC_W'(c)) && s0.eop) begin
-        if (ptr_inc(iss_slot_r[c]) != q_wr_r[c]) begin
-          iss_head_r[c]  <= i_desc_head;
-          iss_cells_r[c] <= i_desc_cells;
+        iss_out_r[c]   <= s3_r.out;
+        iss_same_r[c]  <= s3_r.same;
+      end else if (taken[c] && iss_eop[c]) begin
+        if (next_has[c]) begin
+          iss_head_r[c]  <= next_ok_r[c] ? next_head_r[c] : i_desc_head;
+          iss_cells_r[c] <= next_ok_r[c] ? next_cells_r[c] : i_desc_cells;
+          iss_out_r[c]   <= next_out[c];
+          iss_same_r[c]  <= next_out[c] == iss_out_r[c];
         end else if (arrive) begin
           iss_head_r[c]  <= i_start.head;
           iss_cells_r[c] <= i_start.cells;
+          iss_out_r[c]   <= start_out;
+          iss_same_r[c]  <= start_out == iss_out_r[c];
         end
       end else if (arrive && (iss_slot_r[c] == q_wr_r[c])) begin
         iss_head_r[c]  <= i_start.head;
         iss_cells_r[c] <= i_start.cells;
+        iss_out_r[c]   <= start_out;
+        iss_same_r[c]  <= start_out == last_out_r[c];
+      end else if (load_cur[c]) begin
+        iss_head_r[c]  <= i_desc_head;
+        iss_cells_r[c] <= i_desc_cells;
+      end
+    end
+  end
+
+  // Track which heads are known. A next packet read in the cycle that its
+  // context moves to another slot is dropped and read again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_ok_r <= '0;
+      next_ok_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        logic arrive;
+        arrive = i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c));
+        if (rsp_refuse && (s3_r.ctx == IVC_W'(c))) begin
+          head_ok_r[c] <= 1'b1;
+          if (s3_r.slot != iss_slot_r[c]) next_ok_r[c] <= 1'b0;
+          else if (load_next[c]) next_ok_r[c] <= 1'b1;
+        end else if (taken[c] && iss_eop[c]) begin
+          head_ok_r[c] <= next_has[c] ? (next_ok_r[c] || load_next[c]) : arrive;
+          next_ok_r[c] <= 1'b0;
+        end else begin
+          if ((arrive && (iss_slot_r[c] == q_wr_r[c])) || load_cur[c]) head_ok_r[c] <= 1'b1;
+          if (load_next[c]) next_ok_r[c] <= 1'b1;
+        end
       end
     end
   end
 
   // Accept the pick
-  // Kept out of the block above, which drives the read pointer, so that the
-  // buffer's ready is not seen as feeding the pointer.
+  // Kept out of the blocks that drive the read request, so that the buffer's
+  // ready is not seen as feeding the pointer.
   assign issue = pick_valid && (!pick_read || i_rd_ready);
+  assign taken = issue ? grant : '0;
 
   // Show the cell of a read answer to the leaf, unless its context was rewound
   always_comb begin
@@ -460,8 +613,8 @@ module bpsw_ordq_rdp
           iss_ptr_ok_r[c] <= 1'b1;
           iss_idx_r[c] <= s3_r.idx;
           epoch_r[c] <= !epoch_r[c];
-        end else if (issue && (pick == SRC_W'(c))) begin
-          if (s0.eop) begin
+        end else if (taken[c]) begin
+          if (iss_eop[c]) begin
             iss_slot_r[c] <= ptr_inc(iss_slot_r[c]);
             iss_idx_r[c] <= '0;
             iss_ptr_ok_r[c] <= 1'b0;
@@ -490,7 +643,7 @@ module bpsw_ordq_rdp
       bcast_free_r <= 1'b0;
     end else begin
       // Step through the cells
-      if (issue && (pick == SRC_W'(WALKER))) begin
+      if (taken[WALKER]) begin
         walk_first_r <= 1'b0;
         walk_left_r <= walk_left_r - CELL_CNT_W'(1);
         walk_ptr_r <= '{unit: walk_ptr.unit, cell_idx: 1'b1};
@@ -625,7 +778,7 @@ module bpsw_ordq_rdp
       for (int k = 0; k < QD; k++) begin
         q_pkt_r[c][k].out = out_of(q_slot_r[c][k].dst_port, q_slot_r[c][k].plane);
       end
-      iss_pkt[c].out = iss_out[c];
+      iss_pkt[c].out = iss_out_r[c];
     end
   end
 
@@ -661,6 +814,16 @@ module bpsw_ordq_rdp
       o_loc_valid && !i_loc_ready |=> o_loc_valid && $stable(
       o_loc_data
   ));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(grant) && (grant != '0) == pick_valid);
+  a_read_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid == (pick_valid && pick_read));
+  a_read_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid |-> o_rd_ptr == ((pick == SRC_W'(WALKER)) ? walk_ptr : iss_ptr[IVC_W'(pick)])
+      && o_rd_skip == ((pick == SRC_W'(WALKER)) && !walk_need_data));
   a_loc_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_r.valid && s2_r.walker && s2_r.deliver |-> !loc_valid_r);
@@ -668,9 +831,29 @@ module bpsw_ordq_rdp
     a_retire_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rsp_grant && s3_r.ctx == IVC_W'(c) && s3_r.eop |-> s3_r.slot == q_rd_r[c]);
+    a_head_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        iss_has[c] && iss_idx_r[c] != '0 |-> head_ok_r[c]);
     a_issue_within_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ptr_dist(q_rd_r[c], iss_slot_r[c]) <= ptr_dist(q_rd_r[c], q_wr_r[c]));
+
+    // The kept leaf outputs match the queued packets
+    logic [QI_W-1:0] iss_index;
+    logic [QI_W-1:0] prev_index;
+    assign iss_index = iss_slot_r[c][QI_W-1:0];
+    assign prev_index = (iss_index == '0) ? QI_W'(QD - 1) : iss_index - QI_W'(1);
+    a_issue_out :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        iss_has[c] |-> iss_out_r[c] == out_of(
+        q_slot_r[c][iss_index].dst_port, q_slot_r[c][iss_index].plane
+    ));
+    a_issue_same :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        iss_has[c] && iss_slot_r[c] != q_rd_r[c]
+        |-> iss_same_r[c] == (out_of(
+        q_slot_r[c][prev_index].dst_port, q_slot_r[c][prev_index].plane
+    ) == iss_out_r[c]));
   end
 `endif
 

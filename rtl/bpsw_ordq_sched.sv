@@ -68,8 +68,9 @@ module bpsw_ordq_sched
     logic bcast;
   } track_t;
 
-  // Congestion hints
+  // Congestion hints and the VC1 maps that broadcast copies use
   logic [NUM_PORTS-1:0][NUM_IVCS-1:0] cong_r;
+  logic [NUM_PORTS-1:0][NUM_TCS-1:0] bc_map_r;
 
   // Enqueue stage
   logic enq_valid_r;
@@ -158,6 +159,8 @@ module bpsw_ordq_sched
   logic [NUM_PORTS-1:0] bc_mask_now;
   logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_vc;
   logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_ready;
+  logic [NUM_VCS-1:0][PORT_W-1:0] bc_dst;
+  logic [NUM_VCS-1:0] bc_dst_vc;
   logic pick_vc;
 
   // Walker hand-over
@@ -203,6 +206,17 @@ module bpsw_ordq_sched
     enq_vc_r   <= i_enq_vc;
     enq_desc_r <= i_enq_desc;
     enq_tc_r   <= i_enq_tc;
+  end
+
+  // Sample the TC-to-VC1 maps every cycle. They change only on configuration
+  // writes, and the register keeps the configuration fan-out off the copy pick.
+  // Only port 0 receives broadcasts, so the other ports keep no copy.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int t = 0; t < NUM_TCS; t++) begin
+        bc_map_r[p][t] <= PORT_ID == 0 && t != 0 && i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[t];
+      end
+    end
   end
 
   // Build the entry. A broadcast has no destination port of its own, so its
@@ -359,8 +373,7 @@ module bpsw_ordq_sched
         .i_remove     (q_remove[q]),
         .i_remove_idx (remove_idx),
         .o_remove_pos (q_remove_pos[q]),
-        .i_req        (pick_valid),
-        .i_req_idx    (pick.idx),
+        .i_pick       (pick_valid && pick_queue == QUEUE_W'(q)),
         .i_deny       (deny),
         .i_deny_idx   (due.idx),
         .i_grant      (grant),
@@ -440,7 +453,7 @@ module bpsw_ordq_sched
       tc = TC_W'(q_cand[queue_of(1'(v), CLS_P)].key.dst_port);
       for (int p = 0; p < NUM_PORTS; p++) begin
         ivc_t ivc;
-        bc_vc[v][p] = i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[tc] && tc != '0;
+        bc_vc[v][p] = bc_map_r[p][tc];
         ivc.vc = bc_vc[v][p];
         ivc.cls = CLS_P;
         bc_ready[v][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)] && ivc_ok[ivc_index(ivc)];
@@ -448,15 +461,24 @@ module bpsw_ordq_sched
     end
   end
 
-  // Choose the port and VC of the next broadcast copy
+  // Find the next copy of each P queue's candidate ahead of the pick
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      bc_dst[v] = '0;
+      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+        if (bc_ready[v][p]) bc_dst[v] = PORT_W'(p);
+      end
+      bc_dst_vc[v] = bc_vc[v][port_bits(bc_dst[v])];
+    end
+  end
+
+  // Choose the port and VC of the request
   always_comb begin
     pick_dst = pick.key.dst_port;
     pick_vc  = pick.key.dst_vc;
     if (pick.key.disp == DISP_BCAST) begin
-      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-        if (bc_ready[vc_of(pick_queue)][p]) pick_dst = PORT_W'(p);
-      end
-      pick_vc = bc_vc[vc_of(pick_queue)][port_bits(pick_dst)];
+      pick_dst = bc_dst[vc_of(pick_queue)];
+      pick_vc  = bc_dst_vc[vc_of(pick_queue)];
     end
   end
 
