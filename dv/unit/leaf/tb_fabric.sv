@@ -115,6 +115,9 @@ module tb_fabric;
   // Options
   int seed = 1;
   bit rate_mode = 0;
+  bit share_mode = 0;
+  bit directed = 0;
+  bit tx_frozen = 0;
   int gen_cycles = 10000;
   int tx_min = 0;
 
@@ -159,6 +162,8 @@ module tb_fabric;
   int rx_rate[NUM_OUT];
 
   int rate_cells[2];
+  localparam int SHARE_HOLD = 100;
+  int share_cells[2];
 
   task automatic fail(string msg);
     errors++;
@@ -260,7 +265,7 @@ module tb_fabric;
   task automatic rx_drain();
     for (int o = 0; o < NUM_OUT; o++) begin
       int ready[$];
-      if (!drain && !rate_mode) begin
+      if (!drain && !directed) begin
         if (rx_hold[o] > 0) rx_hold[o]--;
         else if ($urandom_range(1999) == 0) rx_hold[o] = 20 + $urandom_range(400);
       end else begin
@@ -303,8 +308,8 @@ module tb_fabric;
           held += tx_out[o][v] + int'(rx_pulse[o][v][(cycle+1)%RING]);
         end
       end
-      if (quiesce || held >= STAGE_CELLS) continue;
-      if (!drain && !rate_mode && $urandom_range(99) < 20) continue;
+      if (quiesce || tx_frozen || held >= STAGE_CELLS) continue;
+      if (!drain && !directed && $urandom_range(99) < 20) continue;
       for (int o = g * TX_LANES; o < (g + 1) * TX_LANES; o++) begin
         for (int v = 0; v < NUM_IVCS; v++) begin
           if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
@@ -334,7 +339,7 @@ module tb_fabric;
       rp_valid[j][i] = 1'b0;
       rp_cell[j][i] = cell_t'(0);
       for (int v = 0; v < NUM_IVCS; v++) begin
-        if (rp_id[g][v] == 0 && gen_on && !rate_mode && $urandom_range(99) < 8) begin
+        if (rp_id[g][v] == 0 && gen_on && !directed && $urandom_range(99) < 8) begin
           rp_id[g][v] = new_packet(random_len(v), v, $urandom_range(NUM_PORTS - 1), g,
                                    $urandom_range(NPL - 1));
           rp_idx[g][v] = 0;
@@ -346,7 +351,7 @@ module tb_fabric;
       if (cand.size() != 0) begin
         int v;
         v = -1;
-        if (rp_off_valid[g] && (rate_mode || $urandom_range(99) < 70)) begin
+        if (rp_off_valid[g] && (directed || $urandom_range(99) < 70)) begin
           foreach (cand[k]) if (cand[k] == rp_off_v[g]) v = rp_off_v[g];
         end
         if (v < 0 && $urandom_range(99) < rp_load[g]) v = cand[$urandom_range(cand.size()-1)];
@@ -389,6 +394,22 @@ module tb_fabric;
     if (rp_id[2*PPL+1][5] == 0) begin
       rp_id[2*PPL+1][5]  = new_packet(MAX_TLP_CELLS, 5, 3 * PPL + 1, 2 * PPL + 1, NPL - 1);
       rp_idx[2*PPL+1][5] = 0;
+    end
+  endtask
+
+  // Share: read ports 0 and 1 of leaf 0 send VC 1 and VC 4 to ports 0 and 1 of leaf 1
+  // over plane 0, without pause. The tx ports grant nothing at first, so every buffer on
+  // the way fills with both VCs before the two share the plane.
+  task automatic share_flows();
+    if (cycle == 0) tx_frozen = 1'b1;
+    if (cycle == SHARE_HOLD) tx_frozen = 1'b0;
+    if (rp_id[0][1] == 0) begin
+      rp_id[0][1]  = new_packet(MAX_TLP_CELLS, 1, PPL, 0, 0);
+      rp_idx[0][1] = 0;
+    end
+    if (rp_id[1][4] == 0) begin
+      rp_id[1][4]  = new_packet(MAX_TLP_CELLS, 4, PPL + 1, 1, 0);
+      rp_idx[1][4] = 0;
     end
   endtask
 
@@ -457,6 +478,10 @@ module tb_fabric;
             if (g == PPL && ivc_index(tx_cell[g/PPL][g%PPL][l].ivc) == 0) rate_cells[0]++;
             if (g == 3 * PPL + 1 && ivc_index(tx_cell[g/PPL][g%PPL][l].ivc) == 5) rate_cells[1]++;
           end
+          if (share_mode && cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) begin
+            if (g == PPL && ivc_index(tx_cell[g/PPL][g%PPL][l].ivc) == 1) share_cells[0]++;
+            if (g == PPL + 1 && ivc_index(tx_cell[g/PPL][g%PPL][l].ivc) == 4) share_cells[1]++;
+          end
         end
       end
     end
@@ -473,6 +498,7 @@ module tb_fabric;
 
     read_port_results();
     if (rate_mode && gen_on) rate_flows();
+    if (share_mode && gen_on) share_flows();
     drive_read_ports();
   endtask
 
@@ -482,16 +508,18 @@ module tb_fabric;
     void'($value$plusargs("cycles=%d", gen_cycles));
     void'($value$plusargs("tx_min=%d", tx_min));
     rate_mode = $test$plusargs("rate");
-    if (rate_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    share_mode = $test$plusargs("share");
+    directed = rate_mode || share_mode;
+    if (directed) gen_cycles = RATE_WARMUP + RATE_WINDOW;
     void'($urandom(seed));
     $display("tb_fabric: %0d ports a leaf, %0d planes, seed %0d, %s, %0d cycles", PPL, NPL, seed,
-             rate_mode ? "rate" : "random", gen_cycles);
+             rate_mode ? "rate" : share_mode ? "share" : "random", gen_cycles);
 
-    for (int g = 0; g < NUM_PORTS; g++) rp_load[g] = rate_mode ? 100 : 40 + $urandom_range(60);
-    for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = rate_mode ? 100 : 40 + $urandom_range(60);
+    for (int g = 0; g < NUM_PORTS; g++) rp_load[g] = directed ? 100 : 40 + $urandom_range(60);
+    for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 40 + $urandom_range(60);
     for (int o = 0; o < NUM_OUT; o++) begin
-      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (rate_mode ? 0 : $urandom_range(3));
-      else tx_cap[o] = rate_mode ? TX_LANE1_CRD_INIT : $urandom_range(3);
+      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
+      else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
     end
     tx_reset();
 
@@ -565,6 +593,19 @@ module tb_fabric;
     end
     check(delivered == generated && generated > 0, $sformatf(
           "%0d of %0d packets delivered", delivered, generated));
+
+    // Each of two VCs must get at least 40 percent of the shared plane
+    if (share_mode) begin
+      int total;
+      total = share_cells[0] + share_cells[1];
+      $display("share: plane 0 delivered %0d cells on VC 1 and %0d on VC 4", share_cells[0],
+               share_cells[1]);
+      for (int f = 0; f < 2; f++) begin
+        check(share_cells[f] * 10 >= total * 4, $sformatf(
+              "VC %0d got %0d of %0d cells", f == 0 ? 1 : 4, share_cells[f], total));
+      end
+      check(total >= RATE_WINDOW * 95 / 100, $sformatf("shared plane carried only %0d cells", total));
+    end
 
     if (rate_mode) begin
       for (int f = 0; f < 2; f++) begin

@@ -143,6 +143,10 @@ module tb_leaf;
   localparam int SHARE_HOLD = 100;
   bit share_mode = 0;
   int share_cells[2];
+  bit fair_mode = 0;
+  bit fair_both[3];
+  int fair_both_cycles = 0;
+  int fair_cells[2];
 
   // Downlink buffer fill
   localparam int FILL_HOLD = 600;
@@ -341,9 +345,14 @@ module tb_leaf;
       int cand[$];
       dn_valid[d] = 1'b0;
       dn_cell[d]  = cell_t'(0);
+
+      // Take this cycle's returns of every VC before any VC checks the shared cells
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_occ[d][v] -= dn_ret[d][v][cycle%RING];
         dn_ret[d][v][cycle%RING] = 0;
+      end
+
+      for (int v = 0; v < NUM_IVCS; v++) begin
         if (dn_id[d][v] == 0 && gen_on && !directed && $urandom_range(99) < 20) begin
           int src_leaf;
           src_leaf = (LEAF_ID + 1 + $urandom_range(2)) % NUM_LEAVES;
@@ -654,6 +663,22 @@ module tb_leaf;
       end
     end
 
+    // Count the grants of cycles in which both VCs ask with credit. A cell leaves two
+    // cycles after its grant. The leaf's request is read only to find those cycles.
+    if (fair_mode) begin
+      fair_both[2] = fair_both[1];
+      fair_both[1] = fair_both[0];
+      fair_both[0] = cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW
+          && dut.dn_req[0][1] && dut.dn_req[0][4];
+      if (fair_both[0]) fair_both_cycles++;
+      if (fair_both[2]) begin
+        for (int l = 0; l < TX_LANES; l++) begin
+          if (tx_valid[0][l] && ivc_index(tx_cell[0][l].ivc) == 1) fair_cells[0]++;
+          if (tx_valid[1][l] && ivc_index(tx_cell[1][l].ivc) == 4) fair_cells[1]++;
+        end
+      end
+    end
+
     // Return credits
     rx_drain();
     tx_grant();
@@ -671,7 +696,7 @@ module tb_leaf;
     read_port_results();
     if (rate_mode && gen_on) rate_flows();
     if (contend_mode && gen_on) contend_flows();
-    if (share_mode && gen_on) share_flows();
+    if ((share_mode || fair_mode) && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
     if (race_mode) race_script();
     drive_downlinks();
@@ -690,16 +715,19 @@ module tb_leaf;
     rate_mode = $test$plusargs("rate");
     contend_mode = $test$plusargs("contend");
     share_mode = $test$plusargs("share");
+    fair_mode = $test$plusargs("fair");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
-    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode;
-    if (rate_mode || contend_mode || share_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode;
+    if (rate_mode || contend_mode || share_mode || fair_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    // Return downlink credits fast enough that both VCs keep a cell waiting
+    if (fair_mode) dn_delay = 1;
     if (fill_mode) gen_cycles = 2 * FILL_HOLD;
     if (race_mode) gen_cycles = 300;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
-             fill_mode ? "fill" : share_mode ? "share" : "random", gen_cycles);
+             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
@@ -817,6 +845,22 @@ module tb_leaf;
               "VC %0d got %0d of %0d downlink cells", f == 0 ? 1 : 4, share_cells[f], total));
       end
       check(total >= RATE_WINDOW * 95 / 100, $sformatf("shared downlink carried only %0d cells", total));
+    end
+
+    // When both VCs ask, the downlink must grant each close to half the time
+    if (fair_mode) begin
+      int total;
+      total = fair_cells[0] + fair_cells[1];
+      $display("fair: both VCs asked in %0d of %0d cycles, granted %0d to VC 1 and %0d to VC 4",
+               fair_both_cycles, RATE_WINDOW, fair_cells[0], fair_cells[1]);
+      check(fair_both_cycles * 2 >= RATE_WINDOW, $sformatf(
+            "both VCs asked in only %0d of %0d cycles", fair_both_cycles, RATE_WINDOW));
+      check(total == fair_both_cycles, $sformatf(
+            "%0d cells left after %0d cycles in which both VCs asked", total, fair_both_cycles));
+      for (int f = 0; f < 2; f++) begin
+        check(fair_cells[f] * 100 >= total * 45, $sformatf(
+              "VC %0d got %0d of %0d grants while both asked", f == 0 ? 1 : 4, fair_cells[f], total));
+      end
     end
 
     if (rate_mode) begin
