@@ -44,6 +44,12 @@ class bpsw_rx_bfm;
   bit [FC_HDR_W-1:0] history_hdr[HISTORY][NUM_VCS][NUM_CLASSES];
   bit [FC_DATA_W-1:0] history_data[HISTORY][NUM_VCS][NUM_CLASSES];
   int delay;
+
+  // Limits of the last sample and the cycle since which they hold
+  int current_hdr[NUM_VCS][NUM_CLASSES];
+  int current_data[NUM_VCS][NUM_CLASSES];
+  longint current_since[NUM_VCS][NUM_CLASSES];
+  bit flagged_view;
   int idle_percent;
   bit pace;
   int pace_budget;
@@ -66,6 +72,8 @@ class bpsw_rx_bfm;
       history_hdr[i][v][c] = 0;
       history_data[i][v][c] = 0;
     end
+    forget_current(0);
+    forget_current(1);
     current = null;
     beats = {};
     flagged = '{default: 0};
@@ -73,6 +81,15 @@ class bpsw_rx_bfm;
     flagged_np = 0;
     flagged_down = 0;
     down_zero = 0;
+    flagged_view = 0;
+  endfunction
+
+  // Forget the current limits of one VC, so that the next sample starts them afresh
+  function void forget_current(int v);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      current_hdr[v][c] = -1;
+      current_data[v][c] = -1;
+    end
   endfunction
 
   // Credit counters restart with the link or reset, and so does the advertisement
@@ -128,6 +145,7 @@ class bpsw_rx_bfm;
           history_data[i][1][c] = 0;
         end
       end
+      forget_current(1);
       awaiting_step[1] = 1;
     end
     if (vc1_on != vc1_was_enabled) vc1_changed = cycle;
@@ -150,6 +168,11 @@ class bpsw_rx_bfm;
         data = vif.fc_data[port][v][c];
         history_hdr[slot][v][c] = hdr;
         history_data[slot][v][c] = data;
+        if (int'(hdr) != current_hdr[v][c] || int'(data) != current_data[v][c]) begin
+          current_hdr[v][c] = int'(hdr);
+          current_data[v][c] = int'(data);
+          current_since[v][c] = cycle;
+        end
         out_hdr = (int'(hdr) - consumed_hdr[v][c] + 256) % 256;
         out_data = (int'(data) - consumed_data[v][c] + 4096) % 4096;
         if (!checking) continue;
@@ -245,6 +268,57 @@ class bpsw_rx_bfm;
     return credit_ok(data_limit, consumed_data[v][c], tlp.data_credits(), FC_DATA_W);
   endfunction
 
+  // Limits seen by a send in this cycle, as hdr/data
+  function string delayed_limits(int v, int c, longint cycle);
+    int slot;
+    slot = int'((cycle - delay + 2 * HISTORY) % HISTORY);
+    return $sformatf("%0d/%0d", history_hdr[slot][v][c], history_data[slot][v][c]);
+  endfunction
+
+  // Check the TLP against the current limits
+  function bit current_room(bpsw_tlp tlp, int v, int c);
+    if (current_hdr[v][c] < 0) return 0;
+    return credit_ok(current_hdr[v][c], consumed_hdr[v][c], 1, FC_HDR_W) &&
+        credit_ok(current_data[v][c], consumed_data[v][c], tlp.data_credits(), FC_DATA_W);
+  endfunction
+
+  // Once the current limits have held for the delay, the delayed view must show them too
+  function void check_view(longint cycle);
+    if (flagged_view) return;
+    foreach (queue[v, c]) begin
+      bpsw_tlp head;
+      if (queue[v][c].size() == 0 || current_hdr[v][c] < 0) continue;
+      if (cycle - delay < current_since[v][c]) continue;
+      head = queue[v][c][0];
+      if (current_room(head, v, c) && !may_send(head, v, c, cycle)) begin
+        flagged_view = 1;
+        env.fail($sformatf("port %0d vc%0d class %0d: delayed limits %s lag the current %0d/%0d, which hold since cycle %0d, %0d cycles before, with a delay of %0d",
+                           port, v, c, delayed_limits(v, c, cycle), current_hdr[v][c],
+                           current_data[v][c], current_since[v][c], cycle - current_since[v][c],
+                           delay));
+      end
+    end
+  endfunction
+
+  // Print every TLP still waiting to be sent, with the limits it was judged against
+  function void describe_held(longint cycle);
+    if (current != null)
+      $display("    port %0d in the middle of %s", port, current.describe());
+    foreach (queue[v, c]) begin
+      if (queue[v][c].size() == 0) continue;
+      $display("    port %0d vc%0d class %0d: %0d held, consumed %0d/%0d, limits seen %s (%0d cycles old), current %0d/%0d since cycle %0d",
+               port, v, c, queue[v][c].size(), consumed_hdr[v][c], consumed_data[v][c],
+               delayed_limits(v, c, cycle), delay, current_hdr[v][c], current_data[v][c],
+               current_since[v][c]);
+      $display("      head needs 1/%0d, sendable against the limits seen %0d, against the current %0d: %s",
+               queue[v][c][0].data_credits(), may_send(queue[v][c][0], v, c, cycle),
+               current_room(queue[v][c][0], v, c), queue[v][c][0].describe());
+      for (int i = 1; i < queue[v][c].size(); i++)
+        $display("      then needs 1/%0d: %s", queue[v][c][i].data_credits(),
+                 queue[v][c][i].describe());
+    end
+  endfunction
+
   // Pick the next TLP, any class with credit, round robin
   function bpsw_tlp pick(longint cycle);
     for (int k = 0; k < NUM_VCS * NUM_CLASSES; k++) begin
@@ -274,6 +348,7 @@ class bpsw_rx_bfm;
     if (pace_budget < 1216) pace_budget += 105;
     if (current == null) begin
       if (!enable) return;
+      check_view(cycle);
       if (idle_percent > 0 && $urandom_range(99) < idle_percent) return;
       if (pace && pace_budget < 4 * 272) return;
       current = pick(cycle);

@@ -277,7 +277,7 @@ class bpsw_env;
       bpsw_expect other;
       other = sb.pending[item.egress][i];
       if (other.ingress == item.ingress && other.tlp.tc == item.tlp.tc && !other.optional &&
-          other.tlp.cls() == CLS_P && other.serial < item.serial)
+          other.tlp.cls() == CLS_P && other.serial != item.serial)
         return 1;
     end
     return 0;
@@ -599,8 +599,8 @@ class bpsw_env;
       end
       wait_cycles(16);
     end
-    fail($sformatf("%s: not drained after %0d cycles, %0d TLPs outstanding", what, max_cycles,
-                   sb.outstanding()));
+    fail($sformatf("%s: not drained after %0d cycles, %0d TLPs outstanding in the switch, %0d held at partners, %0d completer jobs open",
+                   what, max_cycles, sb.outstanding(), held_at_partners(), open_jobs()));
     dump_pending(8);
   endtask
 
@@ -611,10 +611,26 @@ class bpsw_env;
     return sb.outstanding() == 0;
   endfunction
 
+  function int held_at_partners();
+    int count;
+    count = 0;
+    foreach (rx[p]) count += rx[p].queued();
+    return count;
+  endfunction
+
+  function int open_jobs();
+    int count;
+    count = 0;
+    foreach (completer[p]) count += completer[p].jobs.size();
+    return count;
+  endfunction
+
   function void dump_pending(int per_port);
     for (int e = 0; e < num_ports; e++) begin
       int shown;
+      int vcs;
       shown = 0;
+      vcs = model.port[e].vc1_enabled() ? 2 : 1;
       foreach (sb.pending[e][i]) begin
         if (sb.pending[e][i].optional || shown >= per_port) continue;
         $display("  pending at port %0d from %0d since %0d: %s", e, sb.pending[e][i].ingress,
@@ -622,21 +638,19 @@ class bpsw_env;
         shown++;
       end
       if (shown != 0)
-        for (int c = 0; c < NUM_CLASSES; c++)
-          $display("  port %0d partner credits class %0d: mode %s, %0d headers free, returns due %0d",
-                   e, c, tx[e].mode[0][c].name(), tx[e].available_hdr(0, c), tx[e].returns.size());
+        for (int v = 0; v < vcs; v++)
+          for (int c = 0; c < NUM_CLASSES; c++)
+            $display("  port %0d partner credits vc%0d class %0d: mode %s, %0d headers free, returns due %0d",
+                     e, v, c, tx[e].mode[v][c].name(), tx[e].available_hdr(v, c),
+                     tx[e].returns.size());
       if (rx[e].queued() != 0) begin
         $display("  port %0d still has %0d TLPs to send (P %0d NP %0d Cpl %0d)", e, rx[e].queued(),
                  rx[e].queued_class(0), rx[e].queued_class(1), rx[e].queued_class(2));
-        foreach (rx[e].queue[v, c]) begin
-          if (rx[e].queue[v][c].size() == 0) continue;
-          $display("    vc%0d class %0d head %s needs %0d data credits, limit %0d/%0d consumed %0d/%0d",
-                   v, c, rx[e].queue[v][c][0].describe(), rx[e].queue[v][c][0].data_credits(),
-                   vif.fc_hdr[e][v][c], vif.fc_data[e][v][c], rx[e].consumed_hdr[v][c],
-                   rx[e].consumed_data[v][c]);
-        $display("    sendable against the delayed limits: %0d", rx[e].may_send(rx[e].queue[v][c][0], v, c, cycle));
-        end
+        rx[e].describe_held(cycle);
       end
+      if (!completer[e].idle())
+        $display("  port %0d completer: %0d jobs open, %0d completions queued (limit %0d)", e,
+                 completer[e].jobs.size(), rx[e].queued_class(CLS_CPL), completer[e].queue_limit);
     end
   endfunction
 

@@ -19,6 +19,7 @@ class bpsw_scoreboard;
   int delivered_port[];
   int nullified;
   int ordering_checks;
+  int ordering_checks_vc1;
   int serial_next = 1;
 
   function new(int num_ports, bpsw_model model);
@@ -132,11 +133,11 @@ class bpsw_scoreboard;
       cover_point_e kept;
       other = pending[egress][i];
       if (i == found || other.ingress != item.ingress || other.tlp.tc != item.tlp.tc) continue;
-      if (other.optional || other.group != 0) continue;
-      if (other.serial < item.serial) begin
+      if (other.optional || other.group != 0 || other.serial == item.serial) continue;
+      if (i < found) begin
         kept = cell_of(item, other);
         if (!never_passes(kept)) cover_hit(cover_point_e'(kept + 1));
-      end else if (other.serial > item.serial) begin
+      end else begin
         cover_hit(cell_of(other, item));
       end
     end
@@ -182,7 +183,9 @@ class bpsw_scoreboard;
       pass();
     end
 
-    // Check order against earlier TLPs of the same ingress and TC
+    // Check order against earlier TLPs of the same ingress and TC. Arrival order is the order
+    // of the first beats, which is the order of the pending list. The partner model picks
+    // among its class queues, so the serial numbers of two classes need not follow it.
     if (item.ingress >= 0 && !item.optional && item.group == 0) cover_cells(egress, found, item);
     if (item.ingress >= 0) begin
       for (int i = 0; i < found; i++) begin
@@ -190,9 +193,10 @@ class bpsw_scoreboard;
         string entry;
         earlier = pending[egress][i];
         if (earlier.ingress != item.ingress || earlier.tlp.tc != item.tlp.tc) continue;
-        if (earlier.serial > item.serial || earlier.optional || earlier.group != 0) continue;
+        if (earlier.serial == item.serial || earlier.optional || earlier.group != 0) continue;
         entry = forbidden(item, earlier);
         ordering_checks++;
+        if (model.vc_of(egress, item.tlp.tc) == 1) ordering_checks_vc1++;
         if (entry != "")
           fail($sformatf("%s: port %0d -> %0d tc%0d: %s passed %s", entry, item.ingress, egress,
                          item.tlp.tc, item.tlp.describe(), earlier.tlp.describe()));

@@ -100,7 +100,8 @@ class bpsw_tests;
     case (name)
       "top_smoke": smoke();
       "top_bringup": bringup();
-      "top_random": random_traffic();
+      "top_random": random_traffic(0);
+      "top_random_vc1": random_traffic(1);
       "top_reset_mid_traffic": reset_mid_traffic();
       "top_link_down_mid_tlp": link_down_mid_tlp();
       "top_ord_ro_burst": ord_ro_burst();
@@ -143,6 +144,8 @@ class bpsw_tests;
       "top_bcast_vc_off": bcast_vc_off();
       "top_intx_contained": intx_contained();
       "top_vc1_enable_np_ceiling": vc1_enable_np_ceiling();
+      "top_ord_ro_atomic_pass": ro_atomic_pass();
+      "top_ord_cpl_then_atomic": cpl_then_atomic();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -188,9 +191,10 @@ class bpsw_tests;
     env.drain(40000, "bringup");
   endtask
 
-  // Random mixed traffic with throttled partners
-  task random_traffic();
+  // Random mixed traffic with throttled partners, optionally on few streams of both VCs
+  task random_traffic(bit streams);
     int total;
+    int partner[][2];
     foreach (env.rx[p]) begin
       env.rx[p].delay = 1 + $urandom_range(479);
       env.rx[p].idle_percent = $urandom_range(30);
@@ -201,6 +205,18 @@ class bpsw_tests;
     start();
     env.enumerate(1, 1, 2, 1);
 
+    // Map the odd TCs to VC1 and give every port two destinations, one of them on another leaf
+    if (streams) begin
+      partner = new[num_ports];
+      for (int p = 0; p < num_ports; p++) begin
+        env.cfg_write(p, CFG_VC1_CTRL, 32'h8000_00aa);
+        partner[p][0] = (p + ppl) % num_ports;
+        partner[p][1] = leaf_of(p) * ppl + (p + 1) % ppl;
+      end
+      $display("[%0d] TC1, TC3, TC5 and TC7 on VC1, two destinations and four TCs a port",
+               env.cycle);
+    end
+
     // Number of TLPs, from +tlps if given
     if (!$value$plusargs("tlps=%d", total)) total = 200 * num_ports;
     $display("[%0d] %0d random TLPs to send", env.cycle, total);
@@ -208,8 +224,16 @@ class bpsw_tests;
       int src;
       int dst;
       src = $urandom_range(num_ports - 1);
-      dst = other_port(src);
-      env.send(src, random_tlp(src, dst));
+      if (streams) begin
+        bpsw_tlp tlp;
+        dst = partner[src][$urandom_range(1)];
+        tlp = random_tlp(src, dst);
+        if (!(tlp.kind inside {TK_IORD, TK_IOWR})) tlp.tc = 3'($urandom_range(3));
+        env.send(src, tlp);
+      end else begin
+        dst = other_port(src);
+        env.send(src, random_tlp(src, dst));
+      end
       if (n % 8 == 7) begin
         throttle(src, 24);
         env.wait_cycles(1);
@@ -249,8 +273,9 @@ class bpsw_tests;
       end
     end
     env.drain(100000, "random");
-    $display("[%0d] delivered %0d, passes examined %0d", env.cycle, env.sb.delivered,
-             env.sb.ordering_checks);
+    $display("[%0d] delivered %0d, passes examined %0d, %0d of them on VC1", env.cycle,
+             env.sb.delivered, env.sb.ordering_checks, env.sb.ordering_checks_vc1);
+    env.check(env.sb.ordering_checks_vc1 != 0, "no pass on VC1 was examined");
   endtask
 
   // Reset in mid-traffic, then an access in the first cycle after it ends
@@ -2097,5 +2122,137 @@ class bpsw_tests;
       env.send(other, tlp);
     end
     env.drain(40000, "traffic on both VCs");
+  endtask
+
+  // Wait until a port has put every queued TLP on its link
+  task wait_sent(int port);
+    longint start;
+    start = env.cycle;
+    while (env.rx[port].queued() != 0) begin
+      if (env.cycle - start > 20000)
+        env.give_up($sformatf("port %0d: queued TLPs not taken for 20000 cycles", port));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  function int pending_at(int egress, int serial);
+    foreach (env.sb.pending[egress][i])
+      if (env.sb.pending[egress][i].serial == serial && !env.sb.pending[egress][i].optional)
+        return 1;
+    return 0;
+  endfunction
+
+  // AtomicOps with and without RO behind writes that the egress holds on P credit
+  task ro_atomic_pass();
+    int src;
+    int dst;
+    int passed_before;
+    src = 1;
+    dst = 2 * ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_P] = 0;
+    env.tx[dst].set_mode(0, CLS_P, PC_HOLD);
+    start();
+    env.enumerate(1, 0);
+    for (int round = 0; round < 6; round++) begin
+      bpsw_tlp held[$];
+      bpsw_tlp tlp;
+      bpsw_tlp relaxed;
+      int data;
+      passed_before = cover_hits[CV_C2B_PASSED];
+
+      // Queue more writes than staging and the fabric hold, so the ack limit keeps the rest in ordq
+      $display("[%0d] round %0d: 24 writes from port %0d held at port %0d", env.cycle, round, src,
+               dst);
+      for (int n = 0; n < 24; n++) held.push_back(write(src, dst, 64, 0, 0, 1));
+      foreach (held[i]) env.send(src, held[i]);
+      wait_sent(src);
+      env.wait_cycles(400);
+
+      // Send an RO AtomicOp, which may pass them (C2b), then one without RO and a read (C2a, B2a)
+      relaxed = atomic(src, dst);
+      relaxed.ro = 1;
+      env.send(src, relaxed);
+      wait_sent(src);
+      tlp = atomic(src, dst);
+      env.send(src, tlp);
+      wait_sent(src);
+      env.send(src, read(src, dst, 1 + $urandom_range(15)));
+      wait_sent(src);
+      env.wait_cycles(1000);
+      env.check(env.sb.outstanding_at(dst) - pending_at(dst, relaxed.serial) == held.size() + 2,
+                $sformatf(
+                "port %0d: %0d TLPs outstanding with its P credits at zero, expected the %0d writes, the plain AtomicOp and the read (and the RO AtomicOp if still held)",
+                dst, env.sb.outstanding_at(dst), held.size()));
+
+      // Release exactly the held writes, so that the next round starts at zero again
+      data = 0;
+      foreach (held[i]) data += held[i].data_credits();
+      env.tx[dst].grant(0, CLS_P, held.size(), data);
+      env.drain(20000, "held writes and the AtomicOps behind them");
+      $display("[%0d] round %0d: the RO AtomicOp passed %0d writes", env.cycle, round,
+               cover_hits[CV_C2B_PASSED] - passed_before);
+      env.check(cover_hits[CV_C2B_PASSED] != passed_before, $sformatf(
+                "round %0d: the RO AtomicOp left behind every write that entered before it",
+                round));
+    end
+  endtask
+
+  // Completions that leave ahead of later AtomicOps held on the egress NP credit
+  task cpl_then_atomic();
+    int kept_before;
+    int sent[NUM_VCS];
+    int data[NUM_VCS];
+    int rounds;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      env.tx[0].init_hdr[v][CLS_NP] = 0;
+      env.tx[0].set_mode(v, CLS_NP, PC_HOLD);
+    end
+    start();
+    env.enumerate(1, 1, 2, 1);
+    kept_before = cover_hits[CV_C5_KEPT];
+    sent = '{default: 0};
+    data = '{default: 0};
+    rounds = 0;
+
+    // Send a completion and then an AtomicOp from every downstream port, on VC0 and on VC1
+    for (int src = 1; src < num_ports; src++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        bpsw_tlp cpl;
+        bpsw_tlp tlp;
+        bit [2:0] tc;
+        tc = v ? 3'(4 + $urandom_range(3)) : 3'($urandom_range(3));
+        cpl = new();
+        cpl.kind = TK_CPLD;
+        cpl.len_dw = 11'(1 + $urandom_range(31));
+        cpl.fill();
+        cpl.tc = tc;
+        cpl.cpl_id = {env.sec_bus_of(src), 8'h00};
+        cpl.req_id = env.requester(0);
+        cpl.tag = 8'($urandom);
+        cpl.byte_count = 12'(4 * cpl.len_dw);
+        env.send(src, cpl);
+        wait_sent(src);
+        tlp = atomic(src, 0);
+        tlp.tc = tc;
+        env.send(src, tlp);
+        sent[v]++;
+        data[v] += tlp.data_credits();
+        rounds++;
+      end
+      wait_sent(src);
+      $display("[%0d] port %0d: completions and AtomicOps sent on both VCs", env.cycle, src);
+    end
+    env.wait_cycles(1500);
+    env.check(env.sb.outstanding_at(0) == rounds, $sformatf(
+              "port 0: %0d TLPs outstanding with its NP credits at zero, expected the %0d AtomicOps",
+              env.sb.outstanding_at(0), rounds));
+    $display("[%0d] %0d completions left ahead of a later AtomicOp of their stream", env.cycle,
+             cover_hits[CV_C5_KEPT] - kept_before);
+    env.check(cover_hits[CV_C5_KEPT] - kept_before >= rounds, $sformatf(
+              "only %0d of %0d completions left ahead of the AtomicOp sent after them",
+              cover_hits[CV_C5_KEPT] - kept_before, rounds));
+    $display("[%0d] releasing NP credits of port 0", env.cycle);
+    for (int v = 0; v < NUM_VCS; v++) env.tx[0].grant(v, CLS_NP, sent[v], data[v]);
+    env.drain(20000, "AtomicOps behind completions");
   endtask
 endclass
