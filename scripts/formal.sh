@@ -13,6 +13,7 @@ job=plsel_pin
 for tool in sby yosys yosys-abc yosys-smtbmc boolector; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: $tool not found on PATH"
+    echo "0 passed, 1 failed"
     exit 1
   fi
 done
@@ -28,6 +29,7 @@ files+=("$root/dv/formal/plsel_pin_harness.sv")
 for f in "$root/dv/formal/$job.sby" "${files[@]}"; do
   if [ ! -f "$f" ]; then
     echo "formal: missing source $f"
+    echo "0 passed, 1 failed"
     exit 1
   fi
 done
@@ -46,49 +48,69 @@ for f in "${files[@]}"; do names="$names $(basename "$f")"; done
 tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$root/dv/formal/$job.sby" | grep -v '^\[' | grep -v '^ *#' | grep -v '^ *$')
 if [ -z "$tasks" ]; then
   echo "formal: no tasks in $job.sby"
+  echo "0 passed, 1 failed"
   exit 1
 fi
 if [ $# -gt 0 ]; then
   tasks="$*"
 fi
 
-# Run each task; anything but PASS fails
+# Start the tasks side by side, since each runs one solver process
+jobs=${FORMAL_JOBS:-4}
+started=$SECONDS
+for task in $tasks; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  echo "formal: $job $task started at $(date -u +%H:%M:%S)"
+  rm -f "$out/${job}_$task.rc"
+  (
+    begin=$SECONDS
+    sby -f -d "$out/${job}_$task" "$out/$job.sby" "$task" > "$out/${job}_$task.log" 2>&1
+    echo $? > "$out/${job}_$task.rc"
+    echo "formal: $job $task finished after $((SECONDS - begin)) s"
+  ) &
+done
+wait
+
+# Report each task in list order; anything but PASS fails
+passed=0
 failed=0
 for task in $tasks; do
   dir="$out/${job}_$task"
   log="$out/${job}_$task.log"
-  echo "formal: $job $task started at $(date -u +%H:%M:%S)"
-  start=$SECONDS
-  sby -f -d "$dir" "$out/$job.sby" "$task" > "$log" 2>&1
-  rc=$?
+  rc=$(cat "$out/${job}_$task.rc" 2> /dev/null || echo missing)
   status=$(cat "$dir/status" 2> /dev/null || echo "no status file")
-  echo "formal: $job $task: $status after $((SECONDS - start)) s (sby exit $rc)"
+  echo "formal: $job $task: $status (sby exit $rc)"
+  bad=0
 
   # Only reads of table words past the last entry may be undriven
   stray=$(grep -o "Wire [^ ]* is used but has no driver" "$log" | grep -v 'memory.*\$rdmux' | sort -u)
   if [ -n "$stray" ]; then
     echo "formal: $job $task: undriven wires outside the table read multiplexers"
     echo "$stray" | head -20
-    failed=1
+    bad=1
   fi
 
   case "$status" in
     PASS*)
-      if [ "$rc" -ne 0 ]; then
-        failed=1
+      if [ "$rc" != 0 ]; then
+        bad=1
       fi
       ;;
     *)
       grep -E "Assert failed|failed assertion|Unreached cover|unreached cover|ERROR|TIMEOUT|UNKNOWN" "$log" | head -20
-      failed=1
+      bad=1
       ;;
   esac
   grep -E "summary: (engine|Elapsed|reached|unreached|cover)" "$log" | sed "s/^.*summary: /formal: $job $task: /" | head -20
+  if [ "$bad" -ne 0 ]; then
+    failed=$((failed + 1))
+  else
+    passed=$((passed + 1))
+  fi
 done
 
-if [ "$failed" -ne 0 ]; then
-  echo "formal: FAILED"
-else
-  echo "formal: all tasks passed"
-fi
-exit $failed
+echo "formal: all tasks done in $((SECONDS - started)) s"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures as cf
 import difflib
 import glob
+import json
 import os
 import re
 import shutil
@@ -175,12 +176,66 @@ def flist_sources(flist):
     return [l.split("#")[0].strip() for l in open(flist) if l.split("#")[0].strip()]
 
 
-def equiv(ident, out, top=None, nomatch=(), jobs=2):
-    """Prove with eqy that one mutant's module matches the original."""
+EQUIV_RUNS = os.path.join(ROOT, "dv", "formal", "equiv", "runs.txt")
+
+
+def equiv_settings(ident):
+    """Return the engine, module and parameters kept for one mutant's proof, or None."""
+    if not os.path.exists(EQUIV_RUNS):
+        return None
+    for line in open(EQUIV_RUNS):
+        fields = line.split("#")[0].split()
+        if not fields or fields[0] != ident:
+            continue
+        if len(fields) < 3 or fields[1] not in ("eqy", "yosys") or any("=" not in f for f in fields[3:]):
+            sys.exit(f"{ident}: cannot read its line in dv/formal/equiv/runs.txt: {line.strip()}")
+        return fields[1], fields[2], fields[3:]
+    return None
+
+
+def run_logged(cmd, log, prefix, show, step=None):
+    """Run a tool, keep its whole output in log and print the lines that show progress.
+
+    Lines that match step are only counted, and every thousandth is shown.
+    """
+    began = time.monotonic()
+    steps = 0
+    with open(log, "w") as f, subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                               text=True) as proc:
+        for line in proc.stdout:
+            f.write(line)
+            if re.search(show, line):
+                print(f"{prefix}: {time.monotonic() - began:5.0f} s {line.strip()}", flush=True)
+            elif step and re.search(step, line):
+                steps += 1
+                if steps % 1000 == 0:
+                    print(f"{prefix}: {time.monotonic() - began:5.0f} s {steps} points tried", flush=True)
+    return proc.returncode, open(log).read()
+
+
+def cell_counts(path):
+    """Cell counts by type from a stat -json report, or None when it is missing."""
+    try:
+        text = open(path).read()
+        report = json.loads(text[text.index("{"):])
+    except (OSError, ValueError):
+        return None
+    module = next(iter(report.get("modules", {}).values()), {})
+    return module.get("num_cells_by_type")
+
+
+def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2):
+    """Prove one mutant's module equal to the original, with eqy or with Yosys's equiv passes."""
     row = next((r for r in read_table() if r["id"] == ident), None)
     if row is None:
         sys.exit(f"no mutant {ident}")
-    work = os.path.join(out, f"{ident}_eqy")
+    kept = equiv_settings(ident)
+    if kept:
+        engine = engine or kept[0]
+        top = top or kept[1]
+        params = list(params) or kept[2]
+    engine = engine or "eqy"
+    work = os.path.join(out, f"{ident}_equiv")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for side in ("gold", "gate"):
@@ -199,33 +254,84 @@ def equiv(ident, out, top=None, nomatch=(), jobs=2):
     if row["file"] not in sources:
         sources.append(row["file"])
 
-    # Leave the assigned signal and the named ones unmatched, so that each stays in
-    # one partition with the logic that reads it
+    def frontend(side):
+        files = " ".join(os.path.join(work, side, n) for n in sources)
+        overrides = "".join(f" -G {p}" for p in params)
+        return f"read_slang -D SYNTHESIS --ignore-assertions --top {top}{overrides} {files}\n"
+
+    # Leave the assigned signal and the named ones unmatched, so that each is
+    # proved through the logic that reads it
     signal = re.match(r"\s*(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
     keywords = {"for", "if", "else", "begin", "end", "return", "case", "unique", "priority"}
     names = ([signal.group(1)] if signal and signal.group(1) not in keywords else []) + list(nomatch)
+
+    print(f"{ident}: {engine} on {top} ({row['file']}:{row['line']}),"
+          f" parameters {' '.join(params) or 'default'}, unmatched {' '.join(names) or 'none'},"
+          f" work folder {work}", flush=True)
+    if engine == "yosys":
+        proved = equiv_yosys(ident, work, top, frontend, names)
+    else:
+        proved = equiv_eqy(ident, work, top, frontend, names, jobs)
+    print(f"{ident}: {'equivalent' if proved else 'not proved equivalent'}")
+    sys.exit(0 if proved else 1)
+
+
+def equiv_eqy(ident, work, top, frontend, names, jobs):
     with open(os.path.join(work, f"{ident}.eqy"), "w") as f:
         for side in ("gold", "gate"):
-            files = " ".join(os.path.join(work, side, n) for n in sources)
-            f.write(f"[{side}]\nread_slang -D SYNTHESIS --ignore-assertions --top {top} {files}\n"
-                    f"prep -top {top}\nmemory_map\n\n")
+            f.write(f"[{side}]\n{frontend(side)}prep -top {top}\nmemory_map\n\n")
         f.write("[match *]\n")
         for name in names:
             f.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
         f.write("\n[strategy sat]\nuse sat\ndepth 10\n\n")
         f.write("[strategy pdr]\nuse sby\nengine abc pdr\n")
-    print(f"{ident}: eqy on {top} ({row['file']}:{row['line']}), unmatched {' '.join(names) or 'none'},"
-          f" work folder {work}", flush=True)
-    res = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "job"),
-                          os.path.join(work, f"{ident}.eqy")], capture_output=True, text=True)
-    text = res.stdout + res.stderr
-    open(os.path.join(work, "eqy.log"), "w").write(text)
-    for line in text.splitlines():
-        if re.search(r"Proved equivalence|Could not prove|Successfully proved|Failed to prove", line):
-            print(f"{ident}: {line.strip()}")
-    proved = res.returncode == 0 and re.search(r"Successfully proved designs equivalent", text)
-    print(f"{ident}: {'equivalent' if proved else 'not proved equivalent'} (eqy exit {res.returncode})")
-    sys.exit(0 if proved else 1)
+    code, text = run_logged(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "job"),
+                             os.path.join(work, f"{ident}.eqy")], os.path.join(work, "eqy.log"), ident,
+                            r"Proved equivalence|Could not prove|Successfully proved|Failed to prove")
+    print(f"{ident}: eqy exit {code}")
+    return code == 0 and re.search(r"Successfully proved designs equivalent", text) is not None
+
+
+def equiv_yosys(ident, work, top, frontend, names):
+    # Elaborate each side alone and fold its constants, then match the two by
+    # name. Every matched signal gets an equivalence point, and each point must
+    # be proved from its own cone over two cycles. equiv_induct is not used,
+    # because it only shows that copies which agree for some cycles stay equal.
+    script = os.path.join(work, f"{ident}.ys")
+    blacklist = os.path.join(work, "unmatched.txt")
+    open(blacklist, "w").write("".join(f"{name}\n" for name in names))
+    # Tie undefined bits to zero on both sides before folding, as two-state
+    # simulation reads them. Left as X, folding may resolve a read past the end
+    # of a vector whichever way matches the other side, and prove a real fault equal.
+    with open(script, "w") as f:
+        for side in ("gold", "gate"):
+            f.write(f"{frontend(side)}hierarchy -top {top}\nproc\nflatten\nmemory_map\n"
+                    f"setundef -zero\nopt_expr\nopt_clean\nrename {top} {side}\n"
+                    f"tee -q -o {os.path.join(work, side + '_stat.json')} stat -json\n"
+                    f"design -stash {side}\n")
+        f.write("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+                f"equiv_make -blacklist {blacklist} gold gate equiv\nhierarchy -top equiv\n"
+                "equiv_simple -seq 2\nequiv_status -assert\n")
+    code, text = run_logged(["yosys", "-s", script], os.path.join(work, "yosys.log"), ident,
+                            r"^\d+\. Executing|^ERROR|Proved \d+ previously", r"Trying to prove")
+
+    # Show whether the two sides still differ in their cells
+    gold, gate = (cell_counts(os.path.join(work, f"{side}_stat.json")) for side in ("gold", "gate"))
+    if gold is not None and gold == gate:
+        print(f"{ident}: gold and gate hold the same {sum(gold.values())} cells")
+    elif gold is not None and gate is not None:
+        diff = {k: gate.get(k, 0) - gold.get(k, 0) for k in sorted(set(gold) | set(gate))
+                if gate.get(k, 0) != gold.get(k, 0)}
+        print(f"{ident}: cells of gate minus gold: {diff}")
+    found = re.search(r"Found (\d+) \$equiv cells", text)
+    status = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
+    if found and status:
+        print(f"{ident}: {found.group(1)} equivalence points, {status.group(1)} proved,"
+              f" {status.group(2)} unproved (yosys exit {code})")
+    else:
+        print(f"{ident}: no equivalence status in the Yosys log (yosys exit {code})")
+    return (code == 0 and found is not None and status is not None and int(found.group(1)) > 0
+            and status.group(2) == "0" and "Equivalence successfully proven!" in text)
 
 
 def copy_tree(work):
@@ -464,10 +570,13 @@ def main():
     y.add_argument("--base", required=True, help="revision at which the table's line numbers hold")
     y.add_argument("--to", default="HEAD")
     sub.add_parser("check", help="check every row's line, test and fault without building")
-    e = sub.add_parser("equiv", help="prove one mutant equivalent with eqy")
+    e = sub.add_parser("equiv", help="prove one mutant equivalent, as dv/formal/equiv/runs.txt sets")
     e.add_argument("id")
     e.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
+    e.add_argument("--engine", choices=("eqy", "yosys"), help="eqy partitions, or Yosys's equiv passes")
     e.add_argument("--top", help="module to compare, when it is not the one the mutated file holds")
+    e.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                   help="parameter of the compared module (repeatable)")
     e.add_argument("--nomatch", action="append", default=[], metavar="SIGNAL",
                    help="also leave this signal unmatched, with the one the mutant assigns")
     e.add_argument("--jobs", type=int, default=2)
@@ -479,7 +588,7 @@ def main():
     elif opts.cmd == "check":
         check()
     elif opts.cmd == "equiv":
-        equiv(opts.id, opts.out, opts.top, opts.nomatch, opts.jobs)
+        equiv(opts.id, opts.out, opts.engine, opts.top, opts.param, opts.nomatch, opts.jobs)
     else:
         run(os.path.abspath(opts.out), set(opts.unit), set(opts.id), opts.jobs)
 

@@ -25,6 +25,8 @@ VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno
 MAKE_VARS = ["OPT_FAST=-O1"]
 BUILD_STAMP = "bpsw_build.json"
 DURATIONS = "durations.json"
+# Run times kept in the repository, so that a clean clone also starts its longest tests first
+SAVED_DURATIONS = os.path.join(ROOT, "dv", "test_durations.txt")
 
 
 def parse_lists():
@@ -53,6 +55,39 @@ def known_issues():
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def build_threads(spec):
+    """Threads that a build's simulations use: Verilator's --threads, else one."""
+    extra = spec[2]
+    for index, word in enumerate(extra):
+        if word == "--threads" and index + 1 < len(extra):
+            return max(1, int(extra[index + 1]))
+        if word.startswith("--threads="):
+            return max(1, int(word.split("=", 1)[1]))
+    return 1
+
+
+def saved_durations():
+    found = {}
+    if os.path.exists(SAVED_DURATIONS):
+        for number, line in enumerate(open(SAVED_DURATIONS), 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 2 or not re.fullmatch(r"\d+(\.\d+)?", words[1]):
+                sys.exit(f"{SAVED_DURATIONS}:{number}: cannot parse (want: test seconds)")
+            found[words[0]] = float(words[1])
+    return found
+
+
+def save_durations(durations, tests):
+    names = {t[0] for t in tests}
+    with open(SAVED_DURATIONS, "w") as f:
+        f.write("# Test run times in seconds, written by scripts/run_tests.py --save-durations.\n"
+                "# The runner starts the longest tests first; times from the output folder take precedence.\n")
+        for name in sorted(n for n in durations if n in names):
+            f.write(f"{name} {durations[name]:.0f}\n")
 
 
 def generated_files(mdir):
@@ -178,10 +213,13 @@ def main():
                     help="build with line and user coverage and keep one data file per test")
     ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
                     help="build this one without coverage instrumentation even with --coverage")
+    ap.add_argument("--save-durations", action="store_true",
+                    help="write the run times known after this run to dv/test_durations.txt")
     opts = ap.parse_args()
     build_jobs = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
     run_jobs = opts.jobs or (os.cpu_count() or 2)
     builds, tests = parse_lists()
+    all_tests = tests
     tests = [t for t in tests if re.search(opts.filter, t[0])]
     if not tests:
         sys.exit("no tests selected")
@@ -193,10 +231,10 @@ def main():
         os.makedirs(os.path.join(opts.out, "coverage"), exist_ok=True)
     known = known_issues()
     durations_file = os.path.join(opts.out, DURATIONS)
-    durations = {}
+    durations = saved_durations()
     if os.path.exists(durations_file):
         try:
-            durations = json.load(open(durations_file))
+            durations.update(json.load(open(durations_file)))
         except ValueError:
             print(f"ignoring unreadable {os.path.relpath(durations_file, ROOT)}", flush=True)
     passed, failed, known_failed = [], [], []
@@ -229,6 +267,12 @@ def main():
     queue_ready = threading.Condition(lock)
     builds_left = [0]
 
+    # A test of a multithreaded build takes one run slot per thread. Tests
+    # take their slots in queue order, so a wide one is not starved by narrow ones.
+    slots_free = [run_jobs]
+    slot_turn = threading.Lock()
+    slot_change = threading.Condition(threading.Lock())
+
     def worker():
         while True:
             with queue_ready:
@@ -237,12 +281,21 @@ def main():
                 if not queue:
                     return
                 _, _, test = heapq.heappop(queue)
+            need = min(run_jobs, build_threads(builds[test[1]]))
+            with slot_turn, slot_change:
+                while slots_free[0] < need:
+                    slot_change.wait()
+                slots_free[0] -= need
             began = time.monotonic()
             try:
                 covered = opts.coverage and test[1] not in opts.plain_build
                 ok, why, log = run(test, opts.out, opts.timeout, covered)
             except Exception as error:  # A runner error fails its test rather than vanishing
                 ok, why, log = False, f"runner error {error!r}", None
+            finally:
+                with slot_change:
+                    slots_free[0] += need
+                    slot_change.notify_all()
             seconds = time.monotonic() - began
             with lock:
                 durations[test[0]] = round(seconds, 1)
@@ -294,6 +347,9 @@ def main():
             json.dump(durations, f, indent=1, sort_keys=True)
     except OSError as error:
         print(f"could not write {durations_file}: {error}", flush=True)
+    if opts.save_durations:
+        save_durations(durations, all_tests)
+        print(f"run times written to {os.path.relpath(SAVED_DURATIONS, ROOT)}", flush=True)
     print(f"all tests done in {time.monotonic() - start:.0f} s", flush=True)
     if known_failed:
         print(f"{len(known_failed)} failing tests are listed as known issues: {' '.join(sorted(known_failed))}")
