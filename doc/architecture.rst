@@ -286,7 +286,11 @@ NP). A class that received a TLP in the last 480 cycles is topped up toward
 its ceiling (48 headers and 752 data credits for P and Cpl, 8 and 16 for
 NP) once every 16 cycles, from the room of the port's reservation that
 neither outstanding credits nor stored TLPs use. The room is split evenly
-among the classes that want more. Room comes back as ``bpsw_ordq`` releases
+among the classes that want more. While several P and Cpl classes are
+active, each is topped up only to an even share of the reservation and to
+about twice what it received in the last 256 to 512 cycles, because credit
+that a class holds when it goes idle cannot be taken back. Room comes back
+as ``bpsw_ordq`` releases
 the cells and descriptors of stored TLPs. Rx also counts the cells it has
 put into the buffer and compares them with the units that the buffer
 reports held (``o_units_used``). Cells stranded in a unit whose other TLP
@@ -402,6 +406,10 @@ is eligible when the ordering table lets it pass every older entry of its
 stream that is still queued, when ``bpsw_plsel`` grants it a path, when its
 leaf output has credit, and when the tx class it goes to is not congested.
 Entries of other streams pass freely, which removes head-of-line blocking.
+Each queue registers its candidate for the next cycle. It works out the
+candidate twice, once as if its current candidate were picked in this cycle
+and once as if it were not, and the pick only chooses between the two
+results. This keeps the window compares off the path of the pick.
 
 RO is honored only when the ingress port enables it (Device Control bit
 4). IDO is honored only between posted requests and only when the ingress
@@ -412,9 +420,15 @@ Broadcast messages arrive only on port 0. Its ordq keeps one broadcast in
 progress in a side register with the mask of ports still to serve, and sends
 one copy per downstream port as a P of that stream. Each copy goes on the VC
 that its egress port maps the message's TC to, VC1 only while that port
-enables it. The ordq takes the TC from its port's route request, which rx
-makes ``ROUTE_LAT`` cycles before the enqueue, and keeps it in the
-broadcast's entry in place of the destination port. The read port frees the
+enables it. The scheduler reads the maps from a copy that it samples every
+cycle, so a map write reaches the copy choice one cycle after the
+configuration register takes it. A copy picked before that, and a copy
+already at plane selection, keeps its VC. The copies of one broadcast can
+therefore leave on different VCs when the map changes while the broadcast
+is queued. Other TLPs keep the VC they took when they were routed. The ordq
+takes the TC from its port's route request, which rx makes ``ROUTE_LAT``
+cycles before the enqueue, and keeps it in the broadcast's entry in place of
+the destination port. The read port frees the
 cells once the last copy has been handed over and every copy's end cell
 has been granted. A new broadcast waits until the previous one is freed.
 
@@ -427,12 +441,19 @@ from the cycle after the scheduler picks it until the leaf answers its
 cell. One stream of single-cell writes is then granted once a cycle
 against the read-port model of the ordq testbench (``make test``,
 ``ordq_small_tlp_stream_p8``). A queued packet keeps its descriptor index
-and what the grant adds (egress port, plane, ack request and tag). The head
-and length of a packet are read from its descriptor when the end cell of
-the packet before it is read, and the configuration and release fields
-when each cell is shown to the leaf and answered. The read port reads a
+and what the grant adds (egress port, plane, ack request and tag). The
+read port reads one descriptor a cycle, chosen from its registers, and
+holds the head and length of the packet after each open packet until the
+open packet's end cell is read. A packet whose head has not been read by
+then waits for it. The configuration and release fields are read when each
+cell is shown to the leaf and answered. The read port reads a
 cell without reserving credit. Each cycle it picks, in rotation, an open
 packet whose next cell will find credit on its leaf lane when it arrives.
+It keeps the leaf output of each open packet in a register, together with
+whether the packet before it takes the same output, and judges the status
+of every leaf target before it selects the one that the packet needs. The
+buffer read request is then taken from the ready packets through a tree of
+two-way choices rather than from the encoded pick.
 The leaf publishes, per lane and internal VC, its credit count together with
 the returns of that cycle, and the read port subtracts its own cells still
 in the buffer read. On an uplink it also counts back a cell that the leaf
@@ -559,7 +580,11 @@ the planes, and 24 output lanes, two into each tx port and one into each
 uplink. Read ports reach every output, while downlinks reach only tx
 outputs. Routing is therefore up and down only, and no dependency cycle can
 form. Each downlink has a 10-cell input buffer shared by the six internal
-VCs, with one cell reserved per VC and at most five cells held by any VC. A
+VCs, with one cell reserved per VC and at most five cells held by any VC.
+The sender judges the shared cells from registered counts, so a cell
+returned in one cycle is free to every VC in the next. A downlink or spine
+input chooses its VC in rotation among the VCs that have a cell and credit,
+and a VC that keeps waiting is passed over at most five times. A
 separable allocator matches inputs to output lanes every cycle. A read port
 offers one cell a cycle, so only the downlinks choose an internal VC before
 each output picks an input in rotation. Lane credit, held lanes and named

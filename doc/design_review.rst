@@ -37,7 +37,7 @@ passing entries go.
        where acks return in order, and RO and IDO P off the bound plane have
        in-flight counts that must reach zero. While an entry of the stream
        waits, no new P of the stream leaves the bound plane.
-     - Murphi message model, ``make model`` (passes alone; ``ordering_msg`` ran past its five-minute limit on a loaded machine), ``top_ord_ro_burst`` (passes), ``top_random`` (passes), ``top_random_full`` (fails)
+     - Murphi message model, ``make model`` (passes alone; ``ordering_msg`` ran past its five-minute limit on a loaded machine), ``top_ord_ro_burst`` (passes), ``top_random`` (passes), ``top_random_full`` (passes)
    * - R2
      - Arrival sequence numbers wrap. A write held by zero egress P credits
        stays queued while more than 128 TLPs to other ports pass, and a

@@ -285,24 +285,52 @@ minimum is also the advertisement after reset and after every link-up.
 
 The outstanding credits of a class that has received a TLP within the
 last 480 cycles (800 ns) are topped up toward its ceiling, and those of an
-idle class only toward its minimum. Top-ups are decided once every 16
-cycles and add at most 16 headers and 128 data credits to a class at a
-time. The part that raises what a class holds, outstanding and stored
+idle class only toward its minimum. While more than one P or Cpl class of
+the port is active in that sense, each of them is topped up instead toward
+the smaller of two targets, separately for headers and data. The first is
+its share of the reservation from the table below. The shares split the
+room above the minimums of the four P and Cpl classes evenly, after NP has
+taken its UR limit of eight headers and 16 data credits on each VC. The
+second is its minimum plus twice the credits it received in the current
+and the previous block of 256 cycles, counted from reset. A class that
+sends little therefore holds little when it goes idle.
+
+.. list-table:: Share of an active P or Cpl class
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Active P and Cpl classes
+     - Share (headers / data credits)
+   * - 1
+     - 48 / 752 (the ceiling)
+   * - 2
+     - 28 / 359
+   * - 3
+     - 19 / 250
+   * - 4
+     - 14 / 197
+
+Top-ups are decided once every 16 cycles and add at most 16 headers and
+128 data credits to a class at a time. The part that raises what a class holds, outstanding and stored
 together, back to its minimum is granted without drawing on shared room.
 The part above that comes from the free part of the reservation,
 which is split evenly among the classes that want more (their count rounded
 up to 1, 2, 4 or 8). A class takes the largest of its whole gap, a half, a
 quarter, an eighth or a sixteenth of it that fits its share, with headers
-and data scaled together. The header part is rounded up, so a top-up above
-the minimum never adds data credits without a header unless the class
-already holds its header ceiling. No top-up is applied in a round in which
-a VC is enabled. Advertised credit is never taken back, so a class that
-goes idle keeps what it was given until the partner uses it. The other
-classes of the port can meanwhile grow only into what remains of the
-reservation. The minimums of both VCs are always kept in it, even while
-VC1 is disabled. For example, with VC1 disabled and VC0 P left at its
-ceiling, one half cell remains above the minimums of the other classes, and
-they run on their minimums.
+and data scaled together. The header part is rounded up, so data credits
+come without a header only when the class already holds its header target,
+or when no part fits with its header (for example because every descriptor
+is taken). In the second case the data added stays within what the
+outstanding headers of the class can carry, at 32 data credits a header for
+P and Cpl and two for NP. No top-up is applied in a round in which a VC is
+enabled. Advertised credit is never taken back, so a class that goes idle
+keeps what it was given until the partner uses it. The other classes of the
+port can meanwhile grow only into what remains of the reservation. Because
+a class is not topped up above its targets while other P or Cpl classes are
+active, what it keeps leaves them room. The minimums of both VCs are always
+kept in the reservation, even while VC1 is disabled. For example, with VC1
+disabled and VC0 P left at its ceiling, one half cell remains above the
+minimums of the other classes, and they run on their minimums.
 
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
