@@ -1436,6 +1436,19 @@ module bpsw_rx_tb;
     return (n < 2) ? ceil_data(CLS_P) : 32 + room / n - 3 * ((66 - 8 - 4) / n);
   endfunction
 
+  // Send one completion on port 0 if the limits seen late cycles ago allow it, else idle a cycle
+  task automatic offer_late_cpl(int late, int data_dws, inout int sent);
+    if (can_send_late(0, 0, CLS_CPL, data_dws, late)) begin
+      cons_hdr[0][0][CLS_CPL] += 1;
+      cons_data[0][0][CLS_CPL] += (data_dws + 3) / 4;
+      send(0, cpl_hdr(data_dws, 16'h0100, 16'h1000), data_dws, -1, -1, -1, 1);
+      sent++;
+    end else begin
+      idle(0);
+      @(posedge clk);
+    end
+  endtask
+
   // Credit given to a class stays with it when the class goes idle. While
   // Cpl is active, a P class that sends one small write every 200 cycles must
   // be topped up only toward twice what it received in the last two 256-cycle
@@ -1465,14 +1478,8 @@ module bpsw_rx_tb;
         send(0, mem_hdr(1, 64'h0300_0000, 1, 16'h0100), 1, -1, -1, -1, 1);
         next_p = cycle + P_GAP;
         p_sent++;
-      end else if (can_send_late(0, 0, CLS_CPL, CPL_DWS, LATE)) begin
-        cons_hdr[0][0][CLS_CPL] += 1;
-        cons_data[0][0][CLS_CPL] += CPL_DWS / 4;
-        send(0, cpl_hdr(CPL_DWS, 16'h0100, 16'h1000), CPL_DWS, -1, -1, -1, 1);
-        cpl_sent++;
       end else begin
-        idle(0);
-        @(posedge clk);
+        offer_late_cpl(LATE, CPL_DWS, cpl_sent);
       end
       if (out_hdr(0, 0, CLS_P) > peak_hdr) peak_hdr = out_hdr(0, 0, CLS_P);
       if (out_data(0, 0, CLS_P) > peak_data) peak_data = out_data(0, 0, CLS_P);
@@ -1493,17 +1500,7 @@ module bpsw_rx_tb;
     // Let P go idle with what it holds and count the completions
     start = cycle;
     cpl_sent = 0;
-    while (cycle - start < 3000) begin
-      if (can_send_late(0, 0, CLS_CPL, CPL_DWS, LATE)) begin
-        cons_hdr[0][0][CLS_CPL] += 1;
-        cons_data[0][0][CLS_CPL] += CPL_DWS / 4;
-        send(0, cpl_hdr(CPL_DWS, 16'h0100, 16'h1000), CPL_DWS, -1, -1, -1, 1);
-        cpl_sent++;
-      end else begin
-        idle(0);
-        @(posedge clk);
-      end
-    end
+    while (cycle - start < 3000) offer_late_cpl(LATE, CPL_DWS, cpl_sent);
     idle(0);
     $display("cycle %0d: P idle at %0d/%0d, %0d completions sent in 3000 cycles", cycle,
              out_hdr(0, 0, CLS_P), out_data(0, 0, CLS_P), cpl_sent);
