@@ -23,6 +23,11 @@ VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno
 # tens of thousands of coverage point registrations at the top level, take
 # minutes per file at -O1 and seconds at the default -O0.
 MAKE_VARS = ["OPT_FAST=-O1"]
+# Every build and test except the first build and its own tests runs at this
+# nice level, so that it takes only the cores that the full-size top level
+# leaves idle. At equal priority the single-threaded Verilator pass of that
+# build got about a fifth of a core on a loaded machine.
+SIDE_NICE = 10
 BUILD_STAMP = "bpsw_build.json"
 DURATIONS = "durations.json"
 # Run times kept in the repository, so that a clean clone also starts its longest tests first
@@ -102,7 +107,11 @@ def generated_files(mdir):
     return found
 
 
-def build(name, spec, outdir, coverage=False):
+def niced(command, side):
+    return ["nice", "-n", str(SIDE_NICE), *command] if side and shutil.which("nice") else command
+
+
+def build(name, spec, outdir, coverage=False, side=False):
     start = time.monotonic()
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
@@ -132,7 +141,7 @@ def build(name, spec, outdir, coverage=False):
     with open(log, "w") as f:
         f.write(f"{'reusing' if reuse else 'no'} earlier objects in {os.path.relpath(mdir, ROOT)}\n")
         f.flush()
-        rc = subprocess.call(["verilator", *options, "--Mdir", mdir], cwd=ROOT, stdout=f,
+        rc = subprocess.call(niced(["verilator", *options, "--Mdir", mdir], side), cwd=ROOT, stdout=f,
                              stderr=subprocess.STDOUT)
         if rc == 0:
             kept = 0
@@ -142,8 +151,8 @@ def build(name, spec, outdir, coverage=False):
                     kept += 1
             f.write(f"{kept} generated files unchanged\n")
             f.flush()
-            rc = subprocess.call(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS],
-                                 cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+            rc = subprocess.call(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS],
+                                       side), cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
     if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
         # Keep only the executable where disk is short; the next build starts afresh
         for entry in os.scandir(mdir):
@@ -160,7 +169,7 @@ def build(name, spec, outdir, coverage=False):
     return rc == 0, log, time.monotonic() - start
 
 
-def run(test, outdir, timeout, coverage=False):
+def run(test, outdir, timeout, coverage=False, side=False):
     name, bname, args = test
     log = os.path.join(outdir, f"{name}.log")
     exe = os.path.join(outdir, bname, "sim")
@@ -170,6 +179,7 @@ def run(test, outdir, timeout, coverage=False):
     command = [exe, *args]
     if shutil.which("stdbuf"):
         command = ["stdbuf", "-oL", "-eL", *command]
+    command = niced(command, side)
     try:
         with open(log, "w") as f:
             rc = subprocess.call(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
@@ -261,8 +271,11 @@ def main():
         return -sum(expected_seconds(t, builds, durations) for t in tests if t[1] == bname)
     needed = sorted(needed, key=lambda b: (not b.startswith("top_"), build_weight(b), b))
 
-    # Tests wait in one queue, longest expected run first, so that a long
-    # top-level test does not queue behind short unit tests when its build ends
+    # The first build and its tests run at normal priority and the rest fill
+    # the cores that they leave idle. Tests wait in one queue, the first
+    # build's ahead of the rest and each longest expected run first, so that a
+    # long top-level test does not queue behind short unit tests when its build ends.
+    lead = needed[0]
     queue = []
     queue_ready = threading.Condition(lock)
     builds_left = [0]
@@ -280,7 +293,7 @@ def main():
                     queue_ready.wait()
                 if not queue:
                     return
-                _, _, test = heapq.heappop(queue)
+                _, _, _, test = heapq.heappop(queue)
             need = min(run_jobs, build_threads(builds[test[1]]))
             with slot_turn, slot_change:
                 while slots_free[0] < need:
@@ -289,7 +302,7 @@ def main():
             began = time.monotonic()
             try:
                 covered = opts.coverage and test[1] not in opts.plain_build
-                ok, why, log = run(test, opts.out, opts.timeout, covered)
+                ok, why, log = run(test, opts.out, opts.timeout, covered, test[1] != lead)
             except Exception as error:  # A runner error fails its test rather than vanishing
                 ok, why, log = False, f"runner error {error!r}", None
             finally:
@@ -312,8 +325,10 @@ def main():
                 continue
             covered = opts.coverage and bname not in opts.plain_build
             note = "" if covered or not opts.coverage else " without coverage instrumentation"
+            note += "" if bname == lead else f" at nice {SIDE_NICE}"
             print(f"building {bname}{note}", flush=True)
-            builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered)] = bname
+            builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered,
+                                         bname != lead)] = bname
         builds_left[0] = len(builds_due)
         workers = [threading.Thread(target=worker) for _ in range(run_jobs)]
         for thread in workers:
@@ -335,7 +350,8 @@ def main():
             with queue_ready:
                 if ok:
                     for order, t in enumerate(own):
-                        heapq.heappush(queue, (-expected_seconds(t, builds, durations), order, t))
+                        heapq.heappush(queue, (bname != lead, -expected_seconds(t, builds, durations),
+                                               order, t))
                 builds_left[0] -= 1
                 queue_ready.notify_all()
         for thread in workers:
