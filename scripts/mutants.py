@@ -409,8 +409,8 @@ def run_one(r, out, bench=None, base=None):
         return "error", f"{r['test']} is a known failing test and cannot judge a mutant"
     if re.search(r"build \S+ failed", why):
         return "error", f"mutant does not build, which is no kill, see {logs}"
-    if "wall-clock time-out" in why:
-        return "timeout", f"wall-clock time-out, which is no kill, see {logs}"
+    if "time-out" in why:
+        return "timeout", f"{why.split(', see ')[0]}, which is no kill, see {logs}"
     if "runner error" in why or "is not defined" in why:
         return "error", f"{why}, see {logs}"
     return "killed", f"killed {spent}: {re.sub(r' [(][0-9]+ s[)]$', '', why.split(', see ')[0])}"

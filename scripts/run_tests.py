@@ -10,6 +10,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -28,6 +29,10 @@ MAKE_VARS = ["OPT_FAST=-O1"]
 # leaves idle. At equal priority the single-threaded Verilator pass of that
 # build got about a fifth of a core on a loaded machine.
 SIDE_NICE = 10
+# A test's time limit counts CPU seconds, which load does not stretch. The
+# wall-clock limit, this many times longer, only stops a test that hangs
+# without using the CPU.
+WALL_FACTOR = 4
 BUILD_STAMP = "bpsw_build.json"
 DURATIONS = "durations.json"
 # Run times kept in the repository, so that a clean clone also starts its longest tests first
@@ -179,16 +184,22 @@ def run(test, outdir, timeout, coverage=False, side=False):
     command = [exe, *args]
     if shutil.which("stdbuf"):
         command = ["stdbuf", "-oL", "-eL", *command]
+    wall = timeout
+    if shutil.which("prlimit"):
+        command = ["prlimit", f"--cpu={timeout}:{timeout + 10}", *command]
+        wall = WALL_FACTOR * timeout
     command = niced(command, side)
     try:
         with open(log, "w") as f:
             rc = subprocess.call(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                 timeout=timeout)
+                                 timeout=wall)
     except subprocess.TimeoutExpired:
-        return False, "wall-clock time-out", log
+        return False, f"wall-clock time-out ({wall} s)", log
     lines = [l for l in open(log, errors="replace").read().splitlines() if l.strip()]
     last = lines[-1] if lines else ""
     m = SUMMARY.match(last)
+    if wall != timeout and rc in (-signal.SIGXCPU, -signal.SIGKILL):
+        return False, f"CPU time-out ({timeout} s)", log
     if rc != 0:
         return False, f"exit status {rc}", log
     if not m:
@@ -218,7 +229,9 @@ def main():
     ap.add_argument("--out", default=os.path.join(ROOT, "build", "sim"))
     ap.add_argument("--jobs", type=int, help="builds and tests at a time (default: half the cores"
                     " for builds, every core for tests)")
-    ap.add_argument("--timeout", type=int, default=1200)
+    ap.add_argument("--timeout", type=int, default=1200,
+                    help=f"CPU seconds a test may take; the wall-clock limit is {WALL_FACTOR} times"
+                    " longer (without prlimit, the wall-clock limit is this)")
     ap.add_argument("--coverage", action="store_true",
                     help="build with line and user coverage and keep one data file per test")
     ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
