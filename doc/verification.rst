@@ -747,16 +747,21 @@ Continuous integration
 closes with one ``N passed, N failed`` line over the six targets. On a
 machine with at least 8 cores and 20 GiB of memory the targets run in three
 chains side by side: test and then coverage, lint and then elab, and formal
-and then mutants. The chains without ``make test`` run at a lower
-scheduling priority, because the full-size build and its longest test decide
-when the run ends. On a smaller machine the targets run in two chains.
+and then mutants. The full-size build and its tests decide when the run
+ends, so they run at normal priority and the rest at nice 10, which covers
+the other builds and tests of ``make test`` and the targets ``make lint``,
+``make elab`` and ``make mutants``. ``make formal`` keeps normal priority,
+because its proof tasks need little CPU time but have a wall-clock limit.
+On a smaller machine the targets run in two chains.
 
 The runner starts the builds and tests with the longest expected run first.
 It takes the expected times from an earlier run in its output folder, or
 else from ``dv/test_durations.txt``, which
 ``python3 scripts/run_tests.py --save-durations`` rewrites after a run. A
 test of a build with Verilator's ``--threads`` takes one run slot per
-thread. The proof tasks of ``make formal`` run side by side.
+thread. A test may use 1,200 s of CPU time (``--timeout``), which load does
+not stretch, and four times as long in wall-clock time. The proof tasks of
+``make formal`` run side by side.
 
 Most of the run is C++ compilation. The unit benches whose tests run for
 seconds (the ``cfg``, ``fabric_p2``, ``leaf_p2``, ``rdp_p2``, ``route``,
