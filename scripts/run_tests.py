@@ -198,7 +198,7 @@ def run(test, outdir, timeout, coverage=False, side=False):
     lines = [l for l in open(log, errors="replace").read().splitlines() if l.strip()]
     last = lines[-1] if lines else ""
     m = SUMMARY.match(last)
-    if wall != timeout and rc in (-signal.SIGXCPU, -signal.SIGKILL):
+    if wall != timeout and rc == -signal.SIGXCPU:
         return False, f"CPU time-out ({timeout} s)", log
     if rc != 0:
         return False, f"exit status {rc}", log
