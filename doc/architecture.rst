@@ -283,7 +283,7 @@ Rx computes the credit advertisement, whose rules are in the section
 "Credit advertisement" of the Interface document. Every class of an enabled
 VC keeps a minimum (one header, and 32 data credits for P and Cpl or two for
 NP). A class that received a TLP in the last 480 cycles is topped up toward
-its ceiling (48 headers and 752 data credits for P and Cpl, 8 and 16 for
+its ceiling (48 headers and 752 data credits for P and Cpl, 7 and 16 for
 NP) once every 16 cycles, from the room of the port's reservation that
 neither outstanding credits nor stored TLPs use. The room is split evenly
 among the classes that want more. While several P and Cpl classes are

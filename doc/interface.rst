@@ -276,7 +276,7 @@ minimum is also the advertisement after reset and after every link-up.
      - the ceiling covers an 800 ns loop of 256-byte writes
    * - NP
      - 1 / 2
-     - 8 / 16
+     - 7 / 16
      - two data credits admit a 128-bit CAS
    * - Cpl
      - 1 / 32
@@ -336,13 +336,16 @@ The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
 has not yet been sent, never exceed eight per port. NP header top-ups are
 limited to the room this leaves, split between the two VCs. The part of a
-top-up above the minimum also leaves one header of that room for each
-enabled VC whose NP class has none outstanding. While both VCs advertise,
-each therefore holds at most seven NP headers, and either can always get
-back to its minimum once its own NPs have left. If you enable VC1 while VC0
-holds all eight, every class of VC1 stays at zero until the partner has
-used one of them and that request has been routed, and VC1 then steps to
-its minimum. An NP that the switch answers with UR keeps its header credit
+top-up above the minimum also leaves one header of that room for each VC
+whose NP class has none outstanding, and for VC1 also while VC1 is
+disabled. The NP class of either VC therefore holds at most seven headers,
+and either can always get back to its minimum once its own NPs have left.
+When you enable VC1, every class of VC1 steps to its minimum within 32
+cycles of VC1 Enable being set, without waiting for traffic on VC0, unless
+all eight headers are taken by NPs already received. That happens only
+after VC0 has taken its minimum header back beside seven UR completions
+still to be sent, and VC1 then steps within 32 cycles of the injection of
+one of them. An NP that the switch answers with UR keeps its header credit
 until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are

@@ -70,7 +70,7 @@ module bpsw_rx_credit
   endfunction
 
   function automatic int ceil_hdr(int cls);
-    return (cls == int'(CLS_NP)) ? UR_QUEUE_DEPTH : 48;
+    return (cls == int'(CLS_NP)) ? UR_QUEUE_DEPTH - MIN_HDR : 48;
   endfunction
 
   function automatic int ceil_data(int cls);
@@ -825,21 +825,18 @@ module bpsw_rx_credit
     end
   end
 
-  // Count an enabled VC's NP class as holding at least its minimum header.
-  // Top-ups above the minimum are cut to the room that leaves, so one VC
-  // never holds the header that the other needs to get back to its minimum
-  // once its stored NPs leave.
-  logic [NUM_VCS-1:0] np_keep;
+  // Count each VC's NP class as holding at least its minimum header, also
+  // while VC1 is disabled. Top-ups above the minimum are cut to the room that
+  // leaves, so VC0 never holds the header that VC1 needs when it is enabled,
+  // and either VC gets back to its minimum once its own NPs leave.
   logic [NUM_VCS-1:0][FC_HDR_W-1:0] np_floor;
   logic [FC_HDR_W:0] np_kept_r;
   logic [FC_HDR_W+1:0] spare_used_r;
   logic [UR_CNT_W-1:0] spare_room_r;
 
-  assign np_keep = {i_vc1_en, 1'b1};
-
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      np_floor[vc] = (np_keep[vc] && open_hdr[vc][CLS_NP] < FC_HDR_W'(MIN_HDR)) ?
+      np_floor[vc] = (open_hdr[vc][CLS_NP] < FC_HDR_W'(MIN_HDR)) ?
           FC_HDR_W'(MIN_HDR) : open_hdr[vc][CLS_NP];
     end
   end
@@ -904,10 +901,10 @@ module bpsw_rx_credit
       32'(open_hdr[0][CLS_NP]) + 32'(open_hdr[1][CLS_NP]) + 32'(pending_r) + 32'(held_r) <=
       UR_QUEUE_DEPTH);
 
-  // With both VCs on, neither NP class holds the other's minimum header
+  // Neither NP class holds the other's minimum header, whether VC1 is on or not
   a_np_minimum_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vc_on_r[1] |-> 32'(open_hdr[0][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR &&
+      32'(open_hdr[0][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR &&
       32'(open_hdr[1][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR);
 
   // Every routed NP was charged, and every completion done was held

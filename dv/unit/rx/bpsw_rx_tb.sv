@@ -442,7 +442,7 @@ module bpsw_rx_tb;
   endfunction
 
   function automatic int ceil_hdr(int cls);
-    return (cls == CLS_NP) ? 8 : 48;
+    return (cls == CLS_NP) ? 7 : 48;
   endfunction
 
   function automatic int ceil_data(int cls);
@@ -1358,11 +1358,32 @@ module bpsw_rx_tb;
     expect_credits(0, "port 0 classes within minimum and ceiling after the write leaves", 0);
   endtask
 
-  // Every class of an enabled VC advertises at least its minimum, also when
-  // VC1 is enabled while VC0 NP holds every header of the UR queue
+  // Every class of an enabled VC advertises at least its minimum. VC0 NP
+  // keeps one of the port's eight NP headers free for VC1 even while VC1 is
+  // disabled, so VC1 steps to its minimum without any VC0 traffic, and waits
+  // only while UR completions of NPs already received are held.
+  localparam int VC1_STEP_CYCLES = 32;
+
+  function automatic bit vc1_at_minimum(int p);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (out_hdr(p, 1, cls) < min_hdr(cls) || out_data(p, 1, cls) < min_data(cls)) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic enable_vc1(int p, int limit, output int waited);
+    cfg[p].vc1_en = 1'b1;
+    cfg[p].vc1_tc_map = 8'b1111_0000;
+    waited = 0;
+    while (!vc1_at_minimum(p) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   task automatic run_vc1_enable_np_full();
-    int sent;
-    bit ok;
+    int sent, waited;
+    bit stayed;
 
     // Top up VC0 NP to its ceiling with forwarded reads, then let it go idle
     reset_dut();
@@ -1373,23 +1394,50 @@ module bpsw_rx_tb;
           out_hdr(0, 0, CLS_NP), ceil_hdr(CLS_NP)));
 
     // Enable VC1 and wait for its minimum
-    cfg[0].vc1_en = 1'b1;
-    cfg[0].vc1_tc_map = 8'b1111_0000;
-    settle(200);
-    ok = 1;
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (out_hdr(0, 1, cls) < min_hdr(cls) || out_data(0, 1, cls) < min_data(cls)) ok = 0;
-    end
-    check(ok, $sformatf(
+    enable_vc1(0, 200, waited);
+    check(vc1_at_minimum(0), $sformatf(
           "VC1 at its minimum 200 cycles after it is enabled (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
           out_hdr(0, 1, CLS_P), out_data(0, 1, CLS_P), out_hdr(0, 1, CLS_NP),
           out_data(0, 1, CLS_NP), out_hdr(0, 1, CLS_CPL), out_data(0, 1, CLS_CPL)));
+    check(waited <= VC1_STEP_CYCLES && out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
+          "VC1 stepped %0d cycles after it was enabled, want at most %0d, beside VC0 NP at %0d",
+          waited, VC1_STEP_CYCLES, out_hdr(0, 0, CLS_NP)));
 
     // Use one VC0 NP header, which frees room in the UR queue
     consume(0, 0, CLS_NP, 0);
     send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
     settle(200);
     expect_credits(0, "both VCs within minimum and ceiling once a VC0 read has gone", 1);
+    cfg[0].vc1_en = 1'b0;
+    cfg[0].vc1_tc_map = '0;
+    flush();
+
+    // Fill the UR queue from VC0 with VC1 disabled
+    reset_dut();
+    hold_ur = 1;
+    stream(0, 0, CLS_NP, mem_hdr(0, 64'h2000_0000, 1, 16'h0100), 0, 300, 3000, sent);
+    check(sent == UR_QUEUE_DEPTH && ur_held[0] == UR_QUEUE_DEPTH, $sformatf(
+          "%0d VC0 UR reads accepted and %0d held with VC1 disabled, want %0d", sent, ur_held[0],
+          UR_QUEUE_DEPTH));
+
+    // VC1 waits while every header of the UR queue is held
+    enable_vc1(0, 500, waited);
+    stayed = fc_hdr[0][1][CLS_NP] == '0;
+    check(stayed, "VC1 NP header limit stays at zero for 500 cycles while eight UR answers are held");
+
+    // Let the UR answers go and wait for the minimum of both VCs
+    hold_ur = 0;
+    waited = 0;
+    while (!vc1_at_minimum(0) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(vc1_at_minimum(0) && waited <= VC1_STEP_CYCLES + 1, $sformatf(
+          "VC1 at its minimum %0d cycles after the UR answers are let go, want at most %0d", waited,
+          VC1_STEP_CYCLES + 1));
+    settle(300);
+    check(ur_held[0] == 0, $sformatf("every UR answer done (%0d held)", ur_held[0]));
+    expect_credits(0, "both VCs within minimum and ceiling once the UR answers are sent", 1);
 
     cfg[0].vc1_en = 1'b0;
     cfg[0].vc1_tc_map = '0;
