@@ -527,7 +527,7 @@ class bpsw_env;
   endfunction
 
   static function int ceiling_hdr(int c);
-    return c == CLS_NP ? 8 : 48;
+    return c == CLS_NP ? 7 : 48;
   endfunction
 
   static function int ceiling_data(int c);

@@ -2058,10 +2058,11 @@ class bpsw_tests;
         256;
   endfunction
 
-  // VC1 enabled while the VC0 NP class of the port holds all eight headers
+  // VC1 enabled while the VC0 NP class of the port holds its ceiling
   task vc1_enable_np_ceiling();
     int port;
     int dst;
+    longint write_cycle;
     longint start_cycle;
     bit stepped;
     port = 1;
@@ -2069,7 +2070,7 @@ class bpsw_tests;
     start();
     env.enumerate();
 
-    // Keep VC0 NP active until its advertisement reaches the eight-header ceiling
+    // Keep VC0 NP active until its advertisement reaches its ceiling
     start_cycle = env.cycle;
     while (np_outstanding(port, 0) < bpsw_env::ceiling_hdr(CLS_NP) &&
            env.cycle - start_cycle < 4000) begin
@@ -2084,30 +2085,26 @@ class bpsw_tests;
               "port %0d: VC0 NP advertisement holds %0d headers after reads, expected its ceiling of %0d",
               port, np_outstanding(port, 0), bpsw_env::ceiling_hdr(CLS_NP)));
 
-    // Enable VC1 and check that it stays at zero while the partner sends nothing
+    // Enable VC1 and check that it steps to its minimum while the partner sends nothing
+    write_cycle = env.cycle;
     env.cfg_write(port, CFG_VC1_CTRL, 32'h8000_00f0);
     $display("[%0d] VC1 enabled on port %0d", env.cycle, port);
-    repeat (1000) begin
-      env.wait_cycles(1);
-      if (env.vif.fc_hdr[port][1][CLS_NP] != 0) break;
-    end
-    env.check(env.vif.fc_hdr[port][1][CLS_NP] == 0, $sformatf(
-              "port %0d: VC1 NP header limit %0d at cycle %0d while VC0 holds all eight NP headers",
-              port, env.vif.fc_hdr[port][1][CLS_NP], env.cycle));
-
-    // One VC0 read from the partner makes room for the VC1 minimum
-    env.send(port, read(port, dst, 1));
     start_cycle = env.cycle;
     stepped = 0;
-    while (!stepped && env.cycle - start_cycle < 4000) begin
-      env.wait_cycles(1);
-      stepped = env.vif.fc_hdr[port][1][CLS_NP] != 0;
+    while (!stepped && env.cycle - start_cycle < 1000) begin
+      stepped = 1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (env.vif.fc_hdr[port][1][c] < bpsw_env::minimum_hdr(c) ||
+            env.vif.fc_data[port][1][c] < bpsw_env::minimum_data(c)) stepped = 0;
+      end
+      if (!stepped) env.wait_cycles(1);
     end
-    env.check(stepped, $sformatf(
-              "port %0d: VC1 NP limit still zero 4000 cycles after the partner used a VC0 NP header",
-              port));
-    $display("[%0d] VC1 of port %0d stepped %0d cycles after the VC0 read", env.cycle, port,
-             env.cycle - start_cycle);
+    env.check(stepped && env.cycle - start_cycle <= 32, $sformatf(
+              "port %0d: VC1 limits at %0d/%0d NP %0d cycles after VC1 Enable was written, beside VC0 NP at %0d",
+              port, env.vif.fc_hdr[port][1][CLS_NP], env.vif.fc_data[port][1][CLS_NP],
+              env.cycle - start_cycle, np_outstanding(port, 0)));
+    $display("[%0d] VC1 of port %0d at its minimum at most %0d cycles after the configuration write began",
+             env.cycle, port, env.cycle - write_cycle);
 
     // Both VCs carry traffic afterwards
     for (int n = 0; n < 40; n++) begin
