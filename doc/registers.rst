@@ -221,10 +221,10 @@ robin.
    "0x124", "31:0", "VC1 Resource Status", "RO", "0", "Negotiation never pending"
 
 You must enable VC1 identically at both ends of a link, because the switch
-does not negotiate VCs with the link partner. Change VC1 Enable only while
-the port's link is down, because the switch restarts its count of the
-partner's VC1 credits only at a link-down (Interface document, section
-"Transmit interface").
+does not negotiate VCs with the link partner. Setting VC1 Enable restarts
+the flow control of VC1 in both directions, with the link up or down
+(Interface document, sections "Credit advertisement" and "Transmit
+interface").
 
 Vendor-specific capability
 --------------------------
