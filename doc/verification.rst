@@ -313,6 +313,13 @@ meant to check.
        AtomicOp to port 0, whose NP credits are held. Every completion must
        leave while its AtomicOp is still held (C5 kept).
      -
+   * - ``top_ord_b4_pass``
+     - Rounds of one to four writes across leaves, then as many pairs of an
+       AtomicOp without RO and a read of the same stream. The requests wait
+       for the acks of the writes and may be released in either order. The
+       test fails unless a read leaves ahead of an earlier AtomicOp in at
+       least one of its 64 rounds (B4 passed).
+     -
    * - ``top_vc0_stall_vc1_flow``
      - VC1 writes keep flowing while VC0 P credits of the egress are zero.
      - S4

@@ -146,6 +146,7 @@ class bpsw_tests;
       "top_vc1_enable_np_ceiling": vc1_enable_np_ceiling();
       "top_ord_ro_atomic_pass": ro_atomic_pass();
       "top_ord_cpl_then_atomic": cpl_then_atomic();
+      "top_ord_b4_pass": b4_pass();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -2251,5 +2252,51 @@ class bpsw_tests;
     $display("[%0d] releasing NP credits of port 0", env.cycle);
     for (int v = 0; v < NUM_VCS; v++) env.tx[0].grant(v, CLS_NP, sent[v], data[v]);
     env.drain(20000, "AtomicOps behind completions");
+  endtask
+
+  // Reads that may leave ahead of an AtomicOp sent before them on one stream
+  task b4_pass();
+    int src;
+    int dst;
+    int rounds;
+    int passed_before;
+    int kept_before;
+    src = 1;
+    dst = 2 * ppl + 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 64;
+    start();
+    env.enumerate();
+    env.sb.posted_bound = 2000;
+    passed_before = cover_hits[CV_B4_PASSED];
+    kept_before = cover_hits[CV_B4_KEPT];
+    $display("[%0d] %0d rounds of writes, then AtomicOps and reads, from port %0d to port %0d",
+             env.cycle, rounds, src, dst);
+    for (int round = 0; round < rounds; round++) begin
+      int round_hits;
+      round_hits = cover_hits[CV_B4_PASSED];
+
+      // Put writes in flight, so that the requests behind them wait for their acks
+      for (int n = 0; n <= round % 4; n++)
+        env.send(src, write(src, dst, 1 + $urandom_range(63)));
+      wait_sent(src);
+      env.wait_cycles(round % 5);
+
+      // Send AtomicOps without RO, each followed by a read of the same stream
+      for (int n = 0; n <= round % 4; n++) begin
+        env.send(src, atomic(src, dst));
+        env.send(src, read(src, dst, 1 + $urandom_range(15)));
+      end
+      wait_sent(src);
+      env.drain(20000, $sformatf("round %0d", round));
+      if (cover_hits[CV_B4_PASSED] != round_hits)
+        $display("[%0d] round %0d: a read left ahead of an earlier AtomicOp", env.cycle, round);
+      if (round % 16 == 15)
+        $display("[%0d] %0d rounds done, read ahead %0d times, behind %0d times", env.cycle,
+                 round + 1, cover_hits[CV_B4_PASSED] - passed_before,
+                 cover_hits[CV_B4_KEPT] - kept_before);
+    end
+    env.check(cover_hits[CV_B4_PASSED] != passed_before, $sformatf(
+              "no read left ahead of an earlier AtomicOp in %0d rounds (B4 passed not hit)",
+              rounds));
   endtask
 endclass
