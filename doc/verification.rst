@@ -49,9 +49,10 @@ rules. All unit tests run in ``make test``.
        ``rx_enable_lookup``, ``rx_cpl_share``, ``rx_idle_share``
      - passes
    * - ``bpsw_rx``
-     - VC1 enabled while the VC0 NP class holds its eight headers
+     - VC1 enabled while the VC0 NP class holds its seven headers, and
+       while eight UR answers are held
      - ``rx_vc1_enable_np_full``
-     - fails
+     - passes
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
        internal VC on a lane, NP reservation, credit loops, the sustained
@@ -411,10 +412,9 @@ meant to check.
        with a link-down of the contained port.
      -
    * - ``top_vc1_enable_np_ceiling``
-     - VC1 enabled while the VC0 NP class of a port holds all eight
-       headers. VC1 must stay at zero until the partner uses one VC0 NP
-       header and then step to its minimum, and both VCs carry traffic
-       afterwards.
+     - VC1 enabled while the VC0 NP class of a port holds its seven-header
+       ceiling. VC1 must step to its minimum without VC0 traffic, and both
+       VCs carry traffic afterwards.
      -
    * - ``top_link_down_mid_tlp``, ``top_link_down_mid_tlp_full``
      - A link taken down in the middle of a received 512-byte write,
