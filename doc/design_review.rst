@@ -102,7 +102,7 @@ passing entries go.
      - critical
      - Two lanes into each tx port with a four-cell front buffer, and a depth
        estimate per plane and destination leaf.
-     - ``top_perf_uniform`` (fails, 47.7% against 92%)
+     - ``top_perf_uniform`` (fails, 47.5% against 92%)
    * - R9
      - With cells in random banks, reader bank conflicts cap reads near 0.78
        cells a cycle, below the 0.8 that the uniform target needs.

@@ -863,11 +863,11 @@ and the known-issues list gives the per-hop counters of each miss.
    * - Egress utilization, uniform random destinations, 256-byte posted
        writes, unlimited partner credits, 20,000 cycles after warm-up
      - at least 92%
-     - 47.7%, target missed
+     - 47.5%, target missed (``make test``, ``top_perf_uniform``)
    * - Egress utilization, every port sending to the same index on the next
        leaf, 20,000 cycles after warm-up
      - at least 85%
-     - 80.1%, target missed
+     - 79.2%, target missed (``make test``, ``top_perf_perm``)
    * - Zero-load cut-through latency across leaves, first header beat in to
        first beat out
      - at most 36 cycles

@@ -526,9 +526,7 @@ start the two copies from one state and do not use the reset.
    * - M14
      - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8
      - yosys
-     - 19,605 points proved in 66 minutes, on the RTL before the
-       same-cycle conflict check of plane selection changed; not yet run
-       again
+     - 19,621 points proved in 90 minutes on a loaded machine
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
        does not take, so the pass adds nothing to the depth estimate.
@@ -804,27 +802,24 @@ Results
      - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 47 of 47 pass.
+     - 48 of 48 pass.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - 14 of 16 pass. ``top_perf_uniform`` and ``top_perf_perm`` miss
-       their targets. ``top_random_full`` passes (drained after 11,328
-       cycles) in a run of the test runner filtered to it, after the
-       plane-selection conflict check changed.
+       their targets.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 47.6%, target at least 92%, missed
+     - 47.5%, target at least 92%, missed
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
-     - 79.3%, target at least 85%, missed
+     - 79.2%, target at least 85%, missed
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
-     - 65 of 66 hit. ``c_b4_passed``, hit by ``top_ord_atomic_mix`` before
-       the receive port's top-up rules and the ordering queue's timing
-       changes, was missed. ``c_c2b_passed`` is hit by
+     - 66 of 66 hit. ``c_b4_passed`` is hit by ``top_ord_b4_pass`` and
+       ``top_ord_atomic_mix``, ``c_c2b_passed`` by
        ``top_ord_ro_atomic_pass`` and ``c_c5_kept`` by
        ``top_ord_cpl_then_atomic``.
      - ``make coverage`` (on the data of those tests)
@@ -835,8 +830,9 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 25 killed by their tests, none surviving; M14, M22, M32, M39 and M44
-       proved equivalent, none waived
+     - 24 killed by their tests; M14, M22, M32, M39 and M44 proved
+       equivalent; M45 waived, because it changes only which VC takes the
+       odd header of the NP room, which the Interface document leaves free
      - ``make mutants``, ``scripts/mutants.py equiv``
    * - Formal proof
      - four tasks pass; pinning and waits bounded at depth 14

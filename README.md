@@ -44,15 +44,16 @@ target and feature that does not work yet, with its reason.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Zero-load cut-through latency across leaves | at most 36 cycles | 26 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 47.6%, missed | `make test` (`top_perf_uniform`) |
-| Egress utilization, next-leaf permutation | at least 85% | 79.3%, missed | `make test` (`top_perf_perm`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 47.5%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, next-leaf permutation | at least 85% | 79.2%, missed | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 3.75% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | at least 5,315,302 bits, missed | `make synth` (partly counted from the RTL) |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +375.0 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
-| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 65 of 66 cover points hit (`c_b4_passed` missed) | `make coverage` |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +414.2 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
+| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
+| Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent, 1 waived (M45) | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
 
