@@ -181,6 +181,7 @@ module tb_rdp;
   int cycle = 0;
   bit gen_on = 1'b1;
   bit drain = 1'b0;
+  bit loc_hold = 1'b0;
 
   // Results
   int passed = 0;
@@ -610,7 +611,7 @@ module tb_rdp;
       walk_cells[i] = '0;
       walk_cfg[i] = 1'b0;
       walk_rel[i] = '0;
-      loc_ready[i] = drain || ($urandom_range(99) < 60);
+      loc_ready[i] = (drain || ($urandom_range(99) < 60)) && !(i == 0 && loc_hold);
       for (int n = 0; n < hand_q[i].size(); n++) begin
         int unsigned id;
         int v;
@@ -938,6 +939,22 @@ module tb_rdp;
     if (cycle == 41) void'(new_packet(0, 1, 0, 0, 2));
   endtask
 
+  // Two configuration requests while the configuration unit takes nothing, then a broadcast
+  task automatic generate_cfg_bcast();
+    if (cycle == 5) loc_hold = 1'b1;
+    if (cycle == 10 || cycle == 11) void'(new_packet(0, 1, 0, 0, 2));
+    if (cycle == 60) begin
+      void'(new_packet(0, 2, 0, 0, 3));
+      bcast_busy = 1'b1;
+    end
+    if (cycle == 1500) begin
+      $display("cycle %0d: broadcast %s, walker %s", cycle, bcast_idle[0] ? "freed" : "not freed",
+               walk_idle[0] ? "idle" : "busy");
+      check(bcast_idle[0], "broadcast not freed while a configuration cell waited");
+      loc_hold = 1'b0;
+    end
+  endtask
+
   // Reset in traffic: nothing leaves the read ports or the leaf while in reset, then
   // every model starts over from an empty buffer
   task automatic reset_in_traffic();
@@ -1046,6 +1063,7 @@ module tb_rdp;
       else if (mode == "stall") generate_stall();
       else if (mode == "race") generate_race();
       else if (mode == "cfgwalk") generate_cfg_walk();
+      else if (mode == "cfgbcast") generate_cfg_bcast();
       else generate_random();
     end
     writers();
@@ -1070,6 +1088,7 @@ module tb_rdp;
     if (mode == "rate" || mode == "stall") conflict_pct = 0;
     if (mode == "race") gen_cycles = 2000;
     if (mode == "cfgwalk") gen_cycles = 200;
+    if (mode == "cfgbcast") gen_cycles = 2000;
     if (mode == "stall") gen_cycles = 13000;
     $display("tb_rdp: leaf %0d, %0d ports, %0d planes, seed %0d, mode %s, %0d cycles", LEAF_ID, PPL, NPL,
              seed, mode, gen_cycles);
