@@ -94,6 +94,11 @@ rules. All unit tests run in ``make test``.
        ``ordq_reset_port0_p2``, ``ordq_ahead_any_p_p8``,
        ``ordq_ahead_any_p_p2``
      - passes
+   * - ``bpsw_ordq_rdp``
+     - A broadcast from port 0 freed while two configuration requests wait
+       for a configuration unit that takes nothing
+     - ``rdp_cfg_bcast_p8``
+     - fails (known issue)
    * - ``bpsw_plsel``
      - Path rules, bound-plane dispatch and ack counts, off-bound counts,
        flow-table binds that collide, IDO bounds, rebinding with a write
