@@ -1371,14 +1371,18 @@ module bpsw_rx_tb;
     return 1;
   endfunction
 
-  task automatic enable_vc1(int p, int limit, output int waited);
-    cfg[p].vc1_en = 1'b1;
-    cfg[p].vc1_tc_map = 8'b1111_0000;
+  task automatic wait_vc1_minimum(int p, int limit, output int waited);
     waited = 0;
     while (!vc1_at_minimum(p) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
+  endtask
+
+  task automatic enable_vc1(int p, int limit, output int waited);
+    cfg[p].vc1_en = 1'b1;
+    cfg[p].vc1_tc_map = 8'b1111_0000;
+    wait_vc1_minimum(p, limit, waited);
   endtask
 
   task automatic run_vc1_enable_np_full();
@@ -1427,11 +1431,7 @@ module bpsw_rx_tb;
 
     // Let the UR answers go and wait for the minimum of both VCs
     hold_ur = 0;
-    waited = 0;
-    while (!vc1_at_minimum(0) && waited < 1000) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_vc1_minimum(0, 1000, waited);
     check(vc1_at_minimum(0) && waited <= VC1_STEP_CYCLES + 1, $sformatf(
           "VC1 at its minimum %0d cycles after the UR answers are let go, want at most %0d", waited,
           VC1_STEP_CYCLES + 1));
