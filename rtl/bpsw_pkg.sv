@@ -96,6 +96,33 @@ package bpsw_pkg;
   localparam int STG_ADDR_W = $clog2(STG_CELLS);
   localparam int TX_FRONT_CELLS = 4;
 
+  // Egress credit: staging cells that each tx lends to the leaves, per internal VC.
+  // A leaf that asks gives back its unspent balance and asks for at least
+  // ECR_ASK_MIN cells (ECR_ASK_MIN_NP for NP); an unspent balance goes back after
+  // ECR_IDLE_CYCLES without an eligible TLP. NP lends only its own allotment.
+  localparam int ECR_W = $clog2(STG_CELLS + 1);
+  localparam int ECR_ASK_MIN = 9;
+  localparam int ECR_ASK_MIN_NP = 2;
+  localparam int ECR_NP_CELLS = 8;
+  localparam int ECR_IDLE_CYCLES = 256;
+
+  // Egress credit request or release, from a leaf's plane selection to one tx
+  // port of one leaf. The request network has one channel a cycle per leaf pair.
+  typedef struct packed {
+    logic [LOCAL_W-1:0] dst_local;
+    logic [IVC_W-1:0] ivc;
+    logic ask;
+    logic [ECR_W-1:0] give;
+    logic [CELL_CNT_W-1:0] cells;
+  } ecr_req_t;
+
+  // Egress credit grant, from a tx port to one leaf, beside the tx port's acks
+  typedef struct packed {
+    logic [LEAF_W-1:0] leaf;
+    logic [IVC_W-1:0] ivc;
+    logic [CELL_CNT_W-1:0] cells;
+  } ecr_grant_t;
+
   // Link flow control, PCIe units: one header, 16 data bytes
   localparam int FC_HDR_W = 8;
   localparam int FC_DATA_W = 12;
@@ -413,6 +440,21 @@ package bpsw_pkg;
     last = 3'(payload + 11'(dw0.td) + 11'd3);
     return DW_CNT_W'(last) + DW_CNT_W'(1);
   endfunction
+  // Cells of a TLP from its header's first DW, by the rule rx stores it with and
+  // egress credit spends it by: four header DWs, the payload and the digest
+  function automatic logic [CELL_CNT_W-1:0] tlp_cells(logic [31:0] data);
+    /* verilator lint_off UNUSEDSIGNAL */
+    tlp_dw0_t dw0;
+    logic [11:0] cells;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [11:0] total;
+    dw0 = tlp_dw0_t'(data[31:0]);
+    total = 12'(HDR_W / 32) + 12'(dw0.td);
+    if (dw0.fmt[1]) total = total + ((dw0.length == '0) ? 12'd1024 : 12'(dw0.length));
+    cells = (total + 12'(CELL_DWS - 1)) >> $clog2(CELL_DWS);
+    return CELL_CNT_W'(cells);
+  endfunction
+
   function automatic logic [IVC_W-1:0] ivc_index(ivc_t ivc);
     return IVC_W'(ivc.vc) * IVC_W'(NUM_CLASSES) + IVC_W'(ivc.cls);
   endfunction
