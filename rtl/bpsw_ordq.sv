@@ -87,6 +87,7 @@ module bpsw_ordq
   logic walk_cfg;
   rel_t walk_rel;
   logic walk_idle;
+  logic walk_cfg_ok;
   logic bcast_idle;
   logic [ROUTE_LAT-1:0] route_valid_r;
   logic [ROUTE_LAT-1:0][TC_W-1:0] route_tc_r;
@@ -143,6 +144,7 @@ module bpsw_ordq
       .o_walk_cfg        (walk_cfg),
       .o_walk_rel        (walk_rel),
       .i_walk_idle       (walk_idle),
+      .i_walk_cfg_ok     (walk_cfg_ok),
       .i_bcast_idle      (bcast_idle)
   );
 
@@ -175,6 +177,7 @@ module bpsw_ordq
       .i_walk_cfg        (walk_cfg),
       .i_walk_rel        (walk_rel),
       .o_walk_idle       (walk_idle),
+      .o_walk_cfg_ok     (walk_cfg_ok),
       .o_bcast_idle      (bcast_idle),
       .o_rd_valid        (o_rd_valid),
       .o_rd_ptr          (o_rd_ptr),

@@ -40,6 +40,7 @@ module bpsw_ordq_queue
     input logic [PORT_DESCS-1:0]               i_pown_zero,
     input logic [ NUM_PORTS-1:0][NUM_IVCS-1:0] i_cong,
     input logic [  NUM_IVCS-1:0]               i_ivc_free,
+    input logic                                i_walk_cfg_ok,
 
     // Oldest entry that may ask plsel, and oldest entry to discard or deliver locally
     output logic     o_cand_valid,
@@ -177,7 +178,8 @@ module bpsw_ordq_queue
       ivc.vc = mine.dst_vc;
       ivc.cls = CLS;
       ivc_idx = ivc_index(ivc);
-      take_ok[s] = slot_valid[s] && local_take(mine.disp);
+      take_ok[s] = slot_valid[s]
+          && (mine.disp == DISP_DISCARD || (mine.disp == DISP_CFG && i_walk_cfg_ok));
       // The scheduler checks room and congestion of a broadcast per copy
       base_ok = slot_valid[s] && !local_take(mine.disp) && order_base[s] && (mine.disp == DISP_BCAST
           || (i_ivc_free[ivc_idx] && !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]));

@@ -38,6 +38,7 @@ module bpsw_ordq_rdp
     input  logic                      i_walk_cfg,
     input  rel_t                      i_walk_rel,
     output logic                      o_walk_idle,
+    output logic                      o_walk_cfg_ok,
     output logic                      o_bcast_idle,
 
     // Buffer read port
@@ -752,6 +753,11 @@ module bpsw_ordq_rdp
       && !(s2_r.valid && s2_r.walker) && !(s3_r.valid && s3_r.walker);
   assign o_walk_idle = walk_idle && !bcast_free_r;
 
+  // Refuse a configuration walk while the last configuration cell waits
+  // A walker stalled on its first cell cannot free a broadcast, and the
+  // configuration unit may wait for completions queued behind that broadcast.
+  assign o_walk_cfg_ok = !loc_valid_r;
+
   // Report when a new broadcast may be handed over
   // Only one broadcast's copies are counted at a time, so the next one waits
   // until the previous one's units have been walked free.
@@ -802,6 +808,9 @@ module bpsw_ordq_rdp
       i_start_valid |-> i_start.cells != '0 && i_start.cells <= CELL_CNT_W'(MAX_TLP_CELLS));
   a_walk_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid |-> o_walk_idle);
+  a_walk_cfg_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_valid && i_walk_cfg |-> o_walk_cfg_ok);
   a_walk_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid |-> i_walk_cells != '0);
   a_one_broadcast :

@@ -51,6 +51,7 @@ module bpsw_ordq_sched
     output logic                                      o_walk_cfg,
     output rel_t                                      o_walk_rel,
     input  logic                                      i_walk_idle,
+    input  logic                                      i_walk_cfg_ok,
     input  logic                                      i_bcast_idle
 );
 
@@ -382,6 +383,7 @@ module bpsw_ordq_sched
         .i_pown_zero  (pown_zero),
         .i_cong       (cong_r),
         .i_ivc_free   (ivc_ok),
+        .i_walk_cfg_ok(i_walk_cfg_ok),
         .o_cand_valid (q_cand_valid[q]),
         .o_cand       (q_cand[q]),
         .o_take_valid (q_take_valid[q]),
@@ -587,7 +589,7 @@ module bpsw_ordq_sched
     take = 1'b0;
     take_queue = '0;
     for (int q = QUEUES - 1; q >= 0; q--) begin
-      if (q_take_valid[q]) begin
+      if (q_take_valid[q] && (q_take[q].key.disp != DISP_CFG || i_walk_cfg_ok)) begin
         take = 1'b1;
         take_queue = QUEUE_W'(q);
       end
@@ -675,6 +677,9 @@ module bpsw_ordq_sched
   )] != '0);
   a_walk_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> i_walk_idle);
+  a_walk_cfg_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_valid && o_walk_cfg |-> i_walk_cfg_ok);
   a_one_broadcast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid && pick.key.disp == DISP_BCAST && bc_active_r |-> pick.idx == bc_idx_r);

@@ -100,6 +100,7 @@ module tb_ordq;
   logic walk_cfg;
   rel_t walk_rel;
   logic walk_idle;
+  logic walk_cfg_ok;
   logic bcast_idle;
   int bcast_hold;
   port_cfg_t [MAX_PORTS-1:0] port_cfg;
@@ -143,6 +144,7 @@ module tb_ordq;
       .o_walk_cfg(walk_cfg),
       .o_walk_rel(walk_rel),
       .i_walk_idle(walk_idle),
+      .i_walk_cfg_ok(walk_cfg_ok),
       .i_bcast_idle(bcast_idle)
   );
 
@@ -202,6 +204,7 @@ module tb_ordq;
   bit walk_busy = 1'b0;
   Tlp walk_tlp;
   int walk_left;
+  int loc_hold = 0;
 
   // Plsel model
   bit deny_all = 1'b0;
@@ -706,11 +709,14 @@ module tb_ordq;
             end
           walk_tlp.delivered = 1'b1;
           n_loc++;
+          loc_hold = urand(1, 40);
         end
         release_tlp(walk_tlp);
       end
     end
     walk_idle = !walk_busy && chance(80);
+    if (loc_hold > 0) loc_hold--;
+    walk_cfg_ok = loc_hold == 0;
     if (bcast_hold > 0) bcast_hold--;
     bcast_idle = bcast_hold == 0;
   endtask
@@ -719,6 +725,7 @@ module tb_ordq;
     if (walk_valid) begin
       Tlp t;
       check(!walk_busy, "walk handed over while the walker is busy");
+      check(!walk_cfg || loc_hold == 0, "configuration walk handed over while a configuration cell waits");
       if (!by_head.exists(int'(walk_head))) begin
         check(1'b0, $sformatf("walk of head %0d, which holds no queued TLP", walk_head));
         return;
@@ -827,6 +834,7 @@ module tb_ordq;
     free_valid = 1'b0;
     bcast_free_valid = 1'b0;
     walk_busy = 1'b0;
+    loc_hold = 0;
     descs_used = 0;
     cells_used = 0;
     inj_descs = 0;
@@ -1053,6 +1061,7 @@ module tb_ordq;
     ps_rsp = '0;
     cong = '0;
     walk_idle = 1'b0;
+    walk_cfg_ok = 1'b1;
     bcast_hold = 0;
     bcast_idle = 1'b1;
     clear_model();

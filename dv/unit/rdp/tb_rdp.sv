@@ -31,6 +31,7 @@ module tb_rdp;
   logic [PPL-1:0] walk_cfg;
   rel_t [PPL-1:0] walk_rel;
   logic [PPL-1:0] walk_idle;
+  logic [PPL-1:0] walk_cfg_ok;
   logic [PPL-1:0] bcast_idle;
   logic [PPL-1:0] loc_valid;
   logic [PPL-1:0][CELL_W-1:0] loc_data;
@@ -115,6 +116,7 @@ module tb_rdp;
         .i_walk_cfg      (walk_cfg[i]),
         .i_walk_rel      (walk_rel[i]),
         .o_walk_idle     (walk_idle[i]),
+        .o_walk_cfg_ok   (walk_cfg_ok[i]),
         .o_bcast_idle    (bcast_idle[i]),
         .o_rd_valid      (rd_valid[i]),
         .o_rd_ptr        (rd_ptr[i]),
@@ -640,17 +642,26 @@ module tb_rdp;
           break;
         end
       end
+      // Take the oldest discard, or the oldest walk when a configuration cell may follow
       if (walk_q[i].size() != 0 && walk_idle[i] && (drain || $urandom_range(3) == 0)) begin
-        int unsigned id;
-        id = walk_q[i].pop_front();
-        walk_valid[i] = 1'b1;
-        walk_head[i] = pkts[id].head;
-        walk_cells[i] = CELL_CNT_W'(pkts[id].cells);
-        walk_cfg[i] = (pkts[id].kind == 2);
-        walk_rel[i] = pkts[id].rel;
-        if (pkts[id].kind == 2) cfg_expect.push_back(id);
-        rel_expect[rel_key(pkts[id].rel)]++;
-        retired++;
+        int pos;
+        pos = -1;
+        foreach (walk_q[i][n]) begin
+          if (pos < 0 && (pkts[walk_q[i][n]].kind != 2 || walk_cfg_ok[i])) pos = n;
+        end
+        if (pos >= 0) begin
+          int unsigned id;
+          id = walk_q[i][pos];
+          walk_q[i].delete(pos);
+          walk_valid[i] = 1'b1;
+          walk_head[i] = pkts[id].head;
+          walk_cells[i] = CELL_CNT_W'(pkts[id].cells);
+          walk_cfg[i] = (pkts[id].kind == 2);
+          walk_rel[i] = pkts[id].rel;
+          if (pkts[id].kind == 2) cfg_expect.push_back(id);
+          rel_expect[rel_key(pkts[id].rel)]++;
+          retired++;
+        end
       end
     end
   endtask
