@@ -390,6 +390,16 @@ its descriptor when it is handed to the walker. Both happen before rx gets
 the credits back, so the descriptors cover every TLP that rx has accepted
 and not yet released.
 
+The walker of the read port steps through the cells of a discard, of a
+configuration request (port 0 only), and of a broadcast whose copies are
+all granted. It takes one walk at a time, and a finished broadcast goes
+ahead of the next walk from the queues. A configuration request is handed
+to the walker only while the configuration cell before it has been taken by
+``bpsw_cfg``. Discards are handed over meanwhile. A walker that waited on
+its first cell could not free a broadcast, and ``bpsw_cfg`` may be waiting
+for completions queued behind that broadcast at port 0, so port 0 would
+stop for good.
+
 Sequence numbers are free running and wrap while an entry can wait without
 limit. They are therefore used only to choose among eligible entries and
 never to decide a pass. Ordering between queues is kept by counts instead. A
