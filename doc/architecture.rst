@@ -460,15 +460,26 @@ cell is shown to the leaf and answered. The read port reads a
 cell without reserving credit. Each cycle it picks, in rotation, an open
 packet whose next cell will find credit on its leaf lane when it arrives.
 It keeps the leaf output of each open packet in a register, together with
-whether the packet before it takes the same output, and judges the status
-of every leaf target before it selects the one that the packet needs. The
-buffer read request is then taken from the ready packets through a tree of
-two-way choices rather than from the encoded pick.
+whether the packet before it takes the same output. The buffer read request
+is taken from the ready packets through a tree of two-way choices rather
+than from the encoded pick.
+
 The leaf publishes, per lane and internal VC, its credit count together with
-the returns of that cycle, and the read port subtracts its own cells still
-in the buffer read. On an uplink it also counts back a cell that the leaf
-granted three cycles earlier, because the plane returns that credit before
-the new cell reaches the leaf. A wrong guess costs one refusal.
+the returns of that cycle. The read port registers this status before it
+judges it, so no leaf output reaches the buffer read request. Per internal
+VC it keeps the lane of its open packet and the start status of two
+targets: that of the open packet and that of the packet queued behind it
+(or of a packet handed over in that cycle), so a context that moves on to
+its next packet finds the status of the new target at once. After a rewind
+to a packet on another target the context waits one cycle for its status.
+Because the registered count is one cycle old, the read port subtracts its
+own cells still in the buffer read and the cell that the leaf answers in
+the current cycle. On an uplink it counts back the cells that the leaf
+granted three and four cycles earlier, because the plane returns those
+credits before the new cell reaches the leaf. A wrong guess costs one
+refusal. A return from a tx lane is seen one cycle later than the leaf
+counts it, so on a local lane the loop seen by the read port is one cycle
+longer than the hop's own five cycles.
 
 The buffer answer goes straight into the leaf's input stage, and the
 allocator grants or refuses the cell against the credit present in that

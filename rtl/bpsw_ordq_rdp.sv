@@ -84,6 +84,7 @@ module bpsw_ordq_rdp
   localparam int LOCAL_BITS = $clog2(PORTS_PER_LEAF);
   localparam int TGT_W = $clog2(NUM_TGT);
   localparam int SRC_POW = 1 << SRC_W;
+  localparam int GNT_HIST = 3;
 
   // Read pipeline entry, one per issue slot
   typedef struct packed {
@@ -105,6 +106,13 @@ module bpsw_ordq_rdp
     logic [LEAF_OUT_W-1:0] out;
     logic same;
   } stage_t;
+
+  // Leaf start status of one target, as the read port keeps it
+  typedef struct packed {
+    logic free;
+    logic turn;
+    logic [FAB_CRD_W-1:0] crd;
+  } stat_t;
 
   // Buffer read request of one source
   typedef struct packed {
@@ -142,8 +150,20 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0][CELL_CNT_W-1:0] iss_idx_r;
   logic     [  NUM_IVCS-1:0]                 epoch_r;
   logic     [  NUM_IVCS-1:0][  DW_CNT_W-1:0] dw_r;
-  logic     [  NUM_IVCS-1:0]                 gnt_d1_r;
-  logic     [  NUM_IVCS-1:0]                 gnt_d2_r;
+
+  // Leaf status, one cycle old: each context's lane, and the start status of
+  // the target of its issue packet and of the packet after it
+  logic     [  NUM_IVCS-1:0]                 lane_open_r;
+  logic     [  NUM_IVCS-1:0][ FAB_CRD_W-1:0] lane_crd_r;
+  stat_t    [  NUM_IVCS-1:0]                 stat_cur_r;
+  stat_t    [  NUM_IVCS-1:0]                 stat_next_r;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_cur_out_r;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_next_out_r;
+
+  // Leaf grants of read-port cells in the last three cycles, newest first
+  logic     [  GNT_HIST-1:0]                 gnt_valid_r;
+  logic     [  GNT_HIST-1:0][     IVC_W-1:0] gnt_ctx_r;
+  logic     [  GNT_HIST-1:0][LEAF_OUT_W-1:0] gnt_out_r;
 
   // Walker
   logic                                      walk_busy_r;
@@ -177,6 +197,8 @@ module bpsw_ordq_rdp
 
   // Per-context view of this cycle
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] next_out;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_cur_out;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_next_out;
   logic     [  NUM_IVCS-1:0]                 iss_has;
   logic     [  NUM_IVCS-1:0]                 next_has;
   logic                                      desc_cur;
@@ -187,6 +209,7 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0]                 link_now;
   buf_ptr_t [  NUM_IVCS-1:0]                 iss_ptr;
   logic     [  NUM_IVCS-1:0][           1:0] inflight;
+  logic     [  NUM_IVCS-1:0][           1:0] returning;
   logic     [       SRC-1:0]                 ready;
   logic     [       SRC-1:0]                 rr_mask;
   rd_req_t  [       SRC-1:0]                 src_req;
@@ -228,6 +251,15 @@ module bpsw_ordq_rdp
       return LEAF_OUT_W'(port[LOCAL_BITS-1:0]);
     end
     return LEAF_OUT_W'(PORTS_PER_LEAF) + LEAF_OUT_W'(plane);
+  endfunction
+
+  // Reduce a leaf start status to what the read port judges
+  function automatic stat_t stat_of(fab_start_t start);
+    stat_t stat;
+    stat.free = start.free;
+    stat.turn = !start.named || (int'(start.next) == LOCAL_INDEX);
+    stat.crd  = start.crd;
+    return stat;
   endfunction
 
   // Keep the fields of a granted packet that cannot be rebuilt
@@ -293,46 +325,74 @@ module bpsw_ordq_rdp
       else iss_ptr[c] = '{unit: i_rd_link, cell_idx: 1'b0};
       inflight[c] = 2'(s1_r.valid && !s1_r.walker && (s1_r.ctx == IVC_W'(c))
           && (s1_r.epoch == epoch_r[c])) + 2'(s2_r.valid && !s2_r.walker
-          && (s2_r.ctx == IVC_W'(c)) && (s2_r.epoch == epoch_r[c]));
+          && (s2_r.ctx == IVC_W'(c)) && (s2_r.epoch == epoch_r[c]))
+          + 2'(s3_r.valid && !s3_r.walker && s3_r.shown && (s3_r.ctx == IVC_W'(c)));
+      returning[c] = '0;
+      for (int k = 1; k < GNT_HIST; k++) begin
+        returning[c] = returning[c] + 2'(gnt_valid_r[k] && (gnt_ctx_r[k] == IVC_W'(c))
+            && (gnt_out_r[k] == iss_out_r[c]));
+      end
     end
   end
 
-  // Find the contexts whose next cell will find credit when it reaches the leaf. The leaf
-  // count includes this cycle's returns; on an uplink a cell granted three cycles ago is
-  // also counted back, because the plane returns it before this read reaches the leaf.
-  // Every target's status is judged before the context's own target is selected,
-  // against a credit floor worked out from registers, so that the leaf's status
-  // passes through as few gates as possible.
+  // Keep the leaf status a cycle, so that no leaf output reaches the read request.
+  // The next packet's target is also kept, and so is the target of a packet that
+  // arrives, so that a context that moves on finds its status at once.
+  always_comb begin
+    logic [LEAF_OUT_W-1:0] start_out;
+    start_out = out_of(i_start.dst_port, i_start.plane);
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      stat_cur_out[c]  = iss_has[c] ? iss_out_r[c] : start_out;
+      stat_next_out[c] = next_has[c] ? next_out[c] : start_out;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_open_r <= '0;
+    end else begin
+      lane_open_r <= i_lane_open;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_crd_r <= i_lane_crd;
+    stat_cur_out_r <= stat_cur_out;
+    stat_next_out_r <= stat_next_out;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      stat_cur_r[c] <= stat_of(i_start_stat[TGT_W'(stat_cur_out[c])][c]);
+      stat_next_r[c] <= stat_of(i_start_stat[TGT_W'(stat_next_out[c])][c]);
+    end
+  end
+
+  // Find the contexts whose next cell will find credit when it reaches the leaf.
+  // The kept count is a cycle old, so the cell that the leaf answers in this cycle
+  // counts as in flight. On an uplink the cells granted three and four cycles ago
+  // count back, because the plane returns them before this read reaches the leaf.
+  // A context whose target was not kept, after a rewind, waits a cycle.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic start;
       logic prev_same;
-      logic lane_ok;
       logic uplink;
+      logic stat_ok;
+      logic crd_ok;
+      logic lane_ok;
       logic credit;
-      logic [CALC_W-1:0] floor_local;
-      logic [CALC_W-1:0] floor_uplink;
-      logic [NUM_TGT-1:0] tgt_crd_ok;
-      logic [NUM_TGT-1:0] tgt_turn;
-      logic [NUM_TGT-1:0] tgt_start_ok;
-      logic [TGT_W-1:0] tgt;
+      stat_t stat;
+      logic [CALC_W-1:0] floor;
       start = iss_idx_r[c] == '0;
       uplink = int'(iss_out_r[c]) >= PORTS_PER_LEAF;
-      prev_same = (iss_slot_r[c] != q_rd_r[c]) && i_lane_open[c] && iss_same_r[c];
-      floor_local = CALC_W'(inflight[c]) + CALC_W'(1);
-      floor_uplink = floor_local - CALC_W'(gnt_d2_r[c]);
-      lane_ok = CALC_W'(i_lane_crd[c]) >= (uplink ? floor_uplink : floor_local);
-      for (int t = 0; t < NUM_TGT; t++) begin
-        fab_start_t stat;
-        stat = i_start_stat[t][c];
-        tgt_crd_ok[t] = CALC_W'(stat.crd) >= ((t >= PORTS_PER_LEAF) ? floor_uplink : floor_local);
-        tgt_turn[t] = !stat.named || (int'(stat.next) == LOCAL_INDEX);
-        tgt_start_ok[t] = tgt_crd_ok[t] && tgt_turn[t] && stat.free;
-      end
-      tgt = TGT_W'(iss_out_r[c]);
-      if (!start) credit = i_lane_open[c] ? lane_ok : tgt_crd_ok[tgt];
-      else if (prev_same) credit = lane_ok && tgt_turn[tgt];
-      else credit = tgt_start_ok[tgt];
+      prev_same = (iss_slot_r[c] != q_rd_r[c]) && lane_open_r[c] && iss_same_r[c];
+      floor = CALC_W'(inflight[c]) + CALC_W'(1);
+      if (uplink) floor = (floor > CALC_W'(returning[c])) ? floor - CALC_W'(returning[c]) : '0;
+      stat_ok = (stat_cur_out_r[c] == iss_out_r[c]) || (stat_next_out_r[c] == iss_out_r[c]);
+      stat = (stat_cur_out_r[c] == iss_out_r[c]) ? stat_cur_r[c] : stat_next_r[c];
+      crd_ok = CALC_W'(stat.crd) >= floor;
+      lane_ok = CALC_W'(lane_crd_r[c]) >= floor;
+      if (!start) credit = lane_open_r[c] ? lane_ok : stat_ok && crd_ok;
+      else if (prev_same) credit = lane_ok && stat_ok && stat.turn;
+      else credit = stat_ok && stat.free && stat.turn && crd_ok;
       ready[c] = iss_has[c] && head_ok_r[c] && (start || iss_ptr_ok_r[c] || link_now[c]) && credit;
     end
   end
@@ -584,13 +644,10 @@ module bpsw_ordq_rdp
       iss_ptr_ok_r <= '0;
       iss_idx_r <= '0;
       epoch_r <= '0;
-      gnt_d1_r <= '0;
-      gnt_d2_r <= '0;
+      gnt_valid_r <= '0;
     end else begin
-      gnt_d2_r <= gnt_d1_r;
+      gnt_valid_r <= {gnt_valid_r[GNT_HIST-2:0], rsp_grant};
       for (int c = 0; c < NUM_IVCS; c++) begin
-        gnt_d1_r[c] <= rsp_grant && (s3_r.ctx == IVC_W'(c));
-
         // Take granted packets
         if (i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c))) begin
           q_slot_r[c][q_wr_r[c][QI_W-1:0]] <= slot_of(i_start, i_start_desc);
@@ -630,6 +687,11 @@ module bpsw_ordq_rdp
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gnt_ctx_r <= {gnt_ctx_r[GNT_HIST-2:0], s3_r.ctx};
+    gnt_out_r <= {gnt_out_r[GNT_HIST-2:0], s3_r.out};
   end
 
   // Walker
