@@ -413,8 +413,8 @@ it.
 The scheduler looks at the oldest eight entries of each queue
 (``SCHED_WINDOW``) in parallel and picks the oldest eligible one. An entry
 is eligible when the ordering table lets it pass every older entry of its
-stream that is still queued, when ``bpsw_plsel`` grants it a path, when its
-leaf output has credit, and when the tx class it goes to is not congested.
+stream that is still queued, when ``bpsw_plsel`` grants it a path, and when
+the read port has room for it in its internal VC.
 Entries of other streams pass freely, which removes head-of-line blocking.
 Each queue registers its candidate for the next cycle. It works out the
 candidate twice, once as if its current candidate were picked in this cycle
@@ -893,7 +893,8 @@ units that ``bpsw_top`` makes. Every unit runs on ``i_clk`` and takes
        after. Done cells, at most one a cycle.
    * - ``bpsw_ordq``
      - ``bpsw_plsel``
-     - Path request (``ps_req_t``), answered with ``ps_rsp_t``
+     - Path request (``ps_req_t``, with the TLP's length in cells, which
+       plsel spends from its egress credit), answered with ``ps_rsp_t``
        ``PS_LAT`` (2) cycles later
    * - ``bpsw_ordq``
      - ``bpsw_leaf``

@@ -47,7 +47,7 @@ passing entries go.
      - Sequence numbers only choose among eligible entries. Order between
        queues is kept by per-entry counts of P ahead, all and of the entry's
        own stream, which fall as those P leave. Tx keeps order the same way.
-     - ``ordq_seq_wrap`` (passes), ``ordq_seq_wrap_cong`` (passes),
+     - ``ordq_seq_wrap`` (passes), ``ordq_seq_wrap_p2`` (passes),
        ``top_seq_wrap`` (passes)
    * - R3
      - A link-down or containment in the middle of a cut-through write

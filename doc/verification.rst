@@ -89,7 +89,7 @@ rules. All unit tests run in ``make test``.
      - ``ordq_random_p8_s1``, ``ordq_random_p8_s2``, ``ordq_random_p2_s1``,
        ``ordq_random_port0_p8``, ``ordq_random_port0_p2``,
        ``ordq_bcast_p8``, ``ordq_bcast_p2``, ``ordq_seq_wrap``,
-       ``ordq_seq_wrap_cong``, ``ordq_seq_wrap_p2``,
+       ``ordq_seq_wrap_p2``,
        ``ordq_local_path_p8``, ``ordq_local_path_p2``, ``ordq_reset_p8``,
        ``ordq_reset_port0_p2``, ``ordq_ahead_any_p_p8``,
        ``ordq_ahead_any_p_p2``

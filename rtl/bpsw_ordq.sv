@@ -7,8 +7,7 @@ module bpsw_ordq
 #(
     parameter int PORT_ID = 0,
     parameter int PORTS_PER_LEAF = 8,
-    parameter int NUM_PLANES = 8,
-    localparam int NUM_PORTS = NUM_LEAVES * PORTS_PER_LEAF
+    parameter int NUM_PLANES = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,7 +56,6 @@ module bpsw_ordq
     input  logic    i_ps_rsp_valid,
     input  ps_rsp_t i_ps_rsp,
 
-    input logic [NUM_PORTS-1:0][NUM_IVCS-1:0] i_cong,
 
     // Configuration requests
     output logic              o_loc_valid,
@@ -121,7 +119,6 @@ module bpsw_ordq
       .o_ps_req          (o_ps_req),
       .i_ps_rsp_valid    (i_ps_rsp_valid),
       .i_ps_rsp          (i_ps_rsp),
-      .i_cong            (i_cong),
       .o_start_valid     (start_valid),
       .o_start           (start),
       .o_start_desc      (start_desc),

@@ -4,7 +4,6 @@ module bpsw_ordq_queue
   import bpsw_pkg::*;
   import bpsw_ordq_pkg::*;
 #(
-    parameter int NUM_PORTS = 32,
     parameter cls_e CLS = CLS_P
 ) (
     input logic i_clk,
@@ -38,7 +37,6 @@ module bpsw_ordq_queue
 
     // Eligibility terms
     input logic [PORT_DESCS-1:0]               i_pown_zero,
-    input logic [ NUM_PORTS-1:0][NUM_IVCS-1:0] i_cong,
     input logic [  NUM_IVCS-1:0]               i_ivc_free,
     input logic                                i_walk_cfg_ok,
 
@@ -167,7 +165,7 @@ module bpsw_ordq_queue
     end
   end
 
-  // Combine with the entries in flight, congestion and read-port context
+  // Combine with the entries in flight and the read-port room
   always_comb begin
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       oq_key_t mine;
@@ -180,9 +178,9 @@ module bpsw_ordq_queue
       ivc_idx = ivc_index(ivc);
       take_ok[s] = slot_valid[s]
           && (mine.disp == DISP_DISCARD || (mine.disp == DISP_CFG && i_walk_cfg_ok));
-      // The scheduler checks room and congestion of a broadcast per copy
-      base_ok = slot_valid[s] && !local_take(mine.disp) && order_base[s] && (mine.disp == DISP_BCAST
-          || (i_ivc_free[ivc_idx] && !i_cong[mine.dst_port[$clog2(NUM_PORTS)-1:0]][ivc_idx]));
+      // The scheduler checks the room of a broadcast per copy
+      base_ok = slot_valid[s] && !local_take(mine.disp) && order_base[s]
+          && (mine.disp == DISP_BCAST || i_ivc_free[ivc_idx]);
       for (int b = 0; b < 2; b++) begin
         ask_ok[b][s] = base_ok && !in_flight[b][s] && (wait_older[s] & ~in_flight[b]) == '0
             && (hold_younger[s] & in_flight[b]) == '0;

@@ -26,8 +26,6 @@ module bpsw_ordq_sched
     input  logic    i_ps_rsp_valid,
     input  ps_rsp_t i_ps_rsp,
 
-    input logic [NUM_PORTS-1:0][NUM_IVCS-1:0] i_cong,
-
     // Read port
     output logic                                      o_start_valid,
     output rdp_pkt_t                                  o_start,
@@ -70,7 +68,6 @@ module bpsw_ordq_sched
   } track_t;
 
   // Congestion hints and the VC1 maps that broadcast copies use
-  logic [NUM_PORTS-1:0][NUM_IVCS-1:0] cong_r;
   logic [NUM_PORTS-1:0][NUM_TCS-1:0] bc_map_r;
 
   // Enqueue stage
@@ -112,6 +109,7 @@ module bpsw_ordq_sched
   logic [QUEUES-1:0][WIN_W-1:0] q_remove_pos;
   logic [QUEUES-1:0] q_cand_valid;
   oq_slot_t [QUEUES-1:0] q_cand;
+  logic [QUEUES-1:0][CELL_CNT_W-1:0] cand_cells;
   logic [QUEUES-1:0] q_take_valid;
   oq_slot_t [QUEUES-1:0] q_take;
   logic [QUEUES-1:0][AHEAD_W-1:0] q_count;
@@ -195,10 +193,8 @@ module bpsw_ordq_sched
   // Register the inputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cong_r <= '0;
       enq_valid_r <= 1'b0;
     end else begin
-      cong_r <= i_cong;
       enq_valid_r <= i_enq_valid;
     end
   end
@@ -357,8 +353,7 @@ module bpsw_ordq_sched
     assign q_head_next[q]  = next_r[q_head[q]];
 
     bpsw_ordq_queue #(
-        .NUM_PORTS(NUM_PORTS),
-        .CLS      (CLS)
+        .CLS(CLS)
     ) u_queue (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -381,7 +376,6 @@ module bpsw_ordq_sched
         .i_grant_idx  (due.idx),
         .i_retry_clear(pick_valid && pick_retry),
         .i_pown_zero  (pown_zero),
-        .i_cong       (cong_r),
         .i_ivc_free   (ivc_ok),
         .i_walk_cfg_ok(i_walk_cfg_ok),
         .o_cand_valid (q_cand_valid[q]),
@@ -400,6 +394,11 @@ module bpsw_ordq_sched
       if (track_r[k].valid) ivc_asked[track_r[k].ivc] = ivc_asked[track_r[k].ivc] + RDP_ROOM_W'(1);
     end
     for (int c = 0; c < NUM_IVCS; c++) ivc_ok[c] = ivc_asked[c] < i_ivc_room[c];
+  end
+
+  // Read each candidate's length beside the pick, so that the pick selects it last
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) cand_cells[q] = entry_r[q_cand[q].idx].cells;
   end
 
   // Pick the oldest candidate, fresh ones first
@@ -458,7 +457,7 @@ module bpsw_ordq_sched
         bc_vc[v][p] = bc_map_r[p][tc];
         ivc.vc = bc_vc[v][p];
         ivc.cls = CLS_P;
-        bc_ready[v][p] = bc_mask_now[p] && !cong_r[p][ivc_index(ivc)] && ivc_ok[ivc_index(ivc)];
+        bc_ready[v][p] = bc_mask_now[p] && ivc_ok[ivc_index(ivc)];
       end
     end
   end
@@ -516,6 +515,7 @@ module bpsw_ordq_sched
     req_r.ido <= code_ido(pick.key.code) && pick.key.disp != DISP_BCAST;
     req_r.pass_p <= code_pass_p(pick.key.code);
     req_r.flow_idx <= pick.key.flow_idx;
+    req_r.cells <= cand_cells[pick_queue];
     req_r.desc <= pick.idx;
   end
 

@@ -442,7 +442,6 @@ module bpsw_top
           .o_ps_req        (ps_req[P]),
           .i_ps_rsp_valid  (ps_rsp_valid[P]),
           .i_ps_rsp        (ps_rsp[P]),
-          .i_cong          (cong),
           .o_loc_valid     (loc_valid[P]),
           .o_loc_data      (loc_data[P]),
           .i_loc_ready     (loc_ready[P])

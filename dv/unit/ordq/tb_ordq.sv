@@ -15,7 +15,6 @@ module tb_ordq;
   localparam int MAX_CYCLES = 600_000;
   localparam int STALL_LIMIT = 20_000;
   // Congestion bits may take a few cycles to reach the scheduler
-  localparam int CONG_LAG = 4;
   localparam int HEADS = GROUP_UNITS * UNIT_CELLS;
   // Plane selection refuses a P asked within this many cycles after a refused P of its stream
   localparam int CHAIN_CYCLES = 3;
@@ -79,7 +78,6 @@ module tb_ordq;
   ps_req_t ps_req;
   logic ps_rsp_valid;
   ps_rsp_t ps_rsp;
-  logic [NUM_PORTS-1:0][NUM_IVCS-1:0] cong;
   logic start_valid;
   rdp_pkt_t start;
   logic [DESC_IDX_W-1:0] start_desc;
@@ -121,7 +119,6 @@ module tb_ordq;
       .o_ps_req(ps_req),
       .i_ps_rsp_valid(ps_rsp_valid),
       .i_ps_rsp(ps_rsp),
-      .i_cong(cong),
       .o_start_valid(start_valid),
       .o_start(start),
       .o_start_desc(start_desc),
@@ -212,7 +209,6 @@ module tb_ordq;
   int hold_dst = -1;
   int hold_plain_dst = -1;
   bit local_wait_rule = 1'b0;
-  longint cong_since[NUM_PORTS][NUM_IVCS];
   longint last_request = 0;
 
   int descs_used = 0;
@@ -523,13 +519,11 @@ module tb_ordq;
       check(!desc_owner.exists(int'(ps_req.desc)) || desc_owner[int'(ps_req.desc)] == match,
             $sformatf("%s: asked with descriptor %0d, which still holds %s", kind(match), ps_req.desc,
                       desc_owner.exists(int'(ps_req.desc)) ? kind(desc_owner[int'(ps_req.desc)]) : "?"));
+      check(int'(ps_req.cells) == match.cells, $sformatf("%s: asked for %0d cells, holds %0d", kind(match),
+                                                           ps_req.cells, match.cells));
       match.desc = int'(ps_req.desc);
       desc_owner[match.desc] = match;
     end
-    check(now - cong_since[ps_req.dst_port][ivc] < CONG_LAG || !cong[ps_req.dst_port][ivc],
-          $sformatf("request for %s to port %0d internal VC %0d while it has been congested for %0d cycles",
-                    match != null ? kind(match) : "?", ps_req.dst_port, ivc, now - cong_since[ps_req.dst_port][ivc]),
-          "congestion hold-back");
     foreach (pending_req[k])
       if (pending_req[k].req.cls == CLS_P && ps_req.cls == CLS_P &&
           pending_req[k].req.dst_port == ps_req.dst_port && pending_req[k].req.dst_vc == ps_req.dst_vc)
@@ -742,17 +736,8 @@ module tb_ordq;
     end
   endtask
 
-  // Congestion and stalls
+  // Stalls and denies
   task automatic environment(bit congest);
-    for (int p = 0; p < NUM_PORTS; p++)
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        bit c = cong[p][v];
-        if (!congest) continue;
-        if (congest && !c && chance(1) && chance(20)) c = 1'b1;
-        else if (c && chance(1)) c = 1'b0;
-        if (c && !cong[p][v]) cong_since[p][v] = now;
-        cong[p][v] = c;
-      end
     if (now % 1000 == 0 && congest) begin
       if (chance(25)) ivc_stall_until[urand(0, NUM_IVCS - 1)] = now + urand(300, 2000);
       if (chance(20)) deny_until = now + urand(300, 1500);
@@ -883,7 +868,6 @@ module tb_ordq;
     deny_until = 0;
     hold_dst = -1;
     hold_plain_dst = -1;
-    cong = '0;
     for (int v = 0; v < NUM_IVCS; v++) ivc_stall_until[v] = 0;
     pct_send = 90;
     while ((live.size() > 0 || forced.size() > 0 || undelivered() > 0) && now < stop) step(-1, 1'b0);
@@ -897,33 +881,27 @@ module tb_ordq;
   endtask
 
   // One entry held while over a thousand TLPs to other ports pass
-  task automatic hold_step(int held, bit by_congestion);
-    if (by_congestion) begin
-      if (!cong[held][ivc_of(1'b0, CLS_P)]) cong_since[held][ivc_of(1'b0, CLS_P)] = now + 1;
-      cong[held][ivc_of(1'b0, CLS_P)] = 1'b1;
-    end
+  task automatic hold_step(int held);
     step(held, 1'b0);
   endtask
 
-  task automatic seq_wrap(bit by_congestion, int count);
+  task automatic seq_wrap(int count);
     int held = ((LEAF + 1) % NUM_LEAVES) * PPL + 1;
     int target;
     cls_e later[5] = '{CLS_NP, CLS_P, CLS_CPL, CLS_P, CLS_CPL};
     Tlp w;
-    if (by_congestion) hold_step(held, 1'b1);
-    else hold_dst = held;
+    hold_dst = held;
     w = new_tlp(held, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 5, 3, DISP_FWD);
     forced.push_back(w);
-    $display("[%0d] seq_wrap: write to port %0d held by %s", now, held, by_congestion ? "congestion" : "denies");
+    $display("[%0d] seq_wrap: write to port %0d held by denies", now, held);
     target = n_arrivals + count;
-    while (n_arrivals < target) hold_step(held, by_congestion);
+    while (n_arrivals < target) hold_step(held);
     $display("[%0d] seq_wrap: %0d arrivals passed, now a read, writes and completions to port %0d", now, count,
              held);
     foreach (later[k]) forced.push_back(new_tlp(held, 1'b0, later[k], k >= 3, 1'b0, 1'b0, 5, 1, DISP_FWD));
-    repeat (3000) hold_step(held, by_congestion);
+    repeat (3000) hold_step(held);
     check(!w.started.exists(held), "seq_wrap: the held write left while it was held");
     check(forced.size() == 0, "seq_wrap: the later TLPs to the held port were never enqueued");
-    cong = '0;
     hold_dst = -1;
   endtask
 
@@ -1059,7 +1037,6 @@ module tb_ordq;
     enq_tc = '0;
     ps_rsp_valid = 1'b0;
     ps_rsp = '0;
-    cong = '0;
     walk_idle = 1'b0;
     walk_cfg_ok = 1'b1;
     bcast_hold = 0;
@@ -1092,8 +1069,7 @@ module tb_ordq;
         pct_cfg = 1;
         random_traffic(arrivals_target);
       end
-      "seq_wrap": seq_wrap(1'b0, arrivals_target);
-      "seq_wrap_cong": seq_wrap(1'b1, arrivals_target);
+      "seq_wrap": seq_wrap(arrivals_target);
       "local_path": local_path(arrivals_target / 100);
       "np_stall": np_stall(arrivals_target / 1000);
       "ahead_any_p": ahead_any_p(arrivals_target / 100);
