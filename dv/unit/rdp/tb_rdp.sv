@@ -321,6 +321,9 @@ module tb_rdp;
   int retired = 0;
   int delivered = 0;
   bit bcast_busy = 1'b0;
+  bit [PPL-1:0] bcast_idle_was = '1;
+  int bcast_started = 0;
+  int bcast_back_to_back = 0;
   int unsigned cfg_expect[$];
 
   // Output assembly
@@ -602,6 +605,14 @@ module tb_rdp;
     end
   endtask
 
+  // Find a broadcast whose copies are partly handed over
+  function automatic bit bcast_handing(int port);
+    foreach (hand_q[port][k]) begin
+      if (pkts[hand_q[port][k]].bcast && pkts[hand_q[port][k]].copies != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Ordering side: hand packets over while the read port has room
   task automatic ordering_side();
     for (int i = 0; i < PPL; i++) begin
@@ -622,6 +633,8 @@ module tb_rdp;
         v = int'(ivc_index(pkts[id].ivc));
         earlier = 1'b0;
         for (int m = 0; m < n; m++) if (int'(ivc_index(pkts[hand_q[i][m]].ivc)) == v) earlier = 1'b1;
+        // Start a broadcast only when the read port is idle and no other one is half handed over
+        if (pkts[id].bcast && pkts[id].copies == 0 && !(bcast_idle[i] && !bcast_handing(i))) earlier = 1'b1;
         if (!earlier && ivc_room[i][v] != '0 && pkts[id].desc < 0) pkts[id].desc = alloc_desc(i, id);
         if (!earlier && ivc_room[i][v] != '0 && pkts[id].desc >= 0) begin
           start_valid[i] = 1'b1;
@@ -629,6 +642,10 @@ module tb_rdp;
           if (pkts[id].bcast) begin
             int copy;
             copy = pkts[id].copies;
+            if (copy == 0) begin
+              bcast_started++;
+              if (!bcast_idle_was[i]) bcast_back_to_back++;
+            end
             pkts[id].copies++;
             start[i] = hand(id, copy, pkts[id].copies == PPL);
             start[i].dst_port = PORT_W'(LEAF_ID * PPL + copy);
@@ -642,6 +659,8 @@ module tb_rdp;
           break;
         end
       end
+      bcast_idle_was[i] = bcast_idle[i];
+
       // Take the oldest discard, or the oldest walk when a configuration cell may follow
       if (walk_q[i].size() != 0 && walk_idle[i] && (drain || $urandom_range(3) == 0)) begin
         int pos;
@@ -942,6 +961,16 @@ module tb_rdp;
     end
   endtask
 
+  // Broadcasts queued behind one another on port 0, beside random traffic
+  task automatic generate_bcast_queue();
+    int queued;
+    generate_random();
+    queued = 0;
+    foreach (hand_q[0][k]) if (pkts[hand_q[0][k]].bcast) queued++;
+    foreach (write_q[0][k]) if (pkts[write_q[0][k]].bcast) queued++;
+    if (queued < 2) void'(new_packet(0, 1 + $urandom_range(2), $urandom_range(1) * NUM_CLASSES, 0, 3));
+  endtask
+
   // Discard walk followed at once by a configuration request on port 0
   task automatic generate_cfg_walk();
     if (cycle == 10) void'(new_packet(0, 7, 0, 1, 1));
@@ -1075,6 +1104,7 @@ module tb_rdp;
       else if (mode == "race") generate_race();
       else if (mode == "cfgwalk") generate_cfg_walk();
       else if (mode == "cfgbcast") generate_cfg_bcast();
+      else if (mode == "bcastq") generate_bcast_queue();
       else generate_random();
     end
     writers();
@@ -1240,6 +1270,9 @@ module tb_rdp;
       check(win_cells[0][2] == 0, "held VC moved cells while at zero credit");
       check(rate >= 0.95, "other VCs below 0.95 cells a cycle while one VC is held");
     end
+    $display("broadcasts %0d, started in the cycle the read port turned idle %0d", bcast_started,
+             bcast_back_to_back);
+    if (mode == "bcastq") check(bcast_back_to_back >= 20, "too few broadcasts started right behind another");
     $display("%0d packets, %0d done reports", generated, done_count);
     $finish;
   end
