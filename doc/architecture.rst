@@ -501,6 +501,15 @@ It then releases the TLP to the ordering queue. The descriptor is freed
 when the end cell is granted, and a broadcast's when every copy's end cell
 has been granted.
 
+When the open packet of an internal VC cannot start because its lane is
+held, is named for another input or shows no credit, and the packet queued
+behind it goes to another egress port and can start, the two packets swap
+places in the read port's queue and the later one opens. A packet is passed
+at most once, so packets to one egress port keep their order and a passed
+packet waits behind one other packet at most. A packet whose lane has named
+this input as next owner is never passed, because the named lane refuses
+every other input until that packet has started.
+
 A local egress port is reached through the leaf switch only. The leaf
 acknowledges a local start cell that asks for it when it grants the cell,
 ``FAB_ACK_LAT`` (1) cycle later, so a local stream follows the same waiting

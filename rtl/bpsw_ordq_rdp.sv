@@ -111,6 +111,7 @@ module bpsw_ordq_rdp
   typedef struct packed {
     logic free;
     logic turn;
+    logic mine;
     logic [FAB_CRD_W-1:0] crd;
   } stat_t;
 
@@ -160,6 +161,9 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_cur_out_r;
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_next_out_r;
 
+  // Queued packets that a later one has passed
+  logic     [  NUM_IVCS-1:0][        QD-1:0] passed_r;
+
   // Leaf grants of read-port cells in the last three cycles, newest first
   logic     [  GNT_HIST-1:0]                 gnt_valid_r;
   logic     [  GNT_HIST-1:0][     IVC_W-1:0] gnt_ctx_r;
@@ -197,6 +201,11 @@ module bpsw_ordq_rdp
 
   // Per-context view of this cycle
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] next_out;
+  logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] prev_out;
+  logic     [  NUM_IVCS-1:0]                 swap;
+  logic     [  NUM_IVCS-1:0]                 start_held;
+  stat_t    [  NUM_IVCS-1:0]                 head_stat;
+  logic     [  NUM_IVCS-1:0]                 head_stat_ok;
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_cur_out;
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_next_out;
   logic     [  NUM_IVCS-1:0]                 iss_has;
@@ -258,6 +267,7 @@ module bpsw_ordq_rdp
     stat_t stat;
     stat.free = start.free;
     stat.turn = !start.named || (int'(start.next) == LOCAL_INDEX);
+    stat.mine = start.named && (int'(start.next) == LOCAL_INDEX);
     stat.crd  = start.crd;
     return stat;
   endfunction
@@ -313,8 +323,11 @@ module bpsw_ordq_rdp
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic [QI_W-1:0] next;
+      logic [QI_W-1:0] prev;
       next = QI_W'(ptr_inc(iss_slot_r[c]));
+      prev = (iss_slot_r[c][QI_W-1:0] == '0) ? QI_W'(QD - 1) : iss_slot_r[c][QI_W-1:0] - QI_W'(1);
       next_out[c] = out_of(q_slot_r[c][next].dst_port, q_slot_r[c][next].plane);
+      prev_out[c] = out_of(q_slot_r[c][prev].dst_port, q_slot_r[c][prev].plane);
       iss_has[c] = iss_slot_r[c] != q_wr_r[c];
       iss_eop[c] = iss_idx_r[c] == iss_cells_r[c] - CELL_CNT_W'(1);
       next_has[c] = iss_has[c] && ptr_inc(iss_slot_r[c]) != q_wr_r[c];
@@ -365,6 +378,15 @@ module bpsw_ordq_rdp
     end
   end
 
+  // Select the kept status of each context's target
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      head_stat_ok[c] = (stat_cur_out_r[c] == iss_out_r[c])
+          || (stat_next_out_r[c] == iss_out_r[c]);
+      head_stat[c] = (stat_cur_out_r[c] == iss_out_r[c]) ? stat_cur_r[c] : stat_next_r[c];
+    end
+  end
+
   // Find the contexts whose next cell will find credit when it reaches the leaf.
   // The kept count is a cycle old, so the cell that the leaf answers in this cycle
   // counts as in flight. On an uplink the cells granted three and four cycles ago
@@ -375,25 +397,43 @@ module bpsw_ordq_rdp
       logic start;
       logic prev_same;
       logic uplink;
-      logic stat_ok;
       logic crd_ok;
       logic lane_ok;
       logic credit;
-      stat_t stat;
       logic [CALC_W-1:0] floor;
       start = iss_idx_r[c] == '0;
       uplink = int'(iss_out_r[c]) >= PORTS_PER_LEAF;
       prev_same = (iss_slot_r[c] != q_rd_r[c]) && lane_open_r[c] && iss_same_r[c];
       floor = CALC_W'(inflight[c]) + CALC_W'(1);
       if (uplink) floor = (floor > CALC_W'(returning[c])) ? floor - CALC_W'(returning[c]) : '0;
-      stat_ok = (stat_cur_out_r[c] == iss_out_r[c]) || (stat_next_out_r[c] == iss_out_r[c]);
-      stat = (stat_cur_out_r[c] == iss_out_r[c]) ? stat_cur_r[c] : stat_next_r[c];
-      crd_ok = CALC_W'(stat.crd) >= floor;
+      crd_ok = CALC_W'(head_stat[c].crd) >= floor;
       lane_ok = CALC_W'(lane_crd_r[c]) >= floor;
-      if (!start) credit = lane_open_r[c] ? lane_ok : stat_ok && crd_ok;
-      else if (prev_same) credit = lane_ok && stat_ok && stat.turn;
-      else credit = stat_ok && stat.free && stat.turn && crd_ok;
+      if (!start) credit = lane_open_r[c] ? lane_ok : head_stat_ok[c] && crd_ok;
+      else if (prev_same) credit = lane_ok && head_stat_ok[c] && head_stat[c].turn;
+      else credit = head_stat_ok[c] && head_stat[c].free && head_stat[c].turn && crd_ok;
+      start_held[c] = start && !prev_same && head_stat_ok[c]
+          && !(head_stat[c].free && head_stat[c].turn && crd_ok);
       ready[c] = iss_has[c] && head_ok_r[c] && (start || iss_ptr_ok_r[c] || link_now[c]) && credit;
+    end
+  end
+
+  // Pass a head packet whose lane is held or shows no credit, once, with the
+  // packet behind it when that one goes to another egress port and can start
+  // now. The two swap places in the queue. A head whose lane has named this
+  // input as next owner is never passed, so a named lane does not wait for it.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [QI_W-1:0] cur;
+      logic [QI_W-1:0] next;
+      logic later_ok;
+      cur = iss_slot_r[c][QI_W-1:0];
+      next = QI_W'(ptr_inc(iss_slot_r[c]));
+      later_ok = (stat_next_out_r[c] == next_out[c]) && stat_next_r[c].free && stat_next_r[c].turn
+          && CALC_W'(stat_next_r[c].crd) > CALC_W'(inflight[c]);
+      swap[c] = iss_has[c] && head_ok_r[c] && start_held[c] && !head_stat[c].mine
+          && next_has[c] && next_ok_r[c] && later_ok && !passed_r[c][cur]
+          && (q_slot_r[c][cur].dst_port != q_slot_r[c][next].dst_port)
+          && !(rsp_refuse && (s3_r.ctx == IVC_W'(c)));
     end
   end
 
@@ -520,6 +560,7 @@ module bpsw_ordq_rdp
       arrive = i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c));
       start_out = out_of(i_start.dst_port, i_start.plane);
       if (arrive) last_out_r[c] <= start_out;
+      else if (swap[c] && ptr_inc(ptr_inc(iss_slot_r[c])) == q_wr_r[c]) last_out_r[c] <= iss_out_r[c];
       if (load_next[c]) begin
         next_head_r[c]  <= i_desc_head;
         next_cells_r[c] <= i_desc_cells;
@@ -529,6 +570,13 @@ module bpsw_ordq_rdp
         iss_cells_r[c] <= s3_r.cells;
         iss_out_r[c]   <= s3_r.out;
         iss_same_r[c]  <= s3_r.same;
+      end else if (swap[c]) begin
+        iss_head_r[c]   <= next_head_r[c];
+        iss_cells_r[c]  <= next_cells_r[c];
+        iss_out_r[c]    <= next_out[c];
+        iss_same_r[c]   <= next_out[c] == prev_out[c];
+        next_head_r[c]  <= iss_head_r[c];
+        next_cells_r[c] <= iss_cells_r[c];
       end else if (taken[c] && iss_eop[c]) begin
         if (next_has[c]) begin
           iss_head_r[c]  <= next_ok_r[c] ? next_head_r[c] : i_desc_head;
@@ -644,6 +692,7 @@ module bpsw_ordq_rdp
       iss_ptr_ok_r <= '0;
       iss_idx_r <= '0;
       epoch_r <= '0;
+      passed_r <= '0;
       gnt_valid_r <= '0;
     end else begin
       gnt_valid_r <= {gnt_valid_r[GNT_HIST-2:0], rsp_grant};
@@ -651,7 +700,20 @@ module bpsw_ordq_rdp
         // Take granted packets
         if (i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c))) begin
           q_slot_r[c][q_wr_r[c][QI_W-1:0]] <= slot_of(i_start, i_start_desc);
+          passed_r[c][q_wr_r[c][QI_W-1:0]] <= 1'b0;
           q_wr_r[c] <= ptr_inc(q_wr_r[c]);
+        end
+
+        // Swap a passed head with the packet behind it
+        if (swap[c]) begin
+          logic [QI_W-1:0] cur;
+          logic [QI_W-1:0] next;
+          cur = iss_slot_r[c][QI_W-1:0];
+          next = QI_W'(ptr_inc(iss_slot_r[c]));
+          q_slot_r[c][cur] <= q_slot_r[c][next];
+          q_slot_r[c][next] <= q_slot_r[c][cur];
+          passed_r[c][cur] <= 1'b0;
+          passed_r[c][next] <= 1'b1;
         end
 
         // Retire the oldest packet when its end cell is granted

@@ -250,6 +250,7 @@ module tb_rdp;
     int kind;  // 0 forward, 1 discard, 2 configuration, 3 broadcast
     cell_sb_t sb;
     int written;
+    int start_cycle;
   } pkt_t;
 
   pkt_t pkts[int unsigned];
@@ -316,6 +317,17 @@ module tb_rdp;
   int hand_copy[PPL][$];
   int unsigned walk_q[PPL][$];
   int unsigned order_q[PPL][NUM_IVCS][$];
+  int passed_count[int unsigned];
+  int passes = 0;
+
+  // Lookahead cases: a held head and the packet behind it
+  int unsigned pass_head = 0;
+  int unsigned pass_later = 0;
+  int unsigned named_head = 0;
+  int unsigned named_later = 0;
+  bit named_seen = 1'b0;
+  int named_cases = 0;
+  int named_jitter = 0;
   int rel_expect[int];
   int generated = 0;
   int retired = 0;
@@ -407,6 +419,7 @@ module tb_rdp;
     // Single-cell TLPs are checked in full before they are queued, so they never nullify
     p.nullify = (cells > 1) && ($urandom_range(15) == 0);
     p.written = 0;
+    p.start_cycle = -1;
     p.sb = cell_sb_t'(mix32(id * 5 + 1));
     p.sb.dst_port = PORT_W'(p.dst);
     p.sb.src_port = PORT_W'(LEAF_ID * PPL + port);
@@ -685,6 +698,39 @@ module tb_rdp;
     end
   endtask
 
+  // Egress port of a hand-over entry
+  function automatic int key_port(int unsigned key);
+    int unsigned id;
+    id = key / 64;
+    return pkts[id].bcast ? LEAF_ID * PPL + int'(key % 64) : pkts[id].dst;
+  endfunction
+
+  // A start may pass earlier packets of its internal VC only if they go to other
+  // egress ports, and each packet may be passed once
+  task automatic check_start_order(int src, int v, int unsigned key);
+    int pos;
+    pos = -1;
+    foreach (order_q[src][v][n]) if (pos < 0 && order_q[src][v][n] == key) pos = n;
+    if (pos < 0) begin
+      fail($sformatf("packet %0d of port %0d VC %0d started but never handed over", key / 64, src, v));
+      return;
+    end
+    for (int n = 0; n < pos; n++) begin
+      int unsigned earlier;
+      earlier = order_q[src][v][n];
+      if (key_port(earlier) == key_port(key)) begin
+        fail($sformatf("packet %0d of port %0d VC %0d passed packet %0d to the same egress port %0d",
+                       key / 64, src, v, earlier / 64, key_port(key)));
+      end
+      if (passed_count.exists(earlier) && passed_count[earlier] != 0) begin
+        fail($sformatf("packet %0d of port %0d VC %0d passed a second time", earlier / 64, src, v));
+      end
+      passed_count[earlier] = 1;
+    end
+    if (pos != 0) passes++;
+    order_q[src][v].delete(pos);
+  endtask
+
   // Check one cell seen on a leaf output
   task automatic receive(int o, cell_t c);
     int v;
@@ -705,10 +751,11 @@ module tb_rdp;
       if (asm_open[o][v]) fail($sformatf("output %0d VC %0d: start inside packet %0d", o, v, asm_id[o][v]));
       copy = pkts[id].bcast ? int'(c.sb.dst_port) % PPL : pkts[id].out;
       key = id * 64 + copy;
-      if (order_q[src][v].size() == 0 || order_q[src][v][0] != key) begin
-        fail($sformatf("output %0d: packet %0d of port %0d VC %0d out of hand-over order", o, id, src, v));
-      end else begin
-        void'(order_q[src][v].pop_front());
+      check_start_order(src, v, key);
+      if (pkts[id].start_cycle < 0) pkts[id].start_cycle = cycle;
+      if (id == named_later && named_seen && pkts[named_head].start_cycle < 0) begin
+        fail($sformatf("packet %0d opened while the lane of head %0d named port 0 next owner", id,
+                       named_head));
       end
       if ((o < NUM_LANES) ? (o / TX_LANES != copy) : (o - NUM_LANES != pkts[id].plane || copy < PPL)) begin
         fail($sformatf("packet %0d on wrong output %0d", id, o));
@@ -961,6 +1008,66 @@ module tb_rdp;
     end
   endtask
 
+  // Head to a port whose lanes other inputs hold, with a packet to another port behind it
+  task automatic generate_pass();
+    if (cycle == 20) begin
+      frozen_ivc[1*TX_LANES][0]   = 1'b1;
+      frozen_ivc[1*TX_LANES+1][0] = 1'b1;
+    end
+    if (cycle == 30) begin
+      for (int k = 2; k < 4; k++) void'(new_packet(k, MAX_TLP_CELLS, 0, 1, 0));
+    end
+    if (cycle == 300) begin
+      pass_head  = new_packet(0, 4, 0, 1, 0);
+      pass_later = new_packet(0, 4, 0, 2, 0);
+    end
+    if (cycle == 1500) begin
+      bit held;
+      held = 1'b1;
+      for (int l = 0; l < TX_LANES; l++) begin
+        int o;
+        o = 1 * TX_LANES + l;
+        if (!asm_open[o][0] || pkts[asm_id[o][0]].port == 0) held = 1'b0;
+      end
+      $display("cycle %0d: lanes of port 1 held by other inputs %0b, head started %0b, later started %0b",
+               cycle, held, pkts[pass_head].start_cycle >= 0, pkts[pass_later].start_cycle >= 0);
+      check(held, "the lanes of port 1 were not held by other inputs");
+      check(pkts[pass_head].start_cycle < 0, "the head started on a held lane");
+      check(pkts[pass_later].start_cycle >= 0, "the packet behind a held head did not open");
+      frozen_ivc[1*TX_LANES][0]   = 1'b0;
+      frozen_ivc[1*TX_LANES+1][0] = 1'b0;
+    end
+  endtask
+
+  // Port 0 and port 3 race for uplink 0 while its credit is held, with a packet
+  // to a local port behind port 0's head. Each time the lane names port 0 next
+  // owner, the later packet must wait for the head.
+  task automatic generate_named();
+    int phase;
+    phase = cycle % 400;
+    if (cycle < 100 || cycle >= gen_cycles - 400) return;
+    if (phase == 0) begin
+      frozen_ivc[NUM_LANES][0] = 1'b1;
+      void'(new_packet(3, MAX_TLP_CELLS, 0, PPL, 0));
+      named_jitter = $urandom_range(4);
+      named_seen = 1'b0;
+    end
+    if (phase == named_jitter) begin
+      named_head  = new_packet(0, 3, 0, PPL, 0);
+      named_later = new_packet(0, 3, 0, 2, 0);
+    end
+    if (phase == 250) frozen_ivc[NUM_LANES][0] = 1'b0;
+  endtask
+
+  // Note when uplink 0 names port 0 next owner for the waiting head
+  task automatic watch_named();
+    if (named_head == 0 || pkts[named_head].start_cycle >= 0) return;
+    if (start_stat[PPL][0].named && start_stat[PPL][0].next == '0 && !named_seen) begin
+      named_seen = 1'b1;
+      named_cases++;
+    end
+  endtask
+
   // Broadcasts queued behind one another on port 0, beside random traffic
   task automatic generate_bcast_queue();
     int queued;
@@ -1085,6 +1192,7 @@ module tb_rdp;
       end
     end
     watch_leaf();
+    watch_named();
     buffer_done();
 
     // Free the broadcast tracker once its release is seen
@@ -1105,6 +1213,8 @@ module tb_rdp;
       else if (mode == "cfgwalk") generate_cfg_walk();
       else if (mode == "cfgbcast") generate_cfg_bcast();
       else if (mode == "bcastq") generate_bcast_queue();
+      else if (mode == "pass") generate_pass();
+      else if (mode == "named") generate_named();
       else generate_random();
     end
     writers();
@@ -1130,6 +1240,9 @@ module tb_rdp;
     if (mode == "race") gen_cycles = 2000;
     if (mode == "cfgwalk") gen_cycles = 200;
     if (mode == "cfgbcast") gen_cycles = 2000;
+    if (mode == "pass") gen_cycles = 2000;
+    if (mode == "named") gen_cycles = 20000;
+    if ((mode == "pass" || mode == "named") && PPL < 4) $fatal(1, "mode %s needs four ports a leaf", mode);
     if (mode == "stall") gen_cycles = 13000;
     $display("tb_rdp: leaf %0d, %0d ports, %0d planes, seed %0d, mode %s, %0d cycles", LEAF_ID, PPL, NPL,
              seed, mode, gen_cycles);
@@ -1272,6 +1385,9 @@ module tb_rdp;
     end
     $display("broadcasts %0d, started in the cycle the read port turned idle %0d", bcast_started,
              bcast_back_to_back);
+    $display("starts that passed an earlier packet %0d, heads named next owner while a later packet waited %0d",
+             passes, named_cases);
+    if (mode == "named") check(named_cases >= 3, "too few heads named next owner while a later packet waited");
     if (mode == "bcastq") check(bcast_back_to_back >= 20, "too few broadcasts started right behind another");
     $display("%0d packets, %0d done reports", generated, done_count);
     $finish;
