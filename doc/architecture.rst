@@ -508,7 +508,9 @@ places in the read port's queue and the later one opens. A packet is passed
 at most once, so packets to one egress port keep their order and a passed
 packet waits behind one other packet at most. A packet whose lane has named
 this input as next owner is never passed, because the named lane refuses
-every other input until that packet has started.
+every other input until that packet has started. The lane names an input
+two cycles after it refuses its start cell, so a packet whose start cell
+has been refused is never passed either.
 
 A local egress port is reached through the leaf switch only. The leaf
 acknowledges a local start cell that asks for it when it grants the cell,

@@ -704,6 +704,13 @@ module bpsw_ordq_rdp
           q_wr_r[c] <= ptr_inc(q_wr_r[c]);
         end
 
+        // Never pass a head whose start cell was refused. The lane names this
+        // input a cycle after the refusal and shows it a cycle later still, so
+        // the status alone would let the head be passed in between.
+        if (rsp_refuse && (s3_r.ctx == IVC_W'(c)) && s3_r.sop) begin
+          passed_r[c][s3_r.slot[QI_W-1:0]] <= 1'b1;
+        end
+
         // Swap a passed head with the packet behind it
         if (swap[c]) begin
           logic [QI_W-1:0] cur;
