@@ -55,6 +55,8 @@ module bpsw_ordq_sched
 
   localparam int LOCAL_BITS = $clog2(PORTS_PER_LEAF);
   localparam int PORT_BITS = $clog2(NUM_PORTS);
+  localparam int BC_HOLD = 3;
+  localparam int BC_HOLD_W = $clog2(BC_HOLD + 1);
   localparam logic [NUM_PORTS-1:0] OTHER_PORTS = ~(NUM_PORTS'(1) << PORT_ID);
 
   typedef struct packed {
@@ -155,6 +157,7 @@ module bpsw_ordq_sched
   logic bc_active_r;
   logic [DESC_IDX_W-1:0] bc_idx_r;
   logic [NUM_PORTS-1:0] bc_mask_r;
+  logic [NUM_PORTS-1:0][BC_HOLD_W-1:0] bc_hold_r;
   logic [NUM_PORTS-1:0] bc_mask_now;
   logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_vc;
   logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_ready;
@@ -457,7 +460,7 @@ module bpsw_ordq_sched
         bc_vc[v][p] = bc_map_r[p][tc];
         ivc.vc = bc_vc[v][p];
         ivc.cls = CLS_P;
-        bc_ready[v][p] = bc_mask_now[p] && ivc_ok[ivc_index(ivc)];
+        bc_ready[v][p] = bc_mask_now[p] && (bc_hold_r[p] == '0) && ivc_ok[ivc_index(ivc)];
       end
     end
   end
@@ -549,6 +552,23 @@ module bpsw_ordq_sched
         bc_idx_r <= pick.idx;
       end
       bc_mask_r <= mask;
+    end
+  end
+
+  // Hold a refused copy's port for three cycles. Plane selection refuses a P
+  // asked within three cycles of a refusal of its stream and counts that as a
+  // new refusal, so a last copy asked every three cycles would never be granted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bc_hold_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (deny && due.bcast && port_bits(due.dst_port) == PORT_BITS'(p)) begin
+          bc_hold_r[p] <= BC_HOLD_W'(BC_HOLD);
+        end else if (bc_hold_r[p] != '0) begin
+          bc_hold_r[p] <= bc_hold_r[p] - BC_HOLD_W'(1);
+        end
+      end
     end
   end
 
