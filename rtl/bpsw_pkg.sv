@@ -86,15 +86,16 @@ package bpsw_pkg;
   localparam int FAB_BUF_CELLS = 10;
   localparam int FAB_VC_MAX = 5;
   localparam int FAB_CRD_W = $clog2(FAB_BUF_CELLS + 1);
+  // Credits of each tx lane, shared by all internal VCs: the lane credit loop, from the
+  // leaf's allocation to the allocation that can reuse the returned credit
   localparam int TX_LANE_CRD_INIT = 4;
-  // Lane 1 starts without credit, so the tx front buffer cannot be overrun by both lanes at once
-  localparam int TX_LANE1_CRD_INIT = 0;
   localparam int LEAF_OUT_W = $clog2(MAX_PORTS_PER_LEAF + MAX_PLANES);
 
   // Egress staging
   localparam int STG_CELLS = 64;
   localparam int STG_ADDR_W = $clog2(STG_CELLS);
-  localparam int TX_FRONT_CELLS = 4;
+  localparam int STG_BANKS = 2;
+  localparam int STG_BANK_CELLS = STG_CELLS / STG_BANKS;
 
   // Egress credit: staging cells that each tx lends to the leaves, per internal VC.
   // A leaf that asks gives back its unspent balance and asks for at least

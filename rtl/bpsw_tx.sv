@@ -5,10 +5,7 @@ module bpsw_tx
   import bpsw_tx_pkg::*;
 #(
     parameter int PORT_ID = 0,
-    // The egress port needs no leaf geometry, the parameter keeps the unit interface uniform
-    /* verilator lint_off UNUSEDPARAM */
     parameter int PORTS_PER_LEAF = 8
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                                     i_clk,
     input  logic                                                     i_rst_n,
@@ -18,10 +15,13 @@ module bpsw_tx
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [TX_LANES-1:0]                                 i_valid,
     input  cell_t     [TX_LANES-1:0]                                 i_cell,
-    output logic      [TX_LANES-1:0][   NUM_IVCS-1:0]                o_crd,
+    output logic      [TX_LANES-1:0]                                 o_crd,
+    input  logic      [NUM_LEAVES-1:0]                               i_ecr_valid,
+    input  ecr_req_t  [NUM_LEAVES-1:0]                               i_ecr,
+    output logic                                                     o_ecg_valid,
+    output ecr_grant_t                                               o_ecg,
     output logic                                                     o_ack_valid,
     output ack_t                                                     o_ack,
-    output logic      [NUM_IVCS-1:0]                                 o_cong,
     output logic                                                     o_tx_valid,
     output logic                                                     o_tx_sop,
     output logic                                                     o_tx_eop,
@@ -43,12 +43,9 @@ module bpsw_tx
   localparam int CNT_W = TX_CNT_W;
   localparam int LEN_W = 11;
   localparam int MAX_PAYLOAD_DW = 128;
-  localparam int FRONT_W = $clog2(TX_FRONT_CELLS + 1);
   localparam int WEIGHT_W = 4;
-
-  // Staged cells above which a class raises its congestion hint. NP holds at most NP_STG_CELLS.
-  localparam int CONG_CELLS = 16;
-  localparam int NP_CONG_CELLS = NP_STG_CELLS / 2;
+  localparam int OWED_W = $clog2(TX_LANE_CRD_INIT + 1);
+  localparam int ACKQ_CNT_W = $clog2(ACKQ_DEPTH + 1);
 
   // Output beat: data, sop, eop, nullify, DW count, class, data credits, ingress port
   localparam int BEAT_W = CELL_W + 3 + DW_CNT_W + IVC_W + NEED_W + PORT_W;
@@ -67,20 +64,22 @@ module bpsw_tx
   logic [WEIGHT_W-1:0] weight_r[NUM_VCS];
   logic drain;
 
-  // Front buffer
-  logic front_valid;
-  tx_slot_t front_slot;
-  tx_sb_t front_sb;
-  logic [FRONT_W-1:0] front_count;
-
-  // Staging cells and links
+  // Staging banks, cells and links. A cell address is the bank and the row within it.
+  logic [STG_BANKS-1:0][CELL_W-1:0] bank_rdata;
+  logic [STG_BANKS-1:0] bank_re;
+  logic [STG_BANKS-1:0] bank_we;
+  logic [STG_BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
+  logic [STG_BANKS-1:0][CELL_W-1:0] bank_wdata;
+  logic rd_bank_r;
   logic [CELL_W-1:0] ram_rdata;
   logic ram_re;
   logic [ADDR_W-1:0] ram_raddr;
   logic [STG_CELLS-1:0] free_r;
   logic [STG_CELLS-1:0] free_nxt;
-  logic [ADDR_W-1:0] alloc_r;
-  logic [ADDR_W-1:0] alloc_nxt;
+  logic [STG_BANKS-1:0][BANK_ADDR_W-1:0] alloc_r;
+  logic [STG_BANKS-1:0][BANK_ADDR_W-1:0] alloc_nxt;
+  logic [STG_BANKS-1:0][BANK_CNT_W-1:0] used_r;
+  logic [STG_BANKS-1:0][BANK_CNT_W-1:0] used_nxt;
   logic [ADDR_W-1:0] next_r[STG_CELLS];
   logic [STG_CELLS-1:0] link_r;
   logic [STG_CELLS-1:0] eop_r;
@@ -88,6 +87,7 @@ module bpsw_tx
   logic [NEED_W-1:0] need_r[STG_CELLS];
   logic [ADDR_W-1:0] chain_r[TX_LANES][NUM_IVCS];
   logic [TX_LANES-1:0][NUM_IVCS-1:0] open_r;
+  logic [TX_LANES-1:0] last_bank_r;
 
   // Class queues. A TLP's end cell links to the next TLP of its class.
   logic [CNT_W-1:0] count_r[NUM_IVCS];
@@ -102,32 +102,68 @@ module bpsw_tx
   logic [NUM_IVCS-1:0] succ_valid_r;
   logic [NUM_IVCS-1:0] succ_lane_r;
   logic [ADDR_W-1:0] succ_addr_r[NUM_IVCS];
-  logic [NUM_IVCS-1:0] arrive;
-  logic [NUM_IVCS-1:0] depart;
   logic [NEED_W-1:0] succ_need_r[NUM_IVCS];
+  logic [NUM_IVCS-1:0] depart;
   logic [NUM_IVCS-1:0] remaining;
   logic [NUM_IVCS-1:0] load_arrive;
+  logic [NUM_IVCS-1:0] load_lane;
   logic [NUM_IVCS-1:0] load_link;
   logic [NUM_IVCS-1:0] load;
   logic [NUM_IVCS-1:0][ADDR_W-1:0] load_addr;
+  logic [NUM_IVCS-1:0][NEED_W-1:0] load_need;
   logic [NUM_IVCS-1:0] blocked;
   logic [NUM_VCS-1:0] p_left;
   logic [NUM_VCS-1:0][ADDR_W-1:0] p_head;
   logic [NUM_VCS-1:0][PORT_W-1:0] np_src;
 
-  // Write stage
-  logic wr_valid;
-  logic wr_start;
-  logic wr_end;
-  logic wr_lane;
-  logic [IVC_W-1:0] wr_ivc;
-  /* verilator lint_off UNUSEDSIGNAL */
-  tlp_dw0_t wr_dw0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEN_W-1:0] wr_payload;
+  // Write stage, one cell per lane
+  logic [TX_LANES-1:0] wr_valid;
+  logic [TX_LANES-1:0] wr_start;
+  logic [TX_LANES-1:0] wr_end;
+  logic [TX_LANES-1:0][IVC_W-1:0] wr_ivc;
+  logic [TX_LANES-1:0][CELL_W-1:0] wr_data;
+  logic [TX_LANES-1:0] wr_bank;
+  logic [TX_LANES-1:0][ADDR_W-1:0] wr_addr;
+  logic [TX_LANES-1:0][NEED_W-1:0] wr_need;
+  logic [TX_LANES-1:0] wr_succ;
   logic [LEN_W-1:0] mps_limit;
-  logic [NEED_W-1:0] wr_need;
-  logic wr_succ;
+
+  // Link writes of each lane: the cell itself, the cell before it in its lane's chain, and the
+  // end of the TLP before it in its class
+  logic [TX_LANES-1:0] own_link;
+  logic [TX_LANES-1:0][ADDR_W-1:0] own_next;
+  logic [TX_LANES-1:0][NEED_W-1:0] own_need;
+  logic [TX_LANES-1:0] prev_we;
+  logic [TX_LANES-1:0][ADDR_W-1:0] prev_addr;
+  logic [TX_LANES-1:0] tail_we;
+  logic [TX_LANES-1:0][ADDR_W-1:0] tail_addr;
+
+  // Class tail state after this cycle's cells
+  logic [NUM_IVCS-1:0] tail_lane_nxt;
+  logic [NUM_IVCS-1:0] tail_whole_nxt;
+  logic [NUM_IVCS-1:0][ADDR_W-1:0] tail_end_nxt;
+  logic [NUM_IVCS-1:0] succ_valid_nxt;
+  logic [NUM_IVCS-1:0] succ_lane_nxt;
+  logic [NUM_IVCS-1:0][ADDR_W-1:0] succ_addr_nxt;
+  logic [NUM_IVCS-1:0][NEED_W-1:0] succ_need_nxt;
+  logic [NUM_VCS-1:0][ADDR_W-1:0] p_tail_nxt;
+  logic [NUM_IVCS-1:0][1:0] arrivals;
+
+  // Granted cells still expected per lane and class, and the rest returned at a short end
+  logic [TX_LANES-1:0][NUM_IVCS-1:0][CELL_CNT_W-1:0] expect_r;
+  logic [TX_LANES-1:0] cut_valid;
+  logic [TX_LANES-1:0][IVC_W-1:0] cut_ivc;
+  logic [TX_LANES-1:0][CELL_CNT_W-1:0] cut_cells;
+
+  // Lane credit returns and acks
+  logic [TX_LANES-1:0][OWED_W-1:0] owed_r;
+  logic [TX_LANES-1:0] crd_ret;
+  logic [TX_LANES-1:0] ack_push;
+  tx_ack_t [TX_LANES-1:0] ack_entry;
+  logic [ACKQ_CNT_W-1:0] ack_count;
+  logic free_valid_r;
+  logic [IVC_W-1:0] free_ivc_r;
+  logic free_bank_r;
 
   // Arbitration
   logic [NUM_IVCS-1:0] head_valid;
@@ -277,93 +313,132 @@ module bpsw_tx
 
   assign drain = contained_r || !link_up_r;
 
-  // Front buffer
-  bpsw_tx_front u_front (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_cell (i_cell),
-      .o_valid(front_valid),
-      .o_slot (front_slot),
-      .o_sb   (front_sb),
-      .o_count(front_count)
-  );
-
-  // Lane credits
-  bpsw_tx_lcrd u_lcrd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_valid),
-      .i_cell       (i_cell),
-      .i_front_count(front_count),
-      .i_free_valid (free_valid),
-      .i_free_ivc   (free_ivc),
-      .o_crd        (o_crd)
-  );
-
-  // Decode the start cell
+  // Decode each lane's cell. Type 1 configuration requests become Type 0 on entry.
   always_comb begin
-    wr_valid = front_valid;
-    wr_start = front_valid && front_slot.sop;
-    wr_end = front_valid && front_slot.eop;
-    wr_lane = front_slot.lane;
-    wr_ivc = ivc_index(front_slot.ivc);
-    wr_dw0 = tlp_dw0_t'(front_slot.data[31:0]);
-    wr_payload = '0;
-    if (wr_dw0.fmt[1]) wr_payload = wr_dw0.length == '0 ? LEN_W'(1024) : LEN_W'(wr_dw0.length);
     case (mps_r)
       MPS_128: mps_limit = LEN_W'(32);
       MPS_256: mps_limit = LEN_W'(64);
       default: mps_limit = LEN_W'(MAX_PAYLOAD_DW);
     endcase
-    wr_need = wr_payload > mps_limit ? NEED_BAD : NEED_W'((wr_payload + LEN_W'(3)) >> 2);
+    for (int l = 0; l < TX_LANES; l++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      tlp_dw0_t dw0;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [LEN_W-1:0] payload;
+      wr_valid[l] = i_valid[l];
+      wr_start[l] = i_valid[l] && i_cell[l].sop;
+      wr_end[l] = i_valid[l] && i_cell[l].eop;
+      wr_ivc[l] = ivc_index(i_cell[l].ivc);
+      wr_data[l] = i_cell[l].data;
+      if (i_cell[l].sop && i_cell[l].sb.cfg_t0 && i_cell[l].data[28:24] == TYP_CFG1)
+        wr_data[l][24] = 1'b0;
+      dw0 = tlp_dw0_t'(i_cell[l].data[31:0]);
+      payload = '0;
+      if (dw0.fmt[1]) payload = dw0.length == '0 ? LEN_W'(1024) : LEN_W'(dw0.length);
+      wr_need[l] = payload > mps_limit ? NEED_BAD : NEED_W'((payload + LEN_W'(3)) >> 2);
+    end
   end
 
-  // Staging array
-  bpsw_ram_1r1w #(
-      .DEPTH(STG_CELLS),
-      .WIDTH(CELL_W)
-  ) u_stage (
-      .i_clk  (i_clk),
-      .i_we   (wr_valid),
-      .i_waddr(alloc_r),
-      .i_wdata(front_slot.data),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
+  // Choose banks. Two cells split over the banks; one cell goes to the emptier bank. Egress
+  // credit is lent so that a bank with no room never meets two cells.
+  always_comb begin
+    if (wr_valid[0] && wr_valid[1]) begin
+      wr_bank[0] = !last_bank_r[0];
+      wr_bank[1] = last_bank_r[0];
+    end else begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (used_r[0] != used_r[1]) wr_bank[l] = used_r[1] < used_r[0];
+        else wr_bank[l] = !last_bank_r[l];
+      end
+    end
+    for (int l = 0; l < TX_LANES; l++) wr_addr[l] = {wr_bank[l], alloc_r[wr_bank[l]]};
+  end
 
-  // Allocate the lowest free cell for the next write. Cells freed this cycle are left out, so the
-  // search does not wait on the reader.
+  // Write the banks
+  always_comb begin
+    bank_we = '0;
+    bank_waddr = alloc_r;
+    bank_wdata = wr_data;
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (wr_valid[l]) begin
+        bank_we[wr_bank[l]] = 1'b1;
+        bank_wdata[wr_bank[l]] = wr_data[l];
+      end
+    end
+    for (int b = 0; b < STG_BANKS; b++) bank_re[b] = ram_re && ram_raddr[ADDR_W-1] == 1'(b);
+  end
+
+  for (genvar b = 0; b < STG_BANKS; b++) begin : g_bank
+    bpsw_ram_1r1w #(
+        .DEPTH(STG_BANK_CELLS),
+        .WIDTH(CELL_W)
+    ) u_stage (
+        .i_clk  (i_clk),
+        .i_we   (bank_we[b]),
+        .i_waddr(bank_waddr[b]),
+        .i_wdata(bank_wdata[b]),
+        .i_re   (bank_re[b]),
+        .i_raddr(ram_raddr[BANK_ADDR_W-1:0]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_re) rd_bank_r <= ram_raddr[ADDR_W-1];
+  end
+
+  assign ram_rdata = bank_rdata[rd_bank_r];
+
+  // Allocate the lowest free cell of each bank for the next write. Cells freed this cycle are left
+  // out, so the search does not wait on the reader. The bank counts and the lender see a freed
+  // cell a cycle later, when it can be allocated.
   always_comb begin
     logic [STG_CELLS-1:0] candidates;
     free_nxt = free_r;
-    if (wr_valid) free_nxt[alloc_r] = 1'b0;
-    if (free_valid) free_nxt[free_addr] = 1'b1;
     candidates = free_r;
-    if (wr_valid) candidates[alloc_r] = 1'b0;
-    alloc_nxt = '0;
-    for (int i = STG_CELLS - 1; i >= 0; i--) begin
-      if (candidates[i]) alloc_nxt = ADDR_W'(i);
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (wr_valid[l]) begin
+        free_nxt[wr_addr[l]]   = 1'b0;
+        candidates[wr_addr[l]] = 1'b0;
+      end
+    end
+    if (free_valid) free_nxt[free_addr] = 1'b1;
+    for (int b = 0; b < STG_BANKS; b++) begin
+      alloc_nxt[b] = '0;
+      for (int i = STG_BANK_CELLS - 1; i >= 0; i--) begin
+        if (candidates[b*STG_BANK_CELLS+i]) alloc_nxt[b] = BANK_ADDR_W'(i);
+      end
+      used_nxt[b] = used_r[b];
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (wr_valid[l] && wr_bank[l] == 1'(b)) used_nxt[b] = used_nxt[b] + BANK_CNT_W'(1);
+      end
+      if (free_valid_r && free_bank_r == 1'(b)) used_nxt[b] = used_nxt[b] - BANK_CNT_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r  <= '1;
-      alloc_r <= '0;
+      free_r       <= '1;
+      alloc_r      <= '0;
+      used_r       <= '0;
+      last_bank_r  <= '0;
+      free_valid_r <= 1'b0;
+      free_ivc_r   <= '0;
+      free_bank_r  <= 1'b0;
     end else begin
-      free_r  <= free_nxt;
-      alloc_r <= alloc_nxt;
+      free_r       <= free_nxt;
+      alloc_r      <= alloc_nxt;
+      used_r       <= used_nxt;
+      free_valid_r <= free_valid;
+      free_ivc_r   <= free_ivc;
+      free_bank_r  <= free_addr[ADDR_W-1];
+      for (int l = 0; l < TX_LANES; l++) if (wr_valid[l]) last_bank_r[l] <= wr_bank[l];
     end
   end
 
-  // Find arrivals and heads ready to leave
+  // Find heads ready to leave
   always_comb begin
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      arrive[c] = wr_start && wr_ivc == IVC_W'(c);
-      head_valid[c] = count_r[c] != '0 && head_known_r[c];
-    end
+    for (int c = 0; c < NUM_IVCS; c++) head_valid[c] = count_r[c] != '0 && head_known_r[c];
   end
 
   // Find departures and the classes left with queued TLPs
@@ -379,49 +454,110 @@ module bpsw_tx
     end
   end
 
-  // Find new heads
+  // Append the cells of both lanes, lane 0 first. A start cell whose class is not empty follows
+  // the class tail; when that tail is still arriving on the other lane, the link waits for its
+  // end cell. Lane 1 sees what lane 0 changed in the same cycle.
   always_comb begin
+    logic [NUM_IVCS-1:0] queued;
+    logic [ADDR_W-1:0] chain[TX_LANES][NUM_IVCS];
+    tail_lane_nxt  = tail_lane_r;
+    tail_whole_nxt = tail_whole_r;
+    succ_valid_nxt = succ_valid_r;
+    succ_lane_nxt  = succ_lane_r;
+    p_tail_nxt     = p_tail_r;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      load_arrive[c] = arrive[c] && !remaining[c];
-      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && cell_link;
-      load[c] = load_arrive[c] || load_link[c];
-      load_addr[c] = load_link[c] ? cell_next : alloc_r;
+      tail_end_nxt[c]  = tail_end_r[c];
+      succ_addr_nxt[c] = succ_addr_r[c];
+      succ_need_nxt[c] = succ_need_r[c];
+    end
+    chain = chain_r;
+    queued = remaining;
+    arrivals = '0;
+    load_arrive = '0;
+    load_lane = '0;
+    own_link = '0;
+    own_next = '0;
+    own_need = '0;
+    prev_we = '0;
+    prev_addr = '0;
+    tail_we = '0;
+    tail_addr = '0;
+    wr_succ = '0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      logic [IVC_W-1:0] c;
+      c = wr_ivc[l];
+      if (wr_valid[l]) begin
+        if (wr_start[l]) begin
+          wr_succ[l] = queued[c];
+          if (!queued[c]) begin
+            load_arrive[c] = 1'b1;
+            load_lane[c]   = 1'(l);
+          end
+          queued[c] = 1'b1;
+          arrivals[c] = arrivals[c] + 2'd1;
+          if (wr_succ[l] && tail_whole_nxt[c]) begin
+            tail_we[l]   = 1'b1;
+            tail_addr[l] = tail_end_nxt[c];
+          end
+          if (wr_succ[l] && !tail_whole_nxt[c]) begin
+            succ_valid_nxt[c] = 1'b1;
+            succ_lane_nxt[c]  = tail_lane_nxt[c];
+            succ_addr_nxt[c]  = wr_addr[l];
+            succ_need_nxt[c]  = wr_need[l];
+          end
+          tail_lane_nxt[c]  = 1'(l);
+          tail_whole_nxt[c] = wr_end[l];
+          tail_end_nxt[c]   = wr_addr[l];
+          if (c == IVC_W'(CLS_P)) p_tail_nxt[0] = wr_addr[l];
+          if (c == IVC_W'(NUM_CLASSES + int'(CLS_P))) p_tail_nxt[1] = wr_addr[l];
+        end else begin
+          prev_we[l]   = 1'b1;
+          prev_addr[l] = chain[l][c];
+          if (wr_end[l]) begin
+            own_link[l] = succ_valid_nxt[c] && succ_lane_nxt[c] == 1'(l);
+            own_next[l] = succ_addr_nxt[c];
+            own_need[l] = succ_need_nxt[c];
+            if (tail_lane_nxt[c] == 1'(l)) begin
+              tail_whole_nxt[c] = 1'b1;
+              tail_end_nxt[c]   = wr_addr[l];
+            end
+            if (succ_lane_nxt[c] == 1'(l)) succ_valid_nxt[c] = 1'b0;
+          end
+        end
+        chain[l][c] = wr_addr[l];
+      end
     end
   end
 
-  // A start cell whose class is not empty follows the class tail
-  assign wr_succ = wr_start && remaining[wr_ivc];
-
-  // Link cells of each lane's TLP, and each TLP's end to the next TLP of its class. The link of
-  // a start cell whose predecessor is still arriving waits for that predecessor's end cell.
+  // Write the links, lane 0 first, so that a link written by lane 1 in the same cycle wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_r <= '0;
-    end else if (wr_valid) begin
-      link_r[alloc_r] <= wr_end && !wr_start && succ_valid_r[wr_ivc] &&
-          succ_lane_r[wr_ivc] == wr_lane;
-      if (!wr_start) link_r[chain_r[wr_lane][wr_ivc]] <= 1'b1;
-      if (wr_succ && tail_whole_r[wr_ivc]) link_r[tail_end_r[wr_ivc]] <= 1'b1;
+    end else begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (wr_valid[l]) link_r[wr_addr[l]] <= own_link[l];
+        if (prev_we[l]) link_r[prev_addr[l]] <= 1'b1;
+        if (tail_we[l]) link_r[tail_addr[l]] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_valid) begin
-      eop_r[alloc_r] <= front_slot.eop;
-      nul_r[alloc_r] <= front_slot.nullify;
-      chain_r[wr_lane][wr_ivc] <= alloc_r;
-      if (!wr_start) next_r[chain_r[wr_lane][wr_ivc]] <= alloc_r;
-      if (wr_succ && tail_whole_r[wr_ivc]) next_r[tail_end_r[wr_ivc]] <= alloc_r;
-      if (wr_end && !wr_start) next_r[alloc_r] <= succ_addr_r[wr_ivc];
-    end
-  end
-
-  // Keep the link data credits of a TLP at the end cell of the TLP before it in its class, where
-  // the reader finds them together with the link
-  always_ff @(posedge i_clk) begin
-    if (wr_valid) begin
-      if (wr_succ && tail_whole_r[wr_ivc]) need_r[tail_end_r[wr_ivc]] <= wr_need;
-      if (wr_end && !wr_start) need_r[alloc_r] <= succ_need_r[wr_ivc];
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (wr_valid[l]) begin
+        eop_r[wr_addr[l]] <= i_cell[l].eop;
+        nul_r[wr_addr[l]] <= i_cell[l].nullify;
+        chain_r[l][wr_ivc[l]] <= wr_addr[l];
+        if (wr_end[l] && !wr_start[l]) begin
+          next_r[wr_addr[l]] <= own_next[l];
+          need_r[wr_addr[l]] <= own_need[l];
+        end
+      end
+      if (prev_we[l]) next_r[prev_addr[l]] <= wr_addr[l];
+      if (tail_we[l]) begin
+        next_r[tail_addr[l]] <= wr_addr[l];
+        need_r[tail_addr[l]] <= wr_need[l];
+      end
     end
   end
 
@@ -433,31 +569,33 @@ module bpsw_tx
       succ_valid_r <= '0;
       succ_lane_r  <= '0;
       open_r       <= '0;
-    end else if (wr_valid) begin
-      if (wr_start) begin
-        tail_lane_r[wr_ivc]  <= wr_lane;
-        tail_whole_r[wr_ivc] <= wr_end;
-        if (wr_succ && !tail_whole_r[wr_ivc]) begin
-          succ_valid_r[wr_ivc] <= 1'b1;
-          succ_lane_r[wr_ivc]  <= tail_lane_r[wr_ivc];
-        end
-      end else if (wr_end) begin
-        if (tail_lane_r[wr_ivc] == wr_lane) tail_whole_r[wr_ivc] <= 1'b1;
-        if (succ_lane_r[wr_ivc] == wr_lane) succ_valid_r[wr_ivc] <= 1'b0;
+    end else begin
+      tail_lane_r  <= tail_lane_nxt;
+      tail_whole_r <= tail_whole_nxt;
+      succ_valid_r <= succ_valid_nxt;
+      succ_lane_r  <= succ_lane_nxt;
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (wr_valid[l]) open_r[l][wr_ivc[l]] <= !wr_end[l];
       end
-      open_r[wr_lane][wr_ivc] <= !wr_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_start) tail_end_r[wr_ivc] <= alloc_r;
-    else if (wr_end && tail_lane_r[wr_ivc] == wr_lane) tail_end_r[wr_ivc] <= alloc_r;
-    if (wr_succ && !tail_whole_r[wr_ivc]) begin
-      succ_addr_r[wr_ivc] <= alloc_r;
-      succ_need_r[wr_ivc] <= wr_need;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      tail_end_r[c]  <= tail_end_nxt[c];
+      succ_addr_r[c] <= succ_addr_nxt[c];
+      succ_need_r[c] <= succ_need_nxt[c];
     end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (arrive[v*NUM_CLASSES]) p_tail_r[v] <= alloc_r;
+    p_tail_r <= p_tail_nxt;
+  end
+
+  // Find new heads
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && cell_link;
+      load[c] = load_arrive[c] || load_link[c];
+      load_addr[c] = load_link[c] ? cell_next : wr_addr[load_lane[c]];
+      load_need[c] = load_link[c] ? cell_next_need : wr_need[load_lane[c]];
     end
   end
 
@@ -472,11 +610,15 @@ module bpsw_tx
       end
     end else begin
       for (int c = 0; c < NUM_IVCS; c++) begin
+        logic [CNT_W-1:0] written;
+        written = '0;
+        for (int l = 0; l < TX_LANES; l++) begin
+          if (wr_valid[l] && wr_ivc[l] == IVC_W'(c)) written = written + CNT_W'(1);
+        end
         if (load[c]) head_known_r[c] <= 1'b1;
         else if (depart[c]) head_known_r[c] <= 1'b0;
-        count_r[c] <= count_r[c] - CNT_W'(depart[c]) + CNT_W'(arrive[c]);
-        cells_r[c] <= cells_r[c] + CNT_W'(wr_valid && wr_ivc == IVC_W'(c)) -
-            CNT_W'(free_valid && free_ivc == IVC_W'(c));
+        count_r[c] <= count_r[c] - CNT_W'(depart[c]) + CNT_W'(arrivals[c]);
+        cells_r[c] <= cells_r[c] + written - CNT_W'(free_valid && free_ivc == IVC_W'(c));
       end
     end
   end
@@ -485,7 +627,7 @@ module bpsw_tx
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (load[c]) begin
         head_addr_r[c] <= load_addr[c];
-        head_need_r[c] <= load_link[c] ? cell_next_need : wr_need;
+        head_need_r[c] <= load_need[c];
       end
     end
   end
@@ -496,13 +638,14 @@ module bpsw_tx
       .i_rst_n      (i_rst_n),
       .i_arrive     (wr_start),
       .i_arrive_ivc (wr_ivc),
-      .i_arrive_addr(alloc_r),
+      .i_arrive_addr(wr_addr),
       .i_depart     (depart),
       .i_p_head     (p_head),
       .i_p_tail     (p_tail_r),
       .i_p_left     (p_left),
       .i_load       (load),
       .i_load_arrive(load_arrive),
+      .i_load_lane  (load_lane),
       .i_load_pick  (pick_take),
       .i_pick_next  (pick_next),
       .i_cur_next   (cur_next),
@@ -512,14 +655,107 @@ module bpsw_tx
   // Keep the ingress port of each queued NP for its containment report
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_srcq
     localparam int NP = v * NUM_CLASSES + int'(CLS_NP);
+    logic [TX_LANES-1:0] push;
+    logic [TX_LANES-1:0][PORT_W-1:0] src;
+    always_comb begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        push[l] = wr_start[l] && wr_ivc[l] == IVC_W'(NP);
+        src[l]  = i_cell[l].sb.src_port;
+      end
+    end
     bpsw_tx_srcq u_srcq (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (arrive[NP]),
-        .i_src  (front_sb.src_port),
+        .i_push (push),
+        .i_src  (src),
         .i_pop  (depart[NP]),
         .o_src  (np_src[v])
     );
+  end
+
+  // Track the granted cells of each arriving TLP, counted from its header by the rule the leaf
+  // spent them by, and return what a TLP cut short did not use at its end cell
+  always_comb begin
+    for (int l = 0; l < TX_LANES; l++) begin
+      logic [CELL_CNT_W-1:0] left;
+      left = wr_start[l] ? tlp_cells(i_cell[l].data[31:0]) : expect_r[l][wr_ivc[l]];
+      left = left - CELL_CNT_W'(1);
+      cut_valid[l] = wr_end[l] && left != '0;
+      cut_ivc[l] = wr_ivc[l];
+      cut_cells[l] = left;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (wr_valid[l]) begin
+        expect_r[l][wr_ivc[l]] <= (wr_start[l] ? tlp_cells(i_cell[l].data[31:0]) :
+            expect_r[l][wr_ivc[l]]) - CELL_CNT_W'(1);
+      end
+    end
+  end
+
+  // Lend staging cells to the leaves
+  bpsw_tx_ecr #(
+      .PORT_ID       (PORT_ID),
+      .PORTS_PER_LEAF(PORTS_PER_LEAF)
+  ) u_ecr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ecr_valid (i_ecr_valid),
+      .i_ecr       (i_ecr),
+      .i_free_valid(free_valid_r),
+      .i_free_ivc  (free_ivc_r),
+      .i_cut_valid (cut_valid),
+      .i_cut_ivc   (cut_ivc),
+      .i_cut_cells (cut_cells),
+      .i_bank_used (used_r),
+      .o_ecg_valid (o_ecg_valid),
+      .o_ecg       (o_ecg)
+  );
+
+  // Queue acks of start cells, lane 0 first
+  always_comb begin
+    for (int l = 0; l < TX_LANES; l++) begin
+      ack_push[l] = wr_start[l] && i_cell[l].sb.ack_req;
+      ack_entry[l].src_port = i_cell[l].sb.src_port;
+      ack_entry[l].vc = i_cell[l].ivc.vc;
+      ack_entry[l].cls = i_cell[l].ivc.cls;
+      ack_entry[l].plane = i_cell[l].sb.plane;
+      ack_entry[l].tag = i_cell[l].sb.tag;
+    end
+  end
+
+  bpsw_tx_ackq #(
+      .PORT_ID(PORT_ID)
+  ) u_ackq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (ack_push),
+      .i_ack      (ack_entry),
+      .o_ack_valid(o_ack_valid),
+      .o_ack      (o_ack),
+      .o_count    (ack_count)
+  );
+
+  // Return a lane credit for every cell written, one a lane a cycle. Returns wait while acks
+  // queue up, because two start cells a cycle can arrive and the ack network takes one.
+  always_comb begin
+    for (int l = 0; l < TX_LANES; l++) begin
+      crd_ret[l] = (owed_r[l] != '0 || wr_valid[l]) && ack_count < ACKQ_CNT_W'(ACKQ_HOLD);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+      o_crd  <= '0;
+    end else begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        owed_r[l] <= owed_r[l] + OWED_W'(wr_valid[l]) - OWED_W'(crd_ret[l]);
+      end
+      o_crd <= crd_ret;
+    end
   end
 
   // Link credits
@@ -925,32 +1161,6 @@ module bpsw_tx
     end
   end
 
-  // Acknowledge start cells as they are staged
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_ack_valid <= 1'b0;
-      o_ack <= '0;
-    end else begin
-      o_ack_valid <= wr_start && front_sb.ack_req;
-      o_ack.src_port <= front_sb.src_port;
-      o_ack.dst_port <= PORT_W'(PORT_ID);
-      o_ack.vc <= front_slot.ivc.vc;
-      o_ack.cls <= front_slot.ivc.cls;
-      o_ack.plane <= front_sb.plane;
-      o_ack.tag <= front_sb.tag;
-    end
-  end
-
-  // Raise congestion hints
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cong <= '0;
-    end else begin
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        o_cong[c] <= cells_r[c] > CNT_W'(c % NUM_CLASSES == int'(CLS_NP) ? NP_CONG_CELLS : CONG_CELLS);
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   logic [CNT_W-1:0] used_cells;
@@ -961,14 +1171,31 @@ module bpsw_tx
     for (int c = 0; c < NUM_IVCS; c++) class_cells = class_cells + (CNT_W + 3)'(cells_r[c]);
   end
 
-  // Staging occupancy
-  a_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> free_r[alloc_r]);
+  // Staging occupancy. A written cell is free, and the two cells of a cycle use both banks.
+  for (genvar l = 0; l < TX_LANES; l++) begin : g_lane_chk
+    a_write_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_valid[l] |-> free_r[wr_addr[l]] && used_r[wr_bank[l]] < BANK_CNT_W'(STG_BANK_CELLS));
+    a_free_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(free_valid && wr_valid[l] && free_addr == wr_addr[l]));
+    // Granted cells cover every cell that arrives
+    a_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_valid[l] && !wr_start[l] |-> expect_r[l][wr_ivc[l]] != '0);
+    a_owed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        owed_r[l] <= OWED_W'(TX_LANE_CRD_INIT));
+  end
+  a_two_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_valid[0] && wr_valid[1] |-> wr_bank[0] != wr_bank[1]);
   a_free_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> !free_r[free_addr]);
-  a_free_not_written :
+  a_bank_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(free_valid && wr_valid && free_addr == alloc_r));
+      (CNT_W + 1)'(used_r[0]) + (CNT_W + 1)'(used_r[1]) ==
+      (CNT_W + 1)'(STG_CELLS - $countones(free_r)) + (CNT_W + 1)'(free_valid_r));
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (CNT_W + 3)'(used_cells) == class_cells);
 
@@ -987,10 +1214,6 @@ module bpsw_tx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         count_r[c] != '0 && !head_known_r[c] |->
         (pick_valid_r && pick_ivc_r == IVC_W'(c)) || (rd_busy_r && rd_ivc_r == IVC_W'(c)));
-    // One successor waits for its predecessor's end at most
-    a_one_successor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        arrive[c] && wr_succ && !tail_whole_r[c] |-> !succ_valid_r[c]);
   end
 
   // Reports
@@ -1035,11 +1258,6 @@ module bpsw_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sel_valid && !sel_drop |-> send_ok[sel_ivc]);
 
-  // Acks, once per acknowledged start cell
-  a_ack_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack_valid == $past(
-      wr_start && front_sb.ack_req
-  ));
 
   // Link handshake
   a_tx_hold :

@@ -6,15 +6,16 @@ module bpsw_tx_order
 (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
-    input  logic                                  i_arrive,
-    input  logic [     IVC_W-1:0]                 i_arrive_ivc,
-    input  logic [STG_ADDR_W-1:0]                 i_arrive_addr,
+    input  logic [  TX_LANES-1:0]                 i_arrive,
+    input  logic [  TX_LANES-1:0][     IVC_W-1:0] i_arrive_ivc,
+    input  logic [  TX_LANES-1:0][STG_ADDR_W-1:0] i_arrive_addr,
     input  logic [  NUM_IVCS-1:0]                 i_depart,
     input  logic [   NUM_VCS-1:0][STG_ADDR_W-1:0] i_p_head,
     input  logic [   NUM_VCS-1:0][STG_ADDR_W-1:0] i_p_tail,
     input  logic [   NUM_VCS-1:0]                 i_p_left,
     input  logic [  NUM_IVCS-1:0]                 i_load,
     input  logic [  NUM_IVCS-1:0]                 i_load_arrive,
+    input  logic [  NUM_IVCS-1:0]                 i_load_lane,
     input  logic                                  i_load_pick,
     input  logic [STG_ADDR_W-1:0]                 i_pick_next,
     input  logic [STG_ADDR_W-1:0]                 i_cur_next,
@@ -38,34 +39,56 @@ module bpsw_tx_order
   logic [NUM_VCS-1:0][KINDS-1:0][MG_W-1:0] marks_nxt;
   logic [NUM_VCS-1:0][KINDS-1:0][MG_W-1:0] groups_r;
   logic [NUM_VCS-1:0][KINDS-1:0][MG_W-1:0] groups_nxt;
-  logic [NUM_VCS-1:0][KINDS-1:0] starts_group;
+  logic [TX_LANES-1:0] arrive_group;
+  logic [TX_LANES-1:0] arrive_mark;
+  logic [TX_LANES-1:0][STG_ADDR_W-1:0] mark_addr;
   logic [NUM_IVCS-1:0] head_group_r;
   logic [NUM_IVCS-1:0] head_group_nxt;
   logic [NUM_IVCS-1:0] blocked_nxt;
   logic group_link;
 
-  // Count marks and group starts
+  // Count marks and group starts, lane 0's arrival first. An NP or Cpl starts a group when a P of
+  // its VC arrived since the last NP or Cpl and is still queued; the P tail is then marked.
   always_comb begin
-    since_nxt  = since_r;
-    marks_nxt  = marks_r;
+    logic [NUM_VCS-1:0] p_left;
+    logic [NUM_VCS-1:0][STG_ADDR_W-1:0] p_tail;
+    since_nxt = since_r;
+    marks_nxt = marks_r;
     groups_nxt = groups_r;
+    p_left = i_p_left;
+    p_tail = i_p_tail;
+    arrive_group = '0;
+    arrive_mark = '0;
+    mark_addr = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       head_mark[v][0] = np_mark_r[i_p_head[v]];
       head_mark[v][1] = cpl_mark_r[i_p_head[v]];
+    end
+    for (int l = 0; l < TX_LANES; l++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (i_arrive[l] && i_arrive_ivc[l] == IVC_W'(v * NUM_CLASSES)) begin
+          since_nxt[v] = '1;
+          p_left[v] = 1'b1;
+          p_tail[v] = i_arrive_addr[l];
+        end
+        for (int k = 0; k < KINDS; k++) begin
+          if (i_arrive[l] && i_arrive_ivc[l] == IVC_W'(v * NUM_CLASSES + k + 1)) begin
+            arrive_group[l] = since_nxt[v][k] && p_left[v];
+            arrive_mark[l] = arrive_group[l];
+            mark_addr[l] = p_tail[v];
+            since_nxt[v][k] = 1'b0;
+            if (arrive_group[l]) begin
+              marks_nxt[v][k]  = marks_nxt[v][k] + MG_W'(1);
+              groups_nxt[v][k] = groups_nxt[v][k] + MG_W'(1);
+            end
+          end
+        end
+      end
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int k = 0; k < KINDS; k++) begin
         logic [IVC_W-1:0] c;
         c = IVC_W'(v * NUM_CLASSES + k + 1);
-        starts_group[v][k] = since_r[v][k] && i_p_left[v];
-        if (i_arrive && i_arrive_ivc == IVC_W'(v * NUM_CLASSES)) since_nxt[v][k] = 1'b1;
-        if (i_arrive && i_arrive_ivc == c) begin
-          since_nxt[v][k] = 1'b0;
-          if (starts_group[v][k]) begin
-            marks_nxt[v][k]  = marks_nxt[v][k] + MG_W'(1);
-            groups_nxt[v][k] = groups_nxt[v][k] + MG_W'(1);
-          end
-        end
         if (i_depart[v*NUM_CLASSES] && head_mark[v][k])
           marks_nxt[v][k] = marks_nxt[v][k] - MG_W'(1);
         if (i_depart[c] && head_group_r[c]) groups_nxt[v][k] = groups_nxt[v][k] - MG_W'(1);
@@ -93,7 +116,7 @@ module bpsw_tx_order
       v = c / NUM_CLASSES;
       k = c % NUM_CLASSES - 1;
       if (c % NUM_CLASSES != int'(CLS_P)) begin
-        if (i_load[c]) head_group_nxt[c] = i_load_arrive[c] ? starts_group[v][k] : group_link;
+        if (i_load[c]) head_group_nxt[c] = i_load_arrive[c] ? arrive_group[i_load_lane[c]] : group_link;
         mark_left  = i_depart[v*NUM_CLASSES] && head_mark[v][k];
         group_left = i_depart[c] && head_group_r[c];
         if (mark_left == group_left) same = marks_r[v][k] == groups_r[v][k];
@@ -120,20 +143,24 @@ module bpsw_tx_order
     end
   end
 
-  // Mark the P tail behind which a group starts, and clear the marks of a new P
+  // Mark the P tail behind which a group starts, and clear the marks of a new P. Lane 1's writes
+  // come last, so a mark that lane 1 sets on lane 0's new P stands.
   always_ff @(posedge i_clk) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (i_arrive && i_arrive_ivc == IVC_W'(v * NUM_CLASSES)) begin
-        np_mark_r[i_arrive_addr]  <= 1'b0;
-        cpl_mark_r[i_arrive_addr] <= 1'b0;
-      end
-      if (i_arrive && i_arrive_ivc == IVC_W'(v * NUM_CLASSES + int'(CLS_NP))) begin
-        group_r[i_arrive_addr] <= starts_group[v][0];
-        if (starts_group[v][0]) np_mark_r[i_p_tail[v]] <= 1'b1;
-      end
-      if (i_arrive && i_arrive_ivc == IVC_W'(v * NUM_CLASSES + int'(CLS_CPL))) begin
-        group_r[i_arrive_addr] <= starts_group[v][1];
-        if (starts_group[v][1]) cpl_mark_r[i_p_tail[v]] <= 1'b1;
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (i_arrive[l]) begin
+        if (i_arrive_ivc[l] == IVC_W'(CLS_P) || i_arrive_ivc[l] == IVC_W'(NUM_CLASSES + int'(CLS_P)))
+        begin
+          np_mark_r[i_arrive_addr[l]]  <= 1'b0;
+          cpl_mark_r[i_arrive_addr[l]] <= 1'b0;
+        end else begin
+          group_r[i_arrive_addr[l]] <= arrive_group[l];
+          if (arrive_mark[l] && (i_arrive_ivc[l] == IVC_W'(CLS_NP) ||
+              i_arrive_ivc[l] == IVC_W'(NUM_CLASSES + int'(CLS_NP))))
+            np_mark_r[mark_addr[l]] <= 1'b1;
+          if (arrive_mark[l] && (i_arrive_ivc[l] == IVC_W'(CLS_CPL) ||
+              i_arrive_ivc[l] == IVC_W'(NUM_CLASSES + int'(CLS_CPL))))
+            cpl_mark_r[mark_addr[l]] <= 1'b1;
+        end
       end
     end
   end

@@ -6,30 +6,32 @@ package bpsw_tx_pkg;
 
   // Staging geometry
   localparam int TX_CNT_W = $clog2(STG_CELLS + 1);
+  localparam int BANK_ADDR_W = $clog2(STG_BANK_CELLS);
+  localparam int BANK_CNT_W = $clog2(STG_BANK_CELLS + 1);
 
   // Link data credits of one TLP, with one code for a TLP over Max Payload Size
   localparam int NEED_W = $clog2(MAX_TLP_CELLS * CELL_BYTES / 16 + 1);
   localparam logic [NEED_W-1:0] NEED_BAD = '1;
 
   // NP cells a class may hold in staging, which also bounds its TLPs there
-  localparam int NP_STG_CELLS = 8;
+  localparam int NP_STG_CELLS = ECR_NP_CELLS;
 
-  // Front buffer slot: the cell and its per-cell control
-  typedef struct packed {
-    logic sop;
-    logic eop;
-    ivc_t ivc;
-    logic nullify;
-    logic lane;
-    logic [CELL_W-1:0] data;
-  } tx_slot_t;
+  // Egress credit pool: NP allotments, a reserve per P and Cpl class, and the shared remainder
+  localparam int ECR_RESERVE = 4;
+  localparam int ECR_SHARED = STG_CELLS - NUM_VCS * ECR_NP_CELLS - NUM_VCS * 2 * ECR_RESERVE;
 
-  // Sideband of a start cell, held beside the front buffer until the cell is staged
+  // Acks waiting for the ack network. Lane credits are withheld while ACKQ_HOLD or more wait,
+  // which leaves room for every cell the lanes may still deliver.
+  localparam int ACKQ_DEPTH = 8;
+  localparam int ACKQ_HOLD = 2;
+
+  // Ack fields kept per queued start cell
   typedef struct packed {
     logic [PORT_W-1:0] src_port;
+    logic vc;
+    cls_e cls;
     logic [PLANE_W-1:0] plane;
-    logic ack_req;
     ack_tag_t tag;
-  } tx_sb_t;
+  } tx_ack_t;
 
 endpackage

@@ -6,8 +6,8 @@ module bpsw_tx_srcq
 (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    input  logic              i_push,
-    input  logic [PORT_W-1:0] i_src,
+    input  logic [TX_LANES-1:0]             i_push,
+    input  logic [TX_LANES-1:0][PORT_W-1:0] i_src,
     input  logic              i_pop,
     output logic [PORT_W-1:0] o_src
 );
@@ -26,23 +26,25 @@ module bpsw_tx_srcq
       wr_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      if (i_push) wr_ptr_r <= wr_ptr_r + PTR_W'(1);
+      wr_ptr_r <= wr_ptr_r + PTR_W'(i_push[0]) + PTR_W'(i_push[1]);
       if (i_pop) rd_ptr_r <= rd_ptr_r + PTR_W'(1);
-      count_r <= count_r + (PTR_W + 1)'(i_push) - (PTR_W + 1)'(i_pop);
+      count_r <= count_r + (PTR_W + 1)'(i_push[0]) + (PTR_W + 1)'(i_push[1]) - (PTR_W + 1)'(i_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_push) src_r[wr_ptr_r] <= i_src;
+    if (i_push[0]) src_r[wr_ptr_r] <= i_src[0];
+    if (i_push[1]) src_r[wr_ptr_r+PTR_W'(i_push[0])] <= i_src[1];
   end
 
   assign o_src = src_r[rd_ptr_r];
 
 `ifndef SYNTHESIS
-  // The NP staging limit bounds the queued NPs of a class
+  // The NP credit allotment bounds the queued NPs of a class
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push && !i_pop |-> count_r < (PTR_W + 1)'(DEPTH));
+      (PTR_W + 2)'(count_r) + (PTR_W + 2)'(i_push[0]) + (PTR_W + 2)'(i_push[1]) -
+      (PTR_W + 2)'(i_pop) <= (PTR_W + 2)'(DEPTH));
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0);
 `endif

@@ -7,6 +7,13 @@ module tb_tx;
   localparam int MAX_CYCLES = 400_000;
   localparam int STALL_LIMIT = 20_000;
   localparam int DRAIN_DEPTH = 2;
+  // Leaf pipeline from the lane allocation to the tx input, and the tx port's local index
+  localparam int LEAF_DELAY = 2;
+  localparam int LOCAL = PORT_ID % 8;
+  // Egress credit pool of the specification: NP allotment, P and Cpl reserve, shared remainder
+  localparam int POOL_NP = 8;
+  localparam int POOL_RESERVE = 4;
+  localparam int POOL_SHARED = 32;
 
   // One generated TLP
   class Tlp;
@@ -37,17 +44,31 @@ module tb_tx;
     bit dropped;
     bit maybe_dropped;
     bit reset_lost;
+    int leaf;
+    int granted;
+    longint in_first;
+    longint in_last;
   endclass
+
+  // Cell waiting in the leaf pipeline
+  typedef struct {
+    longint due;
+    cell_t word;
+    int id;
+  } flight_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   port_cfg_t cfg;
   logic [TX_LANES-1:0] lane_valid;
   cell_t [TX_LANES-1:0] lane_cell;
-  logic [TX_LANES-1:0][NUM_IVCS-1:0] crd;
+  logic [TX_LANES-1:0] crd;
+  logic [NUM_LEAVES-1:0] ecr_valid;
+  ecr_req_t [NUM_LEAVES-1:0] ecr;
+  logic ecg_valid;
+  ecr_grant_t ecg;
   logic ack_valid;
   ack_t ack;
-  logic [NUM_IVCS-1:0] cong;
   logic tx_valid;
   logic tx_sop;
   logic tx_eop;
@@ -74,9 +95,12 @@ module tb_tx;
       .i_valid      (lane_valid),
       .i_cell       (lane_cell),
       .o_crd        (crd),
+      .i_ecr_valid  (ecr_valid),
+      .i_ecr        (ecr),
+      .o_ecg_valid  (ecg_valid),
+      .o_ecg        (ecg),
       .o_ack_valid  (ack_valid),
       .o_ack        (ack),
-      .o_cong       (cong),
       .o_tx_valid   (tx_valid),
       .o_tx_sop     (tx_sop),
       .o_tx_eop     (tx_eop),
@@ -108,7 +132,24 @@ module tb_tx;
   int pending[NUM_IVCS][$];
   int lane_tlp[TX_LANES][NUM_IVCS];
   int lane_pos[TX_LANES][NUM_IVCS];
-  int lane_crd[TX_LANES][NUM_IVCS];
+  int lane_crd[TX_LANES];
+  flight_t flight[TX_LANES][$];
+
+  // Plane selection model of each source leaf: balance, outstanding request, idle time, and
+  // the TLPs that wait for credit
+  int waiting[NUM_LEAVES][NUM_IVCS][$];
+  int balance[NUM_LEAVES][NUM_IVCS];
+  int asked[NUM_LEAVES][NUM_IVCS];
+  int idle_for[NUM_LEAVES][NUM_IVCS];
+  int grant_order[NUM_IVCS][$];
+  int leaf_mask;
+  bit ecr_auto;
+  longint grants_seen;
+  longint requests_sent;
+  longint releases_sent;
+  longint credit_wait[NUM_IVCS];
+  ecr_req_t probe_req[$];
+  int probe_leaf[$];
   int arrived_order[NUM_VCS][$];
   Tlp ack_expect[$];
   int idle_pct;
@@ -117,6 +158,8 @@ module tb_tx;
   int both_lanes[NUM_IVCS];
   int pair_class;
   int pair_hold;
+  int cut_pct;
+  int cut_count;
   longint ready_cycles;
   longint beats;
 
@@ -147,8 +190,6 @@ module tb_tx;
   bit draining;
   bit contained;
   int staged[NUM_IVCS];
-  int cong_high[NUM_IVCS];
-  int cong_low[NUM_IVCS];
   longint drain_start;
 
   // Drain queue of the error block
@@ -163,13 +204,14 @@ module tb_tx;
   int flushed_nps;
   int cut_nps;
   longint held_cycles;
-  longint guard_grants;
-  longint lane1_credit_cycles;
+  longint both_banks;
+  longint crd_withheld;
   always @(posedge clk) begin
     if (u_dut.lost_np) flushed_nps++;
     if (u_dut.lost_np && !u_dut.out_sop) cut_nps++;
     if (link_up && u_dut.flush_r) held_cycles++;
-    if (u_dut.u_lcrd.grant_guard) guard_grants++;
+    if (u_dut.wr_valid == 2'b11) both_banks++;
+    if (|(u_dut.owed_r)) crd_withheld++;
   end
 
   function automatic void check(bit ok, string what);
@@ -211,6 +253,13 @@ module tb_tx;
     if (t.cfg_t0 && hdr[0][28:24] == TYP_CFG1) t.expect_cells[0][24] = 1'b0;
   endfunction
 
+  // Choose the source leaf of a new TLP among those enabled
+  function automatic int pick_leaf();
+    int s;
+    do s = int'($urandom % NUM_LEAVES); while (!leaf_mask[s]);
+    return s;
+  endfunction
+
   // Make one TLP of a class
   function automatic Tlp make_tlp(int vc, cls_e cls, int max_dw);
     Tlp t;
@@ -220,6 +269,7 @@ module tb_tx;
     bit td;
     t = new();
     t.id = tlps.size();
+    t.leaf = pick_leaf();
     t.vc = vc;
     t.cls = cls;
     t.ro = ($urandom % 4) == 0;
@@ -283,7 +333,14 @@ module tb_tx;
     hdr[3] = {t.id[29:0], 2'b00};
     t.payload_dw = t.has_data ? len : 0;
     t.data_credits = (t.payload_dw + 3) / 4;
-    pack_tlp(t, hdr, ($urandom % 40 == 0 && fixed_len == 0) ? 1 + int'($urandom % 3) : 0);
+    if (cut_pct != 0 && $urandom % 100 < cut_pct && t.has_data && len > 8) begin
+      int cells;
+      cells = (4 + int'(td) + len + CELL_DWS - 1) / CELL_DWS;
+      pack_tlp(t, hdr, 1 + int'($urandom % (cells - 1)));
+      cut_count++;
+    end else begin
+      pack_tlp(t, hdr, ($urandom % 40 == 0 && fixed_len == 0) ? 1 + int'($urandom % 3) : 0);
+    end
     if ($urandom % 40 == 0 && fixed_len == 0) t.nullify = 1'b1;
     t.mps_bad = t.payload_dw > (32 << (cfg.mps > 2 ? 2 : cfg.mps));
     tlps.push_back(t);
@@ -294,15 +351,142 @@ module tb_tx;
     return (limit - used - need) & ((1 << width) - 1);
   endfunction
 
-  // Drive both lanes as the leaf would
+  // Cells of a TLP by its header, the rule the leaf spends egress credit by
+  function automatic int header_cells(Tlp t);
+    logic [31:0] dw0;
+    int total;
+    dw0 = t.cells[0][31:0];
+    total = 4 + int'(dw0[15]);
+    if (dw0[30]) total += dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+    return (total + CELL_DWS - 1) / CELL_DWS;
+  endfunction
+
+  function automatic int ask_min(int c);
+    return c % NUM_CLASSES == int'(CLS_NP) ? ECR_ASK_MIN_NP : ECR_ASK_MIN;
+  endfunction
+
+  // Queue a TLP at its source leaf, where it waits for egress credit
+  function automatic void queue_tlp(Tlp t);
+    waiting[t.leaf][ivc_of(t.vc, t.cls)].push_back(t.id);
+  endfunction
+
+  function automatic int queued_count(int c);
+    int n;
+    n = pending[c].size();
+    for (int s = 0; s < NUM_LEAVES; s++) n += waiting[s][c].size();
+    return n;
+  endfunction
+
+  // Take grants, spend balances on waiting TLPs, and send one request or release a leaf a cycle
+  task automatic ecr_model();
+    if (ecg_valid) begin
+      int s;
+      int c;
+      s = int'(ecg.leaf);
+      c = int'(ecg.ivc);
+      grants_seen++;
+      if (grant_order[c].size() == 0) check(1'b0, $sformatf("grant to leaf %0d class %0d unasked", s, c));
+      else begin
+        int first;
+        first = grant_order[c].pop_front();
+        check(first == s, $sformatf("class %0d granted to leaf %0d before leaf %0d", c, s, first));
+      end
+      check(int'(ecg.cells) == asked[s][c], $sformatf("grant of %0d cells to leaf %0d class %0d, asked %0d",
+            ecg.cells, s, c, asked[s][c]));
+      balance[s][c] += int'(ecg.cells);
+      asked[s][c] = 0;
+    end
+    for (int s = 0; s < NUM_LEAVES; s++) begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (waiting[s][c].size() != 0) begin
+          Tlp t;
+          idle_for[s][c] = 0;
+          t = tlps[waiting[s][c][0]];
+          if (balance[s][c] >= header_cells(t)) begin
+            balance[s][c] -= header_cells(t);
+            t.granted = header_cells(t);
+            pending[c].push_back(waiting[s][c].pop_front());
+          end else begin
+            credit_wait[c]++;
+          end
+        end else if (balance[s][c] != 0) begin
+          idle_for[s][c]++;
+        end
+      end
+    end
+    for (int s = 0; s < NUM_LEAVES; s++) begin
+      ecr_req_t r;
+      bit send;
+      send = 1'b0;
+      r = '0;
+      r.dst_local = LOCAL_W'(LOCAL);
+      if (probe_req.size() != 0 && probe_leaf[0] == s) begin
+        r = probe_req.pop_front();
+        void'(probe_leaf.pop_front());
+        send = 1'b1;
+      end else if (ecr_auto) begin
+        for (int k = 0; k < NUM_IVCS && !send; k++) begin
+          int c;
+          c = (k + int'(cycle)) % NUM_IVCS;
+          if (waiting[s][c].size() != 0 && asked[s][c] == 0 &&
+              balance[s][c] < header_cells(tlps[waiting[s][c][0]])) begin
+            int want;
+            want = header_cells(tlps[waiting[s][c][0]]);
+            if (want < ask_min(c)) want = ask_min(c);
+            r.ivc = IVC_W'(c);
+            r.ask = 1'b1;
+            r.give = ECR_W'(balance[s][c]);
+            r.cells = CELL_CNT_W'(want);
+            send = 1'b1;
+          end else if (waiting[s][c].size() == 0 && balance[s][c] != 0 &&
+                       idle_for[s][c] >= ECR_IDLE_CYCLES) begin
+            r.ivc = IVC_W'(c);
+            r.ask = 1'b0;
+            r.give = ECR_W'(balance[s][c]);
+            send = 1'b1;
+          end
+        end
+      end
+      if (send) begin
+        int c;
+        c = int'(r.ivc);
+        if (r.ask) begin
+          balance[s][c] = 0;
+          asked[s][c] = int'(r.cells);
+          grant_order[c].push_back(s);
+          requests_sent++;
+        end else begin
+          balance[s][c] -= int'(r.give);
+          releases_sent++;
+        end
+        idle_for[s][c] = 0;
+      end
+      ecr_valid[s] <= send;
+      ecr[s] <= r;
+    end
+  endtask
+
+  // Send a request or release from a leaf outside the automatic model
+  task automatic probe(int s, int c, bit ask_it, int give, int cells);
+    ecr_req_t r;
+    r = '0;
+    r.dst_local = LOCAL_W'(LOCAL);
+    r.ivc = IVC_W'(c);
+    r.ask = ask_it;
+    r.give = ECR_W'(give);
+    r.cells = CELL_CNT_W'(cells);
+    probe_req.push_back(r);
+    probe_leaf.push_back(s);
+  endtask
+
+  // Drive both lanes as the leaf would: a cell goes out against a lane credit and reaches the tx
+  // LEAF_DELAY cycles later
   task automatic drive_lanes();
-    driven_now = 0;
     for (int l = 0; l < TX_LANES; l++) begin
       int choices[$];
-      lane_valid[l] <= 1'b0;
       if ($urandom % 100 < idle_pct) continue;
+      if (lane_crd[l] == 0) continue;
       for (int c = 0; c < NUM_IVCS; c++) begin
-        if (lane_crd[l][c] == 0) continue;
         if (lane_tlp[l][c] >= 0) choices.push_back(c);
         else if (pending[c].size() != 0) choices.push_back(c);
       end
@@ -310,15 +494,10 @@ module tb_tx;
         int c;
         Tlp t;
         cell_t lane_word;
+        flight_t f;
         c = choices[$urandom%choices.size()];
-        // Favour the class under test, and hold a start of it on lane 0 for a while until lane 1
-        // also has a credit for it, so its TLPs meet on both lanes
+        // Favour the class under test, so its TLPs meet on both lanes
         foreach (choices[i]) if (choices[i] == pair_class) c = pair_class;
-        if (l == 0 && c == pair_class && lane_tlp[0][c] < 0 && lane_crd[1][c] == 0 &&
-            pair_hold < 64) begin
-          pair_hold++;
-          continue;
-        end
         if (lane_tlp[l][c] < 0) begin
           lane_tlp[l][c] = pending[c].pop_front();
           lane_pos[l][c] = 0;
@@ -339,6 +518,33 @@ module tb_tx;
           lane_word.sb.cfg_t0 = t.cfg_t0;
           lane_word.sb.ack_req = t.ack_req;
           lane_word.sb.tag = t.ack_tag;
+        end
+        f.due = cycle + LEAF_DELAY;
+        f.word = lane_word;
+        f.id = t.id;
+        flight[l].push_back(f);
+        staged[c]++;
+        lane_crd[l]--;
+        if (lane_tlp[1-l][c] >= 0) both_lanes[c]++;
+        lane_pos[l][c]++;
+        if (lane_word.eop) lane_tlp[l][c] = -1;
+      end
+    end
+  endtask
+
+  // Deliver the cells that leave the leaf pipeline
+  task automatic drive_out();
+    driven_now = 0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      lane_valid[l] <= 1'b0;
+      if (flight[l].size() != 0 && flight[l][0].due <= cycle) begin
+        flight_t f;
+        f = flight[l].pop_front();
+        if (f.word.eop) tlps[f.id].in_last = cycle;
+        if (f.word.sop) begin
+          Tlp t;
+          t = tlps[f.id];
+          t.in_first = cycle;
           t.arrival = cycle * 2 + l;
           t.arrived = 1'b1;
           arrived_order[t.vc].push_back(t.id);
@@ -346,13 +552,8 @@ module tb_tx;
           if (draining) t.maybe_dropped = 1'b1;
         end
         lane_valid[l] <= 1'b1;
+        lane_cell[l] <= f.word;
         driven_now++;
-        staged[c]++;
-        lane_cell[l] <= lane_word;
-        lane_crd[l][c]--;
-        if (lane_tlp[1-l][c] >= 0) both_lanes[c]++;
-        lane_pos[l][c]++;
-        if (lane_word.eop) lane_tlp[l][c] = -1;
       end
     end
   endtask
@@ -526,35 +727,13 @@ module tb_tx;
     drain_ready <= drain_count < DRAIN_DEPTH;
   endtask
 
-  // Compare congestion hints with the cells held, allowing for the cells in flight
-  task automatic check_cong();
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      bit np;
-      np = c % NUM_CLASSES == int'(CLS_NP);
-      cong_high[c] = staged[c] >= (np ? 8 : 40) ? cong_high[c] + 1 : 0;
-      cong_low[c]  = staged[c] <= (np ? 2 : 10) ? cong_low[c] + 1 : 0;
-      if (cong_high[c] > 8) check(cong[c], $sformatf("class %0d congested", c));
-      if (cong_low[c] > 8) check(!cong[c], $sformatf("class %0d not congested", c));
+  // Count lane credit returns. A lane never gets back more credits than it started with.
+  function automatic void take_lane_credits();
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (crd[l]) lane_crd[l]++;
+      if (lane_crd[l] > TX_LANE_CRD_INIT)
+        check(1'b0, $sformatf("lane %0d holds %0d credits", l, lane_crd[l]));
     end
-  endtask
-
-  // Check how the staging credits are split between the lanes. Lane 1 may hold at most three
-  // outstanding credits, so both lanes at once cannot overrun the four-cell front buffer, and lane 0
-  // holds at most eight of one class.
-  function automatic void check_lane_split();
-    int aux;
-    int grants;
-    aux = 0;
-    grants = 0;
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      aux += lane_crd[1][c];
-      if (lane_crd[0][c] > 8) check(1'b0, $sformatf("lane 0 holds %0d credits of class %0d", lane_crd[0][c], c));
-      if (lane_crd[1][c] < 0 || lane_crd[0][c] < 0) check(1'b0, $sformatf("class %0d used a credit it did not hold", c));
-      for (int l = 0; l < TX_LANES; l++) grants += crd[l][c];
-    end
-    if (aux > TX_FRONT_CELLS - 1) check(1'b0, $sformatf("lane 1 holds %0d credits", aux));
-    if (grants > 1) check(1'b0, $sformatf("%0d credit grants in one cycle", grants));
-    lane1_credit_cycles += aux != 0;
   endfunction
 
   // Reset the partner at link-up
@@ -589,14 +768,12 @@ module tb_tx;
   // One clock of every model
   task automatic model_cycle();
     cycle++;
-    for (int l = 0; l < TX_LANES; l++) begin
-      for (int c = 0; c < NUM_IVCS; c++) if (crd[l][c]) lane_crd[l][c]++;
-    end
-    check_lane_split();
+    take_lane_credits();
     receive();
     check_side();
     drain_model();
-    if (test_name == "random") check_cong();
+    ecr_model();
+    drive_out();
     drive_lanes();
     return_credits();
     tx_ready <= ready_force >= 0 ? ready_force != 0 : ($urandom % 100) < ready_pct;
@@ -617,13 +794,14 @@ module tb_tx;
               tlps[i].nullify
           );
       end
+      $display("  lane credits %0d %0d", lane_crd[0], lane_crd[1]);
       for (int c = 0; c < NUM_IVCS; c++)
       $display(
-          "  class %0d: pending %0d lane credits %0d %0d lane TLPs %0d %0d limit %0d/%0d used %0d/%0d",
+          "  class %0d: queued %0d ready %0d lent %0d lane TLPs %0d %0d limit %0d/%0d used %0d/%0d",
           c,
+          queued_count(c),
           pending[c].size(),
-          lane_crd[0][c],
-          lane_crd[1][c],
+          u_dut.u_ecr.held_r[c],
           lane_tlp[0][c],
           lane_tlp[1][c],
           limit_hdr[c],
@@ -635,10 +813,10 @@ module tb_tx;
                u_dut.rd_busy_r, u_dut.rd_ivc_r, u_dut.rd_known_r, u_dut.rd_addr_r,
                u_dut.rd_drop_r, u_dut.pick_valid_r, u_dut.pick_ivc_r);
       for (int c = 0; c < NUM_IVCS; c++)
-      $display("  class %0d: queued %0d head known %0d at %0d need %0d blocked %0d link ok %0d, lane open %0d %0d guard %0d",
+      $display("  class %0d: staged TLPs %0d head known %0d at %0d need %0d blocked %0d link ok %0d, lane open %0d %0d",
                c, u_dut.count_r[c], u_dut.head_known_r[c], u_dut.head_addr_r[c],
-               u_dut.head_need_r[c], u_dut.blocked[c], u_dut.fc_ok[c], u_dut.u_lcrd.open_r[0][c],
-               u_dut.u_lcrd.open_r[1][c], u_dut.u_lcrd.guard_r[c]);
+               u_dut.head_need_r[c], u_dut.blocked[c], u_dut.fc_ok[c], u_dut.open_r[0][c],
+               u_dut.open_r[1][c]);
       $fatal(1, "watchdog: no progress for %0d cycles", STALL_LIMIT);
     end
   endtask
@@ -663,7 +841,7 @@ module tb_tx;
       vc  = int'($urandom % NUM_VCS);
       cls = cls_e'($urandom % NUM_CLASSES);
       t   = make_tlp(vc, cls, max_dw);
-      pending[ivc_of(vc, cls)].push_back(t.id);
+      queue_tlp(t);
     end
   endtask
 
@@ -701,6 +879,8 @@ module tb_tx;
       end
     end
     check(ack_expect.size() == 0, "every ack returned");
+    $display("%0d credit requests, %0d releases, %0d grants; both banks written in %0d cycles, lane credits withheld in %0d",
+             requests_sent, releases_sent, grants_seen, both_banks, crd_withheld);
     $display("%0d TLPs: %0d delivered, %0d dropped, %0d lost, %0d cycles", tlps.size(),
              delivered_count, dropped_count, lost, cycle);
   endtask
@@ -746,12 +926,13 @@ module tb_tx;
     set_window(ivc_of(0, CLS_P), FC_NORMAL, 4, 256);
     partner_restart();
     for (int round = 0; round < 20; round++) begin
+      // Stalled classes stay within their reserves, so the writes can take the shared remainder
       for (int c = 0; c < NUM_IVCS; c++) begin
         if (c == ivc_of(0, CLS_P)) continue;
-        for (int k = 0; k < 4; k++) begin
+        for (int k = undelivered(c); k < 4; k++) begin
           Tlp t;
-          t = make_tlp(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 64);
-          pending[c].push_back(t.id);
+          t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 1);
+          queue_tlp(t);
         end
       end
       for (int n = 0; n < 200; n++) step();
@@ -763,9 +944,9 @@ module tb_tx;
           tlps.pop_back();
           t = make_tlp(0, CLS_P, 128);
         end
-        pending[ivc_of(0, CLS_P)].push_back(t.id);
+        queue_tlp(t);
       end
-      while (pending[ivc_of(0, CLS_P)].size() != 0 || !p_done()) step();
+      while (queued_count(ivc_of(0, CLS_P)) != 0 || !p_done()) step();
       $display("[%0d] round %0d: both writes sent past stalled classes", cycle, round);
     end
     $display("VC0 P on both lanes at once in %0d cycles", both_lanes[ivc_of(0, CLS_P)]);
@@ -800,6 +981,7 @@ module tb_tx;
     logic [31:0] hdr[4];
     t = new();
     t.id = tlps.size();
+    t.leaf = pick_leaf();
     t.vc = vc;
     t.cls = CLS_NP;
     t.has_data = 1'b1;
@@ -845,45 +1027,31 @@ module tb_tx;
         if (limit_hdr[k] < used_hdr[k] + 8) limit_hdr[k] = used_hdr[k] + 8;
         if (limit_data[k] < used_data[k] + 256) limit_data[k] = used_data[k] + 256;
       end
+      // Stalled classes stay within their reserves, so the pair can take the shared remainder
       for (int k = 0; k < NUM_IVCS; k++) begin
         if (k == c) continue;
-        for (int n = 0; n < 4; n++) begin
+        for (int n = undelivered(k); n < 4; n++) begin
           Tlp t;
-          t = make_tlp(k / NUM_CLASSES, cls_e'(k % NUM_CLASSES), 64);
-          pending[k].push_back(t.id);
+          t = make_sized(k / NUM_CLASSES, cls_e'(k % NUM_CLASSES), 1);
+          queue_tlp(t);
         end
       end
       for (int n = 0; n < 200; n++) step();
       for (int n = 0; n < 2; n++) begin
         if (c % NUM_CLASSES == int'(CLS_NP)) pair[n] = make_cas128(c / NUM_CLASSES);
         else pair[n] = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), MAX_TLP_CELLS);
-        pending[c].push_back(pair[n].id);
+        queue_tlp(pair[n]);
       end
       pair_class = c;
       pair_hold = 0;
-      while (!(pair[0].delivered && pair[1].delivered)) begin
-        // Spend lane 1 credits parked on other idle classes while a start of the pair waits for
-        // lane 1, because a parked lane 1 credit keeps lane 1 from a credit of the pair's class
-        if (lane_tlp[0][c] < 0 && lane_crd[1][c] == 0 && pair_hold < 64) begin
-          for (int k = 0; k < NUM_IVCS; k++) begin
-            if (k != c && lane_crd[1][k] != 0 && lane_tlp[1][k] < 0 && pending[k].size() == 0) begin
-              Tlp t;
-              t = make_sized(k / NUM_CLASSES, cls_e'(k % NUM_CLASSES), 1);
-              pending[k].push_back(t.id);
-            end
-          end
-        end
-        step();
-      end
+      while (!(pair[0].delivered && pair[1].delivered)) step();
       pair_class = -1;
-      $display("[%0d] round %0d: class %0d pair sent past stalled classes, %0d guard grants so far",
-               cycle, round, c, guard_grants);
+      $display("[%0d] round %0d: class %0d pair sent past stalled classes", cycle, round, c);
     end
     for (int c = 0; c < NUM_IVCS; c++) begin
       $display("class %0d on both lanes at once in %0d cycles", c, both_lanes[c]);
       check(both_lanes[c] > 0, $sformatf("two TLPs of class %0d arrived at once", c));
     end
-    check(guard_grants > 0, "guard cell granted");
     for (int c = 0; c < NUM_IVCS; c++) begin
       fc_mode[c] = FC_NORMAL;
       if (limit_hdr[c] < used_hdr[c] + 64) limit_hdr[c] = used_hdr[c] + 64;
@@ -937,7 +1105,7 @@ module tb_tx;
       for (int k = 0; k < 3; k++) begin
         Tlp t;
         t = make_cas128(k % NUM_VCS);
-        pending[ivc_of(t.vc, CLS_NP)].push_back(t.id);
+        queue_tlp(t);
       end
       while (!(tx_valid && tx_sop)) step();
       ready_force = 1;
@@ -998,7 +1166,7 @@ module tb_tx;
       t   = make_tlp(vc, cls, 128);
       t.maybe_dropped = 1'b1;
       if (cls == CLS_NP) np_total++;
-      pending[ivc_of(vc, cls)].push_back(t.id);
+      queue_tlp(t);
     end
     for (int n = 0; n < 500; n++) step();
     mark = passed_lanes();
@@ -1072,7 +1240,7 @@ module tb_tx;
       for (int k = 0; k < 12; k++) begin
         Tlp t;
         t = make_tlp(k % NUM_VCS, CLS_NP, 128);
-        pending[ivc_of(t.vc, CLS_NP)].push_back(t.id);
+        queue_tlp(t);
       end
       ready_save = ready_pct;
       ready_pct  = 0;
@@ -1144,7 +1312,7 @@ module tb_tx;
     for (int k = 0; k < 2000; k++) begin
       Tlp t;
       t = make_tlp(0, CLS_P, 64);
-      pending[ivc_of(0, CLS_P)].push_back(t.id);
+      queue_tlp(t);
     end
     for (int n = 0; n < 2000; n++) step();
     ready_cycles = 0;
@@ -1156,47 +1324,368 @@ module tb_tx;
     wait_done(MAX_CYCLES);
   endtask
 
-  // Reset in mid-traffic, then a cell in the first cycle out of reset
+  function automatic int undelivered(int c);
+    int n;
+    n = 0;
+    foreach (tlps[i]) begin
+      if (ivc_of(tlps[i].vc, tlps[i].cls) == c && !tlps[i].delivered && !tlps[i].dropped) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic bit requests_open();
+    for (int s = 0; s < NUM_LEAVES; s++) begin
+      for (int c = 0; c < NUM_IVCS; c++) if (asked[s][c] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Forget everything the leaves and the link model held at a reset
+  task automatic clear_models();
+    foreach (tlps[i]) if (!tlps[i].delivered && !tlps[i].dropped) tlps[i].reset_lost = 1'b1;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      pending[c].delete();
+      grant_order[c].delete();
+      staged[c] = 0;
+      lane_tlp[0][c] = -1;
+      lane_tlp[1][c] = -1;
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        waiting[s][c].delete();
+        balance[s][c] = 0;
+        asked[s][c] = 0;
+        idle_for[s][c] = 0;
+      end
+    end
+    for (int l = 0; l < TX_LANES; l++) begin
+      flight[l].delete();
+      lane_crd[l] = TX_LANE_CRD_INIT;
+    end
+    probe_req.delete();
+    probe_leaf.delete();
+    ack_expect.delete();
+    rx_tlp = null;
+    drain_count = 0;
+  endtask
+
+  // Reset in mid-traffic with requests and grants in flight, then a request in the first cycle
+  // out of reset
   task automatic run_reset();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     partner_restart();
     for (int round = 0; round < 3; round++) begin
+      int wait_n;
+      int c;
+      int s;
       make_random(num_tlps, 128);
       for (int n = 0; n < 1500 + int'($urandom % 500); n++) step();
-      $display("[%0d] reset with %0d delivered", cycle, delivered_count);
+      wait_n = 0;
+      while (!(requests_open() && ecg_valid && flight[0].size() + flight[1].size() != 0) &&
+             wait_n < 5000) begin
+        step();
+        wait_n++;
+      end
+      check(requests_open() && ecg_valid && flight[0].size() + flight[1].size() != 0,
+            "reset with requests waiting, a grant and cells in flight");
+      $display("[%0d] reset with %0d delivered, %0d grants seen", cycle, delivered_count, grants_seen);
       rst_n <= 1'b0;
       lane_valid <= '0;
-      foreach (tlps[i]) if (!tlps[i].delivered && !tlps[i].dropped) tlps[i].reset_lost = 1'b1;
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        pending[c].delete();
-        staged[c] = 0;
-        lane_tlp[0][c] = -1;
-        lane_tlp[1][c] = -1;
-      end
-      ack_expect.delete();
-      rx_tlp = null;
-      drain_count = 0;
+      ecr_valid <= '0;
       drain_ready <= 1'b0;
       models_on = 1'b0;
+      clear_models();
       repeat (3) @(posedge clk);
       @(negedge clk);
       cycle += 3;
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        lane_crd[0][c] = TX_LANE_CRD_INIT;
-        lane_crd[1][c] = TX_LANE1_CRD_INIT;
-      end
       partner_restart();
-      make_random(num_tlps, 128);
+      // A request in the first cycle out of reset
+      c = int'($urandom % NUM_IVCS);
+      s = int'($urandom % NUM_LEAVES);
+      ecr_valid <= '0;
+      ecr[s].dst_local <= LOCAL_W'(LOCAL);
+      ecr[s].ivc <= IVC_W'(c);
+      ecr[s].ask <= 1'b1;
+      ecr[s].give <= '0;
+      ecr[s].cells <= CELL_CNT_W'(ask_min(c));
+      ecr_valid[s] <= 1'b1;
+      asked[s][c] = ask_min(c);
+      grant_order[c].push_back(s);
       rst_n <= 1'b1;
-      idle_pct = 0;
-      drive_lanes();
+      @(posedge clk);
       models_on = 1'b1;
-      check(driven_now != 0, "cell driven in the first cycle out of reset");
+      wait_n = 0;
+      while (asked[s][c] != 0 && wait_n < 50) begin
+        step();
+        wait_n++;
+      end
+      check(asked[s][c] == 0 && balance[s][c] == ask_min(c), $sformatf(
+            "request of leaf %0d class %0d in the first cycle out of reset granted", s, c));
+      make_random(num_tlps, 128);
       idle_pct = 20;
       last_progress = cycle;
       wait_done(MAX_CYCLES);
       $display("[%0d] round %0d after reset: %0d delivered", cycle, round, delivered_count);
     end
+  endtask
+
+  // Lend the whole pool once staging is empty and the leaves have released their balances. The
+  // requests add up to the pool of the specification: each NP allotment, every reserve, and the
+  // shared remainder taken by VC0 P. One more request must then wait until credit comes back.
+  task automatic check_pool_full();
+    int n;
+    int plan_leaf[$];
+    int plan_ivc[$];
+    int plan_cells[$];
+    longint start;
+    bit idle;
+    for (n = 0; n < 4000; n++) begin
+      idle = 1'b1;
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        for (int c = 0; c < NUM_IVCS; c++) begin
+          if (balance[s][c] != 0 || asked[s][c] != 0 || waiting[s][c].size() != 0) idle = 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_IVCS; c++) if (pending[c].size() != 0) idle = 1'b0;
+      for (int l = 0; l < TX_LANES; l++) if (flight[l].size() != 0) idle = 1'b0;
+      if (idle && !tx_valid) break;
+      step();
+    end
+    for (n = 0; n < 300; n++) step();
+    check(idle, "leaves idle with no balance before the pool check");
+    plan_leaf = '{0, 0, 0, 1, 2, 0, 0, 0};
+    plan_ivc = '{ivc_of(0, CLS_NP), ivc_of(1, CLS_NP), ivc_of(0, CLS_P), ivc_of(0, CLS_P),
+                 ivc_of(0, CLS_P), ivc_of(1, CLS_P), ivc_of(0, CLS_CPL), ivc_of(1, CLS_CPL)};
+    plan_cells = '{POOL_NP, POOL_NP, 17, 17, POOL_RESERVE + POOL_SHARED - 34, POOL_RESERVE,
+                   POOL_RESERVE, POOL_RESERVE};
+    ecr_auto = 1'b0;
+    foreach (plan_leaf[i]) probe(plan_leaf[i], plan_ivc[i], 1'b1, 0, plan_cells[i]);
+    start = cycle;
+    while (cycle - start < 100) step();
+    foreach (plan_leaf[i]) begin
+      check(asked[plan_leaf[i]][plan_ivc[i]] == 0, $sformatf(
+            "pool full: leaf %0d class %0d granted %0d cells", plan_leaf[i], plan_ivc[i],
+            plan_cells[i]));
+    end
+    probe(1, ivc_of(1, CLS_CPL), 1'b1, 0, ECR_ASK_MIN_NP);
+    start = cycle;
+    while (cycle - start < 300) step();
+    check(asked[1][ivc_of(1, CLS_CPL)] != 0, "no grant beyond the pool");
+    // Give everything back, which lets the last request through
+    foreach (plan_leaf[i]) probe(plan_leaf[i], plan_ivc[i], 1'b0, plan_cells[i], 0);
+    start = cycle;
+    while (asked[1][ivc_of(1, CLS_CPL)] != 0 && cycle - start < 100) step();
+    check(asked[1][ivc_of(1, CLS_CPL)] == 0, "request granted once the balances came back");
+    probe(1, ivc_of(1, CLS_CPL), 1'b0, ECR_ASK_MIN_NP, 0);
+    for (n = 0; n < 20; n++) step();
+    ecr_auto = 1'b1;
+    $display("[%0d] pool of %0d cells lent in full and nothing beyond it", cycle,
+             2 * POOL_NP + 4 * POOL_RESERVE + POOL_SHARED);
+  endtask
+
+  // Two lanes each carry back-to-back 17-cell writes of one class from two leaves. Each round
+  // starts with staging empty, so the first write of each leaf runs on both lanes at once.
+  task automatic run_lanes17();
+    longint both;
+    longint window;
+    int full_rate;
+    int measured;
+    int rounds_overlapped;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ready_force = 1;
+    idle_pct = 0;
+    pair_class = ivc_of(0, CLS_P);
+    both = 0;
+    window = 0;
+    rounds_overlapped = 0;
+    for (int round = 0; round < 40; round++) begin
+      longint round_both;
+      for (int k = 0; k < 4; k++) begin
+        Tlp t;
+        t = make_sized(0, CLS_P, MAX_TLP_CELLS);
+        t.leaf = k % 2;
+        queue_tlp(t);
+      end
+      round_both = 0;
+      while (!all_done()) begin
+        step();
+        window++;
+        if (driven_now == 2) round_both++;
+      end
+      both += round_both;
+      if (round_both >= MAX_TLP_CELLS - 1) rounds_overlapped++;
+      for (int n = 0; n < 40; n++) step();
+    end
+    full_rate = 0;
+    measured = 0;
+    foreach (tlps[i]) begin
+      if (!tlps[i].delivered) continue;
+      measured++;
+      if (tlps[i].in_last - tlps[i].in_first == MAX_TLP_CELLS - 1) full_rate++;
+    end
+    $display("%0d of %0d 17-cell writes arrived at one cell a cycle; both lanes carried a cell in %0d of %0d cycles (%0.3f), for 16 or more cycles in %0d of 40 rounds",
+             full_rate, measured, both, window, real'(both) / real'(window), rounds_overlapped);
+    check(measured == 160 && full_rate == measured, "every 17-cell write arrives at one cell a cycle");
+    check(rounds_overlapped == 40, "two writes overlap on both lanes for 16 cycles or more in every round");
+  endtask
+
+  // Whole grants in arrival order, a later small request waiting behind an earlier large one
+  task automatic run_grant_order();
+    int p;
+    longint mark;
+    p = ivc_of(0, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ecr_auto = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      probe(0, p, 1'b1, 0, 17);
+      probe(1, p, 1'b1, 0, 17);
+      for (int n = 0; n < 20; n++) step();
+      check(balance[0][p] == 17 && balance[1][p] == 17, "two 17-cell grants");
+      // With 2 cells free, leaf 3 asks for 9 and then leaf 2 for 2
+      mark = grants_seen;
+      probe(3, p, 1'b1, 0, 9);
+      for (int n = 0; n < 3; n++) step();
+      probe(2, p, 1'b1, 0, 2);
+      for (int n = 0; n < 100; n++) step();
+      check(grants_seen == mark, "a 2-cell request waits behind an earlier 9-cell request");
+      check(asked[3][p] == 9 && asked[2][p] == 2, "requests still pending");
+      // Leaf 0's release frees 17 more: leaf 3 and then leaf 2 are granted
+      $display("[%0d] round %0d: %0d requests pending, leaf 0 releases", cycle, round,
+               grant_order[p].size());
+      probe(0, p, 1'b0, 17, 0);
+      for (int n = 0; n < 40; n++) step();
+      check(asked[3][p] == 0 && asked[2][p] == 0, "both granted after the release");
+      probe(1, p, 1'b0, balance[1][p], 0);
+      probe(2, p, 1'b0, balance[2][p], 0);
+      probe(3, p, 1'b0, balance[3][p], 0);
+      for (int n = 0; n < 20; n++) step();
+    end
+    ecr_auto = 1'b1;
+    make_random(num_tlps, 128);
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // Each of four leaves leaves a small balance, then asks for 9- and 17-cell writes while the pool
+  // holds less than two 17-cell grants
+  task automatic run_four();
+    int p;
+    p = ivc_of(0, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    partner_restart();
+    for (int round = 0; round < 20; round++) begin
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        Tlp t;
+        t = make_sized(0, CLS_P, 1);
+        t.leaf = s;
+        queue_tlp(t);
+      end
+      for (int n = 0; n < 60; n++) step();
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        check(balance[s][p] == ECR_ASK_MIN - 1, $sformatf("leaf %0d keeps a balance of %0d", s,
+              balance[s][p]));
+      end
+      for (int k = 0; k < 3; k++) begin
+        for (int s = 0; s < NUM_LEAVES; s++) begin
+          Tlp t;
+          t = make_sized(0, CLS_P, (k + s) % 2 == 0 ? MAX_TLP_CELLS : 9);
+          t.leaf = s;
+          queue_tlp(t);
+        end
+      end
+      wait_done(MAX_CYCLES);
+      $display("[%0d] round %0d: %0d delivered", cycle, round, delivered_count);
+    end
+  endtask
+
+  // A balance left idle is released, and a later request is granted from it
+  task automatic run_release();
+    int p;
+    longint released;
+    longint granted_at;
+    p = ivc_of(0, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    for (int round = 0; round < 3; round++) begin
+      Tlp t;
+      t = make_sized(0, CLS_P, 1);
+      t.leaf = 0;
+      queue_tlp(t);
+      while (!t.delivered) step();
+      for (int n = 0; n < 20; n++) step();
+      check(balance[0][p] == ECR_ASK_MIN - 1, "leaf 0 keeps 8 cells");
+      probe(1, p, 1'b1, 0, 17);
+      for (int n = 0; n < 10; n++) step();
+      probe(2, p, 1'b1, 0, 17);
+      released = 0;
+      granted_at = 0;
+      while (granted_at == 0 && cycle < MAX_CYCLES) begin
+        step();
+        if (released == 0 && ecr_valid[0] && !ecr[0].ask) released = cycle;
+        if (asked[2][p] == 0) granted_at = cycle;
+      end
+      $display("[%0d] round %0d: leaf 0 released at %0d, leaf 2 granted at %0d", cycle, round,
+               released, granted_at);
+      check(released != 0 && granted_at > released, "request granted after the idle release");
+      for (int n = 0; n < ECR_IDLE_CYCLES + 20; n++) step();
+    end
+  endtask
+
+  // The partner holds NP credits at zero for 5,000 cycles while P and Cpl of both VCs keep the
+  // link busy
+  task automatic run_np_stall();
+    longint base_beats;
+    longint base_ready;
+    real base_share;
+    real hold_share;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    for (int v = 0; v < NUM_VCS; v++) set_window(ivc_of(v, CLS_NP), FC_NORMAL, 4, 8);
+    partner_restart();
+    fixed_len = 64;
+    for (int phase = 0; phase < 2; phase++) begin
+      ready_cycles = 0;
+      beats = 0;
+      if (phase == 1) begin
+        for (int v = 0; v < NUM_VCS; v++) fc_mode[ivc_of(v, CLS_NP)] = FC_HOLD;
+        $display("[%0d] partner holds NP credits at zero", cycle);
+      end
+      for (int n = 0; n < 5000; n++) begin
+        for (int c = 0; c < NUM_IVCS; c++) begin
+          if (queued_count(c) < 6) begin
+            Tlp t;
+            t = make_tlp(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 64);
+            queue_tlp(t);
+          end
+        end
+        step();
+      end
+      if (phase == 0) begin
+        base_beats = beats;
+        base_ready = ready_cycles;
+      end
+      $display("[%0d] phase %0d: %0d beats in %0d cycles with ready", cycle, phase, beats, ready_cycles);
+    end
+    base_share = real'(base_beats) / real'(base_ready);
+    hold_share = real'(beats) / real'(ready_cycles);
+    $display("link use %0.3f before, %0.3f while NP held, NP waited for credit in %0d and %0d cycles",
+             base_share, hold_share, credit_wait[ivc_of(0, CLS_NP)], credit_wait[ivc_of(1, CLS_NP)]);
+    check(hold_share >= 0.95 && hold_share >= base_share - 0.02, "P and Cpl keep their rate while NP is held");
+    check(u_dut.u_ecr.held_r[ivc_of(0, CLS_NP)] <= POOL_NP && u_dut.u_ecr.held_r[ivc_of(1, CLS_NP)] <= POOL_NP,
+          "NP holds only its allotment");
+    fixed_len = 0;
+    for (int v = 0; v < NUM_VCS; v++) fc_mode[ivc_of(v, CLS_NP)] = FC_NORMAL;
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // TLPs cut short by a synthetic or early end cell, granted by their headers
+  task automatic run_cut();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    partner_restart();
+    cut_pct = 50;
+    make_random(num_tlps, 128);
+    wait_done(MAX_CYCLES);
+    cut_pct = 0;
+    $display("%0d TLPs cut short", cut_count);
+    check(cut_count > num_tlps / 5, "TLPs cut short");
   endtask
 
   // Zero-load latency, lane input to the first beat on the link
@@ -1211,7 +1700,7 @@ module tb_tx;
       int c;
       c = k % NUM_IVCS;
       t = make_tlp(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 8);
-      pending[c].push_back(t.id);
+      queue_tlp(t);
       while (!t.delivered) step();
       for (int n = 0; n < 20; n++) step();
       // The lane cell is driven in the cycle after t.arrival / 2 was counted
@@ -1255,9 +1744,12 @@ module tb_tx;
     for (int c = 0; c < NUM_IVCS; c++) begin
       lane_tlp[0][c] = -1;
       lane_tlp[1][c] = -1;
-      lane_crd[0][c] = TX_LANE_CRD_INIT;
-      lane_crd[1][c] = TX_LANE1_CRD_INIT;
     end
+    for (int l = 0; l < TX_LANES; l++) lane_crd[l] = TX_LANE_CRD_INIT;
+    leaf_mask = 'hf;
+    ecr_auto = 1'b1;
+    ecr_valid = '0;
+    ecr = '0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n <= 1'b1;
@@ -1272,9 +1764,18 @@ module tb_tx;
     else if (test_name == "vc1_restart") run_vc1_restart();
     else if (test_name == "np_cut") run_np_cut();
     else if (test_name == "storm") run_storm();
+    else if (test_name == "lanes17") run_lanes17();
+    else if (test_name == "grant_order") run_grant_order();
+    else if (test_name == "four") run_four();
+    else if (test_name == "release") run_release();
+    else if (test_name == "np_stall") run_np_stall();
+    else if (test_name == "cut") run_cut();
     else check(1'b0, $sformatf("unknown test %s", test_name));
     for (int n = 0; n < 200; n++) step();
     finish_checks();
+    ready_force = 1;
+    link_up <= 1'b1;
+    check_pool_full();
     $finish;
   end
 

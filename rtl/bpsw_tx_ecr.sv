@@ -1,0 +1,247 @@
+// Tx egress credit lender
+
+module bpsw_tx_ecr
+  import bpsw_pkg::*;
+  import bpsw_tx_pkg::*;
+#(
+    parameter int PORT_ID = 0,
+    parameter int PORTS_PER_LEAF = 8
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic       [NUM_LEAVES-1:0]            i_ecr_valid,
+    input  ecr_req_t   [NUM_LEAVES-1:0]            i_ecr,
+    input  logic                                   i_free_valid,
+    input  logic       [     IVC_W-1:0]            i_free_ivc,
+    input  logic       [  TX_LANES-1:0]            i_cut_valid,
+    input  logic       [  TX_LANES-1:0][IVC_W-1:0] i_cut_ivc,
+    input  logic       [  TX_LANES-1:0][CELL_CNT_W-1:0] i_cut_cells,
+    input  logic       [ STG_BANKS-1:0][BANK_CNT_W-1:0] i_bank_used,
+    output logic                                   o_ecg_valid,
+    output ecr_grant_t                             o_ecg
+);
+
+  localparam int LOCAL = PORT_ID % PORTS_PER_LEAF;
+  localparam int HELD_W = ECR_W;
+  localparam int SUM_W = HELD_W + 3;
+  localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
+
+  // Requests of this cycle, registered
+  logic [NUM_LEAVES-1:0] req_valid_r;
+  ecr_req_t [NUM_LEAVES-1:0] req_r;
+
+  // Cells of each internal VC lent and not yet back: held by a leaf, in flight or staged
+  logic [NUM_IVCS-1:0][HELD_W-1:0] held_r;
+  logic [NUM_IVCS-1:0][HELD_W-1:0] held_nxt;
+
+  // Pending requests per internal VC: source leaves in arrival order and the cells each asks
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] order_r;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] order_nxt;
+  logic [NUM_IVCS-1:0][QCNT_W-1:0] queued_r;
+  logic [NUM_IVCS-1:0][QCNT_W-1:0] queued_nxt;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][CELL_CNT_W-1:0] ask_r;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_r;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_nxt;
+
+  // Grant choice
+  logic [NUM_IVCS-1:0] fits;
+  logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] head_ask;
+  logic [NUM_IVCS-1:0][LEAF_W-1:0] head_leaf;
+  logic [NUM_IVCS-1:0] grant;
+  logic [IVC_W-1:0] rr_r;
+  logic [IVC_W-1:0] rr_nxt;
+  logic [SUM_W-1:0] held_total;
+  logic [SUM_W-1:0] shared_used;
+  logic [SUM_W-1:0] bank_gap;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] back;
+
+  // Take the requests addressed to this port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        req_valid_r[s] <= i_ecr_valid[s] && i_ecr[s].dst_local == LOCAL_W'(LOCAL);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    req_r <= i_ecr;
+  end
+
+  // Sum the credit held and the part of the shared remainder in use
+  always_comb begin
+    held_total  = '0;
+    shared_used = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      held_total = held_total + SUM_W'(held_r[c]);
+      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE))
+        shared_used = shared_used + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
+    end
+  end
+
+  // Lend less while the two staging banks are uneven. Cells lent and not staged then never
+  // exceed twice the free cells of the fuller bank plus one, so a cycle with two arrivals always
+  // finds room in both banks.
+  always_comb begin
+    logic [BANK_CNT_W-1:0] diff;
+    diff = i_bank_used[0] > i_bank_used[1] ? i_bank_used[0] - i_bank_used[1] :
+        i_bank_used[1] - i_bank_used[0];
+    bank_gap = diff > BANK_CNT_W'(1) ? SUM_W'(diff - BANK_CNT_W'(1)) : '0;
+  end
+
+  // Find the heads that the free credit covers
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [SUM_W-1:0] after;
+      logic [SUM_W-1:0] over_before;
+      logic [SUM_W-1:0] over_after;
+      head_leaf[c] = order_r[c][0];
+      head_ask[c] = ask_r[c][head_leaf[c]];
+      after = SUM_W'(held_r[c]) + SUM_W'(head_ask[c]);
+      over_before = held_r[c] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[c]) - SUM_W'(ECR_RESERVE) : '0;
+      over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
+      if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
+      else fits[c] = shared_used + over_after - over_before <= SUM_W'(ECR_SHARED);
+      fits[c] = fits[c] && queued_r[c] != '0 &&
+          held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
+    end
+  end
+
+  // Grant one head a cycle, round robin over internal VCs
+  always_comb begin
+    logic [NUM_IVCS-1:0] upper;
+    upper = fits & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
+    grant = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : fits & (~fits + NUM_IVCS'(1));
+    rr_nxt = rr_r;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (grant[c]) rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
+    end
+  end
+
+  // Update the credit held
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      back[c] = SUM_W'(i_free_valid && i_free_ivc == IVC_W'(c));
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        if (req_valid_r[s] && req_r[s].ivc == IVC_W'(c)) back[c] = back[c] + SUM_W'(req_r[s].give);
+      end
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (i_cut_valid[l] && i_cut_ivc[l] == IVC_W'(c))
+          back[c] = back[c] + SUM_W'(i_cut_cells[l]);
+      end
+      held_nxt[c] = HELD_W'(SUM_W'(held_r[c]) + (grant[c] ? SUM_W'(head_ask[c]) : '0) - back[c]);
+    end
+  end
+
+  // Queue new requests in leaf order behind those pending, and remove a granted head
+  always_comb begin
+    order_nxt   = order_r;
+    queued_nxt  = queued_r;
+    pending_nxt = pending_r;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (grant[c]) begin
+        for (int i = 0; i < NUM_LEAVES - 1; i++) order_nxt[c][i] = order_r[c][i+1];
+        queued_nxt[c] = queued_r[c] - QCNT_W'(1);
+        pending_nxt[c][head_leaf[c]] = 1'b0;
+      end
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        if (req_valid_r[s] && req_r[s].ask && req_r[s].ivc == IVC_W'(c)) begin
+          order_nxt[c][queued_nxt[c][LEAF_W-1:0]] = LEAF_W'(s);
+          queued_nxt[c] = queued_nxt[c] + QCNT_W'(1);
+          pending_nxt[c][s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_LEAVES; s++) begin
+      if (req_valid_r[s] && req_r[s].ask) ask_r[req_r[s].ivc][s] <= req_r[s].cells;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r    <= '0;
+      order_r   <= '0;
+      queued_r  <= '0;
+      pending_r <= '0;
+      rr_r      <= '0;
+    end else begin
+      held_r    <= held_nxt;
+      order_r   <= order_nxt;
+      queued_r  <= queued_nxt;
+      pending_r <= pending_nxt;
+      rr_r      <= rr_nxt;
+    end
+  end
+
+  // Send the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecg_valid <= 1'b0;
+      o_ecg <= '0;
+    end else begin
+      o_ecg_valid <= |grant;
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (grant[c]) begin
+          o_ecg.leaf  <= head_leaf[c];
+          o_ecg.ivc   <= IVC_W'(c);
+          o_ecg.cells <= head_ask[c];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [SUM_W-1:0] np_held;
+  always_comb begin
+    np_held = '0;
+    for (int v = 0; v < NUM_VCS; v++) np_held = np_held + SUM_W'(held_r[v*NUM_CLASSES+int'(CLS_NP)]);
+  end
+
+  // Every request and release belongs to an internal VC that exists
+  for (genvar s = 0; s < NUM_LEAVES; s++) begin : g_req_chk
+    a_ivc_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid_r[s] |-> req_r[s].ivc < IVC_W'(NUM_IVCS));
+    // One request outstanding per leaf and internal VC
+    a_one_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid_r[s] && req_r[s].ask |-> !pending_r[req_r[s].ivc][s]);
+    a_ask_size :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid_r[s] && req_r[s].ask |-> req_r[s].cells != '0 &&
+        req_r[s].cells <= CELL_CNT_W'(MAX_TLP_CELLS));
+  end
+
+  for (genvar c = 0; c < NUM_IVCS; c++) begin : g_ivc_chk
+    // Nothing comes back that was not lent
+    a_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        back[c] <= SUM_W'(held_r[c]) + (grant[c] ? SUM_W'(head_ask[c]) : '0));
+    a_queue_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        QCNT_W'($countones(pending_r[c])) == queued_r[c]);
+  end
+
+  // The pool is never overdrawn, and NP never takes from the shared remainder
+  a_pool_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_total <= SUM_W'(STG_CELLS));
+  a_shared_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_used <= SUM_W'(ECR_SHARED));
+  a_np_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      np_held <= SUM_W'(NUM_VCS * ECR_NP_CELLS));
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_np_chk
+    a_np_class_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r[v*NUM_CLASSES+int'(CLS_NP)] <= HELD_W'(ECR_NP_CELLS));
+  end
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+`endif
+
+endmodule
