@@ -10,7 +10,7 @@ import sys
 
 BUDGET_BITS = 5 * 1024 * 1024
 ARRAY_MIN_BITS = 64
-MACROS = ("fakeram7_64x256", "fakeregfile_64x64")
+MACROS = ("fakeram7_64x256", "fakeregfile_64x64", "fakeregfile_32x46")
 
 INSTANCES = {
     "bpsw_rx": 32,
