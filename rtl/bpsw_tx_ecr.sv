@@ -45,6 +45,8 @@ module bpsw_tx_ecr
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
+  logic [NUM_IVCS-1:0] fits_r;
+  logic granted_r;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] head_ask;
   logic [NUM_IVCS-1:0][LEAF_W-1:0] head_leaf;
   logic [NUM_IVCS-1:0] grant;
@@ -109,11 +111,26 @@ module bpsw_tx_ecr
     end
   end
 
-  // Grant one head a cycle, round robin over internal VCs
+  // Register the fit of each head. A grant is made from the fits of the cycle before, and never
+  // in the cycle after another grant, so every fit it uses counts all earlier grants. Credit that
+  // came back meanwhile only makes the check stricter than needed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fits_r    <= '0;
+      granted_r <= 1'b0;
+    end else begin
+      fits_r    <= fits;
+      granted_r <= |grant;
+    end
+  end
+
+  // Grant one head, round robin over internal VCs
   always_comb begin
+    logic [NUM_IVCS-1:0] want;
     logic [NUM_IVCS-1:0] upper;
-    upper = fits & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
-    grant = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : fits & (~fits + NUM_IVCS'(1));
+    want = granted_r ? '0 : fits_r;
+    upper = want & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
+    grant = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
     rr_nxt = rr_r;
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (grant[c]) rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
@@ -242,6 +259,9 @@ module bpsw_tx_ecr
   end
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  // A grant still fits when it is made
+  a_grant_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |grant |-> |(grant & fits));
 `endif
 
 endmodule

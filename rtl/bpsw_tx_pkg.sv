@@ -23,7 +23,7 @@ package bpsw_tx_pkg;
   // Acks waiting for the ack network. Lane credits are withheld while ACKQ_HOLD or more wait,
   // which leaves room for every cell the lanes may still deliver.
   localparam int ACKQ_DEPTH = 8;
-  localparam int ACKQ_HOLD = 2;
+  localparam int ACKQ_HOLD = 3;
 
   // Ack fields kept per queued start cell
   typedef struct packed {

@@ -206,7 +206,13 @@ module tb_tx;
   longint held_cycles;
   longint both_banks;
   longint crd_withheld;
+  longint two_starts;
+  longint two_starts_one_class;
+  int ackq_peak;
   always @(posedge clk) begin
+    if (u_dut.wr_start == 2'b11) two_starts++;
+    if (u_dut.wr_start == 2'b11 && u_dut.wr_ivc[0] == u_dut.wr_ivc[1]) two_starts_one_class++;
+    if (rst_n && int'(u_dut.u_ackq.count_r) > ackq_peak) ackq_peak = int'(u_dut.u_ackq.count_r);
     if (u_dut.lost_np) flushed_nps++;
     if (u_dut.lost_np && !u_dut.out_sop) cut_nps++;
     if (link_up && u_dut.flush_r) held_cycles++;
@@ -881,6 +887,9 @@ module tb_tx;
     check(ack_expect.size() == 0, "every ack returned");
     $display("%0d credit requests, %0d releases, %0d grants; both banks written in %0d cycles, lane credits withheld in %0d",
              requests_sent, releases_sent, grants_seen, both_banks, crd_withheld);
+    $display("two start cells in %0d cycles, of one class in %0d; ack queue peak %0d", two_starts,
+             two_starts_one_class, ackq_peak);
+    check(ackq_peak <= 7, "ack queue within seven entries");
     $display("%0d TLPs: %0d delivered, %0d dropped, %0d lost, %0d cycles", tlps.size(),
              delivered_count, dropped_count, lost, cycle);
   endtask
@@ -1037,11 +1046,14 @@ module tb_tx;
         end
       end
       for (int n = 0; n < 200; n++) step();
+      // Two leaves hold a grant for one TLP of the pair each, so the pair enters together
       for (int n = 0; n < 2; n++) begin
         if (c % NUM_CLASSES == int'(CLS_NP)) pair[n] = make_cas128(c / NUM_CLASSES);
         else pair[n] = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), MAX_TLP_CELLS);
-        queue_tlp(pair[n]);
+        pair[n].leaf = n;
+        grant_ahead(n, c, header_cells(pair[n]));
       end
+      for (int n = 0; n < 2; n++) queue_tlp(pair[n]);
       pair_class = c;
       pair_hold = 0;
       while (!(pair[0].delivered && pair[1].delivered)) step();
@@ -1499,6 +1511,9 @@ module tb_tx;
     rounds_overlapped = 0;
     for (int round = 0; round < 40; round++) begin
       longint round_both;
+      // Both leaves hold a grant for their first write, so the two writes enter together
+      grant_ahead(0, ivc_of(0, CLS_P), MAX_TLP_CELLS);
+      grant_ahead(1, ivc_of(0, CLS_P), MAX_TLP_CELLS);
       for (int k = 0; k < 4; k++) begin
         Tlp t;
         t = make_sized(0, CLS_P, MAX_TLP_CELLS);
@@ -1526,6 +1541,25 @@ module tb_tx;
              full_rate, measured, both, window, real'(both) / real'(window), rounds_overlapped);
     check(measured == 160 && full_rate == measured, "every 17-cell write arrives at one cell a cycle");
     check(rounds_overlapped == 40, "two writes overlap on both lanes for 16 cycles or more in every round");
+  endtask
+
+  // Have a leaf ask for credit ahead of its TLP and wait for the grant
+  task automatic grant_ahead(int s, int c, int cells);
+    int n;
+    if (balance[s][c] >= cells) return;
+    n = 0;
+    while (asked[s][c] != 0 && n < 2000) begin
+      step();
+      n++;
+    end
+    probe(s, c, 1'b1, balance[s][c], cells);
+    step();
+    n = 0;
+    while (asked[s][c] != 0 && n < 2000) begin
+      step();
+      n++;
+    end
+    check(balance[s][c] >= cells, $sformatf("leaf %0d granted %0d cells of class %0d ahead", s, cells, c));
   endtask
 
   // Whole grants in arrival order, a later small request waiting behind an earlier large one
@@ -1688,6 +1722,27 @@ module tb_tx;
     check(cut_count > num_tlps / 5, "TLPs cut short");
   endtask
 
+  // Single-cell TLPs that all ask for acks arrive on both lanes at once, two start cells a cycle
+  task automatic run_ack_burst();
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ready_force = 1;
+    idle_pct = 0;
+    for (int k = 0; k < num_tlps; k++) begin
+      Tlp t;
+      int c;
+      c = k % NUM_IVCS;
+      t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 1);
+      if (!t.ack_req) begin
+        t.ack_req = 1'b1;
+        t.ack_tag = ack_tag_t'($urandom);
+      end
+      queue_tlp(t);
+    end
+    wait_done(MAX_CYCLES);
+    check(two_starts > 100 && two_starts_one_class > 10, "two start cells in one cycle, also of one class");
+  endtask
+
   // Zero-load latency, lane input to the first beat on the link
   task automatic run_latency();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
@@ -1770,6 +1825,7 @@ module tb_tx;
     else if (test_name == "release") run_release();
     else if (test_name == "np_stall") run_np_stall();
     else if (test_name == "cut") run_cut();
+    else if (test_name == "ack_burst") run_ack_burst();
     else check(1'b0, $sformatf("unknown test %s", test_name));
     for (int n = 0; n < 200; n++) step();
     finish_checks();
