@@ -1,8 +1,8 @@
 // Two-port RAM wrapper, one read and one write port
 
 module bpsw_ram_1r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 256,
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 256,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,

@@ -7,36 +7,36 @@ module bpsw_tx
     parameter int PORT_ID = 0,
     parameter int PORTS_PER_LEAF = 8
 ) (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
     // Only the egress fields of the port configuration are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  port_cfg_t                                                i_cfg,
+    input  port_cfg_t                                                   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [TX_LANES-1:0]                                 i_valid,
-    input  cell_t     [TX_LANES-1:0]                                 i_cell,
-    output logic      [TX_LANES-1:0]                                 o_crd,
-    input  logic      [NUM_LEAVES-1:0]                               i_ecr_valid,
-    input  ecr_req_t  [NUM_LEAVES-1:0]                               i_ecr,
-    output logic                                                     o_ecg_valid,
-    output ecr_grant_t                                               o_ecg,
-    output logic                                                     o_ack_valid,
-    output ack_t                                                     o_ack,
-    output logic                                                     o_tx_valid,
-    output logic                                                     o_tx_sop,
-    output logic                                                     o_tx_eop,
-    output logic                                                     o_tx_nullify,
-    output logic      [  CELL_W-1:0]                                 o_tx_data,
-    output logic      [DW_CNT_W-1:0]                                 o_tx_dw_cnt,
-    input  logic                                                     i_tx_ready,
-    input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0][ FC_HDR_W-1:0] i_pc_hdr,
-    input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0][FC_DATA_W-1:0] i_pc_data,
-    input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_hdr_inf,
-    input  logic      [ NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_data_inf,
-    input  logic                                                     i_link_up,
-    input  logic                                                     i_drain_ready,
-    output logic                                                     o_err_valid,
-    output err_ev_t                                                  o_err
+    input  logic       [  TX_LANES-1:0]                                 i_valid,
+    input  cell_t      [  TX_LANES-1:0]                                 i_cell,
+    output logic       [  TX_LANES-1:0]                                 o_crd,
+    input  logic       [NUM_LEAVES-1:0]                                 i_ecr_valid,
+    input  ecr_req_t   [NUM_LEAVES-1:0]                                 i_ecr,
+    output logic                                                        o_ecg_valid,
+    output ecr_grant_t                                                  o_ecg,
+    output logic                                                        o_ack_valid,
+    output ack_t                                                        o_ack,
+    output logic                                                        o_tx_valid,
+    output logic                                                        o_tx_sop,
+    output logic                                                        o_tx_eop,
+    output logic                                                        o_tx_nullify,
+    output logic       [    CELL_W-1:0]                                 o_tx_data,
+    output logic       [  DW_CNT_W-1:0]                                 o_tx_dw_cnt,
+    input  logic                                                        i_tx_ready,
+    input  logic       [   NUM_VCS-1:0][NUM_CLASSES-1:0][ FC_HDR_W-1:0] i_pc_hdr,
+    input  logic       [   NUM_VCS-1:0][NUM_CLASSES-1:0][FC_DATA_W-1:0] i_pc_data,
+    input  logic       [   NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_hdr_inf,
+    input  logic       [   NUM_VCS-1:0][NUM_CLASSES-1:0]                i_pc_data_inf,
+    input  logic                                                        i_link_up,
+    input  logic                                                        i_drain_ready,
+    output logic                                                        o_err_valid,
+    output err_ev_t                                                     o_err
 );
 
   localparam int ADDR_W = STG_ADDR_W;
@@ -327,9 +327,9 @@ module bpsw_tx
       logic [LEN_W-1:0] payload;
       wr_valid[l] = i_valid[l];
       wr_start[l] = i_valid[l] && i_cell[l].sop;
-      wr_end[l] = i_valid[l] && i_cell[l].eop;
-      wr_ivc[l] = ivc_index(i_cell[l].ivc);
-      wr_data[l] = i_cell[l].data;
+      wr_end[l]   = i_valid[l] && i_cell[l].eop;
+      wr_ivc[l]   = ivc_index(i_cell[l].ivc);
+      wr_data[l]  = i_cell[l].data;
       if (i_cell[l].sop && i_cell[l].sb.cfg_t0 && i_cell[l].data[28:24] == TYP_CFG1)
         wr_data[l][24] = 1'b0;
       dw0 = tlp_dw0_t'(i_cell[l].data[31:0]);
@@ -394,7 +394,7 @@ module bpsw_tx
   // cell a cycle later, when it can be allocated.
   always_comb begin
     logic [STG_CELLS-1:0] candidates;
-    free_nxt = free_r;
+    free_nxt   = free_r;
     candidates = free_r;
     for (int l = 0; l < TX_LANES; l++) begin
       if (wr_valid[l]) begin
@@ -459,7 +459,7 @@ module bpsw_tx
   // end cell. Lane 1 sees what lane 0 changed in the same cycle.
   always_comb begin
     logic [NUM_IVCS-1:0] queued;
-    logic [ADDR_W-1:0] chain[TX_LANES][NUM_IVCS];
+    logic [  ADDR_W-1:0] chain  [TX_LANES][NUM_IVCS];
     tail_lane_nxt  = tail_lane_r;
     tail_whole_nxt = tail_whole_r;
     succ_valid_nxt = succ_valid_r;
@@ -493,7 +493,7 @@ module bpsw_tx
             load_arrive[c] = 1'b1;
             load_lane[c]   = 1'(l);
           end
-          queued[c] = 1'b1;
+          queued[c]   = 1'b1;
           arrivals[c] = arrivals[c] + 2'd1;
           if (wr_succ[l] && tail_whole_nxt[c]) begin
             tail_we[l]   = 1'b1;
@@ -690,7 +690,7 @@ module bpsw_tx
     for (int l = 0; l < TX_LANES; l++) begin
       if (wr_valid[l]) begin
         expect_r[l][wr_ivc[l]] <= (wr_start[l] ? tlp_cells(i_cell[l].data[31:0]) :
-            expect_r[l][wr_ivc[l]]) - CELL_CNT_W'(1);
+                                   expect_r[l][wr_ivc[l]]) - CELL_CNT_W'(1);
       end
     end
   end
@@ -1195,7 +1195,9 @@ module bpsw_tx
   a_bank_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (CNT_W + 1)'(used_r[0]) + (CNT_W + 1)'(used_r[1]) ==
-      (CNT_W + 1)'(STG_CELLS - $countones(free_r)) + (CNT_W + 1)'(free_valid_r));
+      (CNT_W + 1)'(STG_CELLS - $countones(
+      free_r
+  )) + (CNT_W + 1)'(free_valid_r));
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (CNT_W + 3)'(used_cells) == class_cells);
 

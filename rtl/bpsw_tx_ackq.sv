@@ -8,11 +8,11 @@ module bpsw_tx_ackq
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    input  logic       [TX_LANES-1:0]          i_push,
-    input  tx_ack_t    [TX_LANES-1:0]          i_ack,
+    input  logic    [            TX_LANES-1:0] i_push,
+    input  tx_ack_t [            TX_LANES-1:0] i_ack,
     output logic                               o_ack_valid,
     output ack_t                               o_ack,
-    output logic       [$clog2(ACKQ_DEPTH+1)-1:0] o_count
+    output logic    [$clog2(ACKQ_DEPTH+1)-1:0] o_count
 );
 
   localparam int PTR_W = $clog2(ACKQ_DEPTH);

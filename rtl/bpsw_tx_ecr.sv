@@ -7,18 +7,18 @@ module bpsw_tx_ecr
     parameter int PORT_ID = 0,
     parameter int PORTS_PER_LEAF = 8
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic       [NUM_LEAVES-1:0]            i_ecr_valid,
-    input  ecr_req_t   [NUM_LEAVES-1:0]            i_ecr,
-    input  logic                                   i_free_valid,
-    input  logic       [     IVC_W-1:0]            i_free_ivc,
-    input  logic       [  TX_LANES-1:0]            i_cut_valid,
-    input  logic       [  TX_LANES-1:0][IVC_W-1:0] i_cut_ivc,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic       [NUM_LEAVES-1:0]                 i_ecr_valid,
+    input  ecr_req_t   [NUM_LEAVES-1:0]                 i_ecr,
+    input  logic                                        i_free_valid,
+    input  logic       [     IVC_W-1:0]                 i_free_ivc,
+    input  logic       [  TX_LANES-1:0]                 i_cut_valid,
+    input  logic       [  TX_LANES-1:0][     IVC_W-1:0] i_cut_ivc,
     input  logic       [  TX_LANES-1:0][CELL_CNT_W-1:0] i_cut_cells,
     input  logic       [ STG_BANKS-1:0][BANK_CNT_W-1:0] i_bank_used,
-    output logic                                   o_ecg_valid,
-    output ecr_grant_t                             o_ecg
+    output logic                                        o_ecg_valid,
+    output ecr_grant_t                                  o_ecg
 );
 
   localparam int LOCAL = PORT_ID % PORTS_PER_LEAF;
@@ -128,9 +128,9 @@ module bpsw_tx_ecr
   always_comb begin
     logic [NUM_IVCS-1:0] want;
     logic [NUM_IVCS-1:0] upper;
-    want = granted_r ? '0 : fits_r;
-    upper = want & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
-    grant = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
+    want   = granted_r ? '0 : fits_r;
+    upper  = want & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
+    grant  = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
     rr_nxt = rr_r;
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (grant[c]) rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
@@ -145,8 +145,7 @@ module bpsw_tx_ecr
         if (req_valid_r[s] && req_r[s].ivc == IVC_W'(c)) back[c] = back[c] + SUM_W'(req_r[s].give);
       end
       for (int l = 0; l < TX_LANES; l++) begin
-        if (i_cut_valid[l] && i_cut_ivc[l] == IVC_W'(c))
-          back[c] = back[c] + SUM_W'(i_cut_cells[l]);
+        if (i_cut_valid[l] && i_cut_ivc[l] == IVC_W'(c)) back[c] = back[c] + SUM_W'(i_cut_cells[l]);
       end
       held_nxt[c] = HELD_W'(SUM_W'(held_r[c]) + (grant[c] ? SUM_W'(head_ask[c]) : '0) - back[c]);
     end
@@ -216,7 +215,8 @@ module bpsw_tx_ecr
   logic [SUM_W-1:0] np_held;
   always_comb begin
     np_held = '0;
-    for (int v = 0; v < NUM_VCS; v++) np_held = np_held + SUM_W'(held_r[v*NUM_CLASSES+int'(CLS_NP)]);
+    for (int v = 0; v < NUM_VCS; v++)
+    np_held = np_held + SUM_W'(held_r[v*NUM_CLASSES+int'(CLS_NP)]);
   end
 
   // Every request and release belongs to an internal VC that exists
@@ -240,8 +240,9 @@ module bpsw_tx_ecr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         back[c] <= SUM_W'(held_r[c]) + (grant[c] ? SUM_W'(head_ask[c]) : '0));
     a_queue_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        QCNT_W'($countones(pending_r[c])) == queued_r[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) QCNT_W'($countones(
+        pending_r[c]
+    )) == queued_r[c]);
   end
 
   // The pool is never overdrawn, and NP never takes from the shared remainder

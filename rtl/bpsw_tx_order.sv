@@ -116,7 +116,8 @@ module bpsw_tx_order
       v = c / NUM_CLASSES;
       k = c % NUM_CLASSES - 1;
       if (c % NUM_CLASSES != int'(CLS_P)) begin
-        if (i_load[c]) head_group_nxt[c] = i_load_arrive[c] ? arrive_group[i_load_lane[c]] : group_link;
+        if (i_load[c])
+          head_group_nxt[c] = i_load_arrive[c] ? arrive_group[i_load_lane[c]] : group_link;
         mark_left  = i_depart[v*NUM_CLASSES] && head_mark[v][k];
         group_left = i_depart[c] && head_group_r[c];
         if (mark_left == group_left) same = marks_r[v][k] == groups_r[v][k];

@@ -4,12 +4,12 @@ module bpsw_tx_srcq
   import bpsw_pkg::*;
   import bpsw_tx_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     input  logic [TX_LANES-1:0]             i_push,
     input  logic [TX_LANES-1:0][PORT_W-1:0] i_src,
-    input  logic              i_pop,
-    output logic [PORT_W-1:0] o_src
+    input  logic                            i_pop,
+    output logic [  PORT_W-1:0]             o_src
 );
 
   localparam int DEPTH = NP_STG_CELLS;
