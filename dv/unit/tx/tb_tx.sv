@@ -142,6 +142,8 @@ module tb_tx;
   int asked[NUM_LEAVES][NUM_IVCS];
   int idle_for[NUM_LEAVES][NUM_IVCS];
   int grant_order[NUM_IVCS][$];
+  longint asked_at[NUM_LEAVES][NUM_IVCS];
+  longint fastest_grant;
   int leaf_mask;
   bit ecr_auto;
   longint grants_seen;
@@ -401,6 +403,8 @@ module tb_tx;
             ecg.cells, s, c, asked[s][c]));
       balance[s][c] += int'(ecg.cells);
       asked[s][c] = 0;
+      // The grant was on o_ecg in the cycle before this one
+      if (cycle - 1 - asked_at[s][c] < fastest_grant) fastest_grant = cycle - 1 - asked_at[s][c];
     end
     for (int s = 0; s < NUM_LEAVES; s++) begin
       for (int c = 0; c < NUM_IVCS; c++) begin
@@ -459,6 +463,7 @@ module tb_tx;
         if (r.ask) begin
           balance[s][c] = 0;
           asked[s][c] = int'(r.cells);
+          asked_at[s][c] = cycle;
           grant_order[c].push_back(s);
           requests_sent++;
         end else begin
@@ -1420,6 +1425,7 @@ module tb_tx;
       ecr[s].cells <= CELL_CNT_W'(ask_min(c));
       ecr_valid[s] <= 1'b1;
       asked[s][c] = ask_min(c);
+      asked_at[s][c] = cycle;
       grant_order[c].push_back(s);
       rst_n <= 1'b1;
       @(posedge clk);
@@ -1660,6 +1666,8 @@ module tb_tx;
       $display("[%0d] round %0d: leaf 0 released at %0d, leaf 2 granted at %0d", cycle, round,
                released, granted_at);
       check(released != 0 && granted_at > released, "request granted after the idle release");
+      $display("fastest grant so far %0d cycles after its request", fastest_grant);
+      check(fastest_grant == 4, "a request to an idle port is granted four cycles later");
       for (int n = 0; n < ECR_IDLE_CYCLES + 20; n++) step();
     end
   endtask
@@ -1803,6 +1811,7 @@ module tb_tx;
     for (int l = 0; l < TX_LANES; l++) lane_crd[l] = TX_LANE_CRD_INIT;
     leaf_mask = 'hf;
     ecr_auto = 1'b1;
+    fastest_grant = 1000;
     ecr_valid = '0;
     ecr = '0;
     repeat (4) @(posedge clk);
