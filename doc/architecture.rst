@@ -617,64 +617,122 @@ egress therefore cannot fill the NP buffers of the planes.
 Egress
 ------
 
-``bpsw_tx`` stages cells in 2 KiB (64 cells in four ``fakeregfile_64x64``
-macros side by side, used as one 1R1W 64 x 256 array) behind a four-cell
-front buffer that takes up to two cells a cycle from its lanes and drains
-one a cycle. A front-buffer slot holds the cell and its per-cell control
-(start, end, internal VC, nullify and lane). The sideband of a start cell
-(ingress port, plane, ``ack_req`` and ack tag) waits in a four-entry queue
-beside the slots, and the Type 1 to Type 0 conversion is applied as the
-cell enters.
+``bpsw_tx`` stages cells in 2 KiB, two banks of 32 cells. Each bank is a
+1R1W array behind ``bpsw_ram_1r1w``, built from five ``fakeregfile_32x46``
+macros side by side with the last 26 bits of the cell in flops, so a bank
+holds exactly 32 x 256 bits. Both lanes write into staging in the cycle in
+which their cells arrive, with no buffer in between, and the two cells of a
+cycle always go to different banks. A single cell goes to the bank with
+fewer cells in use, and two cells are split between the banks. The reader
+reads one cell a cycle from either bank. The Type 1 to Type 0 conversion is
+applied as a start cell is written.
 
 The cells of a TLP are linked in arrival order, and the end cell of each
 TLP links to the next TLP of its class, so each class is one queue of TLPs
-in the order their start cells were staged. When a TLP starts before the
-TLP ahead of it in its class has ended, the link is written when that end
-cell arrives. The reader learns the next head of a class as it reads the
-end cell of the TLP before it. Per TLP, tx keeps only the link data credits,
-with one code for a TLP above the egress port's Max Payload Size. They are
-stored at the end cell of the TLP before it in its class, or in a register
-of the class while that end cell has not arrived, so the reader finds them
-together with the link and a new head loads in one step.
+in the order their start cells were staged. When both lanes write in one
+cycle, the lane 0 cell counts as the earlier one. When a TLP starts before
+the TLP ahead of it in its class has ended, the link is written when that
+end cell arrives. Up to two TLPs of one class can be arriving at once, one
+on each lane, and each is linked as its own chain. The reader learns the
+next head of a class as it reads the end cell of the TLP before it. Per
+TLP, tx keeps only the link data credits, with one code for a TLP above
+the egress port's Max Payload Size. They are stored at the end cell of the
+TLP before it in its class, or in a register of the class while that end
+cell has not arrived, so the reader finds them together with the link and
+a new head loads in one step.
 
-Per port, the front-buffer slots hold 4 x 263 bits (1,052). The per-TLP
-arrays hold 1,000 bits: cell and class links (384), link data credits
-(384), the last cell written per lane and class (72), the start-cell
-sideband queue (80) and the NP ingress-port queues (80). Together they
-stay within the 2,096 bits per port that the storage table allows the
-front buffer and the per-TLP arrays, and ``make synth`` counts 1,629 bits
-of flop arrays over 64 bits in ``bpsw_tx`` beside its four macros. Seven
-vectors of one bit per staging cell (448 bits: the link, end and nullify
-flags, the free map, the two P marks and the group flag) are exactly 64
-bits each, so the count, which takes arrays over 64 bits, leaves them
-out. With them a port holds 2,500 bits, above the line of the table.
+Each lane has one credit counter in the leaf, shared by all internal VCs
+and starting at ``TX_LANE_CRD_INIT`` (4). Tx returns one credit a lane a
+cycle on ``o_crd`` for every cell it writes. The loop is four cycles: the
+leaf allocates a lane in cycle t, the cell reaches tx in cycle t + 2 and is
+written, the credit is on ``o_crd`` in cycle t + 3, and the leaf can
+allocate with it in cycle t + 4. Four credits therefore keep one lane at
+one cell a cycle, and two 17-cell writes of one class arrive side by side
+on the two lanes at one cell a cycle each (``tx_lanes17_rate`` in ``make
+test``). Staging room is never part of this credit, because every
+cell in flight already holds egress credit (below). Tx sends at most one
+ack a cycle, while two start cells can arrive in one cycle, so acks wait in
+an eight-entry queue. While three or more acks wait, tx holds back its lane
+credit returns and owes them. The lanes can then deliver at most eight more
+cells, four each, in at least four cycles, so the queue never holds more
+than seven acks.
 
-Each internal VC owns three cells and one guard cell, and the other 40
-cells are shared by all six. An NP class takes at most four shared cells,
-so it never holds more than eight cells or eight TLPs. Tx keeps the ingress
-port of each staged NP, which the containment drain needs, in an
-eight-entry queue per VC. Up to two TLPs of one class can be arriving at
-once, one on each lane.
+Egress credit
+~~~~~~~~~~~~~
 
-The guard cell of a class is usable only by the oldest incomplete TLP of
-that class. Tx returns cell credits to the leaf per lane and per internal
-VC, one grant a cycle, and it gives the guard cell's credit only to the
-lane that carries the oldest incomplete TLP. Two TLPs of one class on the
-two lanes therefore cannot fill the class with partial TLPs that wait on
-each other. This holds for all six classes. NP has no whole-TLP
-reservation in the fabric, so two 128-bit compare-and-swaps can meet in
-staging in the same way as two 17-cell writes. After reset lane 0 holds
-four credits of every internal VC and lane 1 holds none. Lane 0 is kept at
-two outstanding credits of an idle class and eight of a class with a TLP in
-progress on it. Lane 1 receives credits mainly for a class that already has
-a TLP in progress on it, and its credits and the front buffer's cells
-together are limited so that both lanes at once cannot overflow the front
-buffer. While lane 1 holds a credit of a class with no TLP in progress on
-it, it receives no credit of another such class. The cell counters of a
-class take a grant in the cycle after it is given, and the room check
-counts that grant as used, so the arbitration does not wait on a counter
-update. A class counts as congested while it holds more than 16 staged
-cells, or more than four for NP.
+Tx lends its 64 staging cells to the four leaves in cells per internal VC.
+Each leaf's ``bpsw_plsel`` asks on ``i_ecr`` (one request or release a
+cycle from each leaf), and tx registers what it takes. Tx answers on
+``o_ecg``, from a register, with at most one grant every other cycle. The
+pool is split as in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Part
+     - Cells
+     - Lent to
+   * - NP allotment, per VC
+     - 8 (``ECR_NP_CELLS``)
+     - NP of that VC only
+   * - Reserve, per P and Cpl class
+     - 4 (``ECR_RESERVE``)
+     - that class only
+   * - Shared remainder
+     - 32 (``ECR_SHARED``)
+     - any P or Cpl class
+
+A class holds what it was granted until the cells come back. A request
+gives back the leaf's whole unspent balance of its port and internal VC at
+once (``give``), and a release gives back the balance without asking. Tx
+keeps the pending requests of each internal VC in arrival order, at most
+one per leaf, and requests of one internal VC that arrive in the same
+cycle are ordered by leaf number. Only the oldest pending request of an
+internal VC can be granted, whole, and only when its class can take all the
+cells: an NP class within its allotment, a P or Cpl class from its reserve
+and then the shared remainder. A smaller later request never passes it. The
+internal VCs whose oldest request fits are granted in round-robin order.
+Whether a request fits is registered, and a grant is never made in the
+cycle after another, so every fit that a grant uses already counts the
+grant before it. At an idle port the grant is on ``o_ecg`` four cycles
+after the request was on ``i_ecr``.
+
+Once staged cells drain and idle leaves release their balances, every P and
+Cpl class can reach 36 cells, two 17-cell TLPs. An NP class that stalls at
+its link never holds any of the remainder.
+
+Credit comes back to the pool when a staged cell leaves staging (sent,
+dropped or nullified), a cycle after it is freed. For every TLP tx counts
+the cells granted for it by ``tlp_cells`` of its start cell's header, the
+rule the leaf spends by, and at the end cell it returns the granted count
+less the cells staged. A TLP that rx closed early with a synthetic end cell
+therefore loses no credit. A port that is contained or whose link is down
+drops what is staged and so keeps returning credit, while the leaves keep
+what they were lent until they spend or release it.
+
+The two banks limit what can be lent. With ``u0`` and ``u1`` cells in use
+in the two banks, tx lends only while the cells held by all classes, plus
+the request, stay within 64 less ``max(|u0 - u1| - 1, 0)``. Cells lent and
+not yet staged then never exceed twice the free cells of the fuller bank
+plus one, so two cells that arrive together always find room in both banks,
+and a bank that is full never meets more than one cell. The single-cell rule
+of the writer keeps the banks close to even. How often the rule holds back
+a grant has not been measured.
+
+Per port, ``make synth`` counts 16,384 bits of staging (ten
+``fakeregfile_32x46`` macros and 1,664 bits of flops) and 1,088 bits of
+per-TLP arrays over 64 bits: cell and class links (384), link data credits
+(384), the last cell written per lane and class (72), the ack queue (176)
+and the partner data credits used (72). The per-TLP arrays are 64 bits
+above the 1,024 bits a port of the storage table allows. The NP
+ingress-port queues (two of 40 bits, eight entries per VC, bounded by the NP
+allotment) and seven vectors of one bit per staging cell (448 bits: the
+link, end and nullify flags, the free map, the two P marks and the group
+flag) are 64 bits or less each, so the count, which takes arrays over 64
+bits, leaves them out. The lender keeps the cells asked by each pending
+request (120 bits, counted in the egress credit line) and the leaf order of
+each internal VC (48 bits).
 
 Tx sends the ack when a start cell with ``ack_req`` is written. Within a VC
 it applies the ordering rules of the section "Egress" of the Transaction
@@ -810,9 +868,9 @@ that unit has not yet finished on the current RTL.
    * - Tx staging SRAM, 32 x 2 KiB
      - 524,288
      - 524,288 (synth)
-   * - Tx front buffers and per-TLP arrays, 32 ports
+   * - Tx per-TLP arrays and pending egress credit requests, 32 ports
      - 67,072
-     - 52,128 (synth)
+     - 38,656 (synth)
    * - Ordq descriptors, scheduler arrays and read-port contexts
      - 121,856
      - 240,384 (synth)
@@ -824,9 +882,9 @@ that unit has not yet finished on the current RTL.
      - 10,726 (error units synth, configuration from the RTL)
    * - Total
      - 5,222,208
-     - at least 5,315,302
+     - at least 5,301,830
 
-The total is at least 72,422 bits above the target, which is therefore
+The total is at least 58,950 bits above the target, which is therefore
 missed. The ordering queue keeps its windows, queue links, per-entry P-ahead
 counts and a read-port queue of descriptor indices beside the 56-bit
 descriptors, and the fabric input buffers keep the routing sideband with
@@ -899,14 +957,18 @@ units that ``bpsw_top`` makes. Every unit runs on ``i_clk`` and takes
      - Downlink cells, and credit pulses per internal VC in return
    * - ``bpsw_leaf``
      - ``bpsw_tx``
-     - Two lanes of cells, and credit pulses per lane and internal VC in
-       return
+     - Two lanes of cells, and one credit pulse per lane in return
    * - ``bpsw_tx``
      - every ``bpsw_plsel``
      - Acks (``ack_t``), at most one a cycle per tx
+   * - every ``bpsw_plsel``
+     - ``bpsw_tx``
+     - Egress credit requests and releases (``ecr_req_t``), one a cycle per
+       leaf pair
    * - ``bpsw_tx``
-     - every ``bpsw_ordq``
-     - Congestion bit per internal VC
+     - every ``bpsw_plsel``
+     - Egress credit grants (``ecr_grant_t``), at most one a cycle per tx,
+       beside the acks
    * - ``bpsw_rx``, ``bpsw_tx``
      - ``bpsw_err``
      - Error and message events (``err_ev_t``)

@@ -74,13 +74,20 @@ rules. All unit tests run in ``make test``.
        ``leaf_fair_p2``, ``spine_share_p8``, ``spine_share_p2``
      - passes
    * - ``bpsw_tx``
-     - Two lanes of one class, the guard cell, egress ordering across P, NP
-       and Cpl, partner credit gating with the nullify refund, VC weights,
-       Max Payload Size drops, the containment drain, latency, rate and
-       reset
+     - Two lanes of one class each at one cell a cycle, two start cells in
+       one cycle, egress ordering across P, NP and Cpl, partner credit gating
+       with the nullify refund, VC weights, Max Payload Size drops, the
+       containment drain, latency, rate, and reset with requests and grants
+       in flight. Egress credit: whole grants in arrival order, four leaves
+       asking for 17 cells with less than two grants free, release after
+       idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
+       busy, TLPs cut short, and after every test the whole pool lent and
+       nothing beyond it
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
-       ``tx_rate``, ``tx_reset``
+       ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
+       ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
+       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
