@@ -591,6 +591,19 @@ each output picks an input in rotation. Lane credit, held lanes and named
 owners are combined from registers ahead of the cell, which then only
 selects among the results.
 
+A downlink chooses its VC one cycle ahead, so the choice is not on the
+allocator's path. It judges each VC for the next cycle from registered state,
+the cell being written into the buffer and the cell behind each head, and it
+makes the choice twice, once for the case that the VC chosen for this cycle
+is granted and once for the case that it is not. The grant only selects
+between the two. Grants of other inputs in the same cycle are not seen, so a
+guess can be wrong and leave the downlink idle for one cycle, but the request
+that reaches the allocator is always judged from the state of its own cycle.
+A spine input, with four outputs, still chooses its VC in the cycle of the
+grant. A name is cleared in the cycle after its input starts on that target,
+because the starts are registered before they reach the names. Other inputs
+may therefore be held back from that target for one extra cycle.
+
 The two lanes into each tx port let a tx take two cells a cycle from
 different inputs, which keeps the downlinks, first-in first-out within a VC,
 clear of head-of-line blocking at the load of the uniform target.

@@ -69,9 +69,12 @@ rules. All unit tests run in ``make test``.
      - Two VCs sharing one saturated downlink or plane after a tx stall,
        each with at least 40% of the cells, and the choice between two VCs
        of one input that both wait with credit, each with at least 45% of
-       the grants
+       the grants, and a downlink VC that waits with credit passed over at
+       most five times in a row, judged from the testbench's own record of
+       the cells it sent
      - ``leaf_share_p8``, ``leaf_share_p2``, ``leaf_fair_p8``,
-       ``leaf_fair_p2``, ``spine_share_p8``, ``spine_share_p2``
+       ``leaf_fair_p2``, ``leaf_turn_p8``, ``leaf_turn_p2``,
+       ``spine_share_p8``, ``spine_share_p2``
      - passes
    * - ``bpsw_tx``
      - Two lanes of one class, the guard cell, egress ordering across P, NP

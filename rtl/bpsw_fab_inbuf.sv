@@ -15,6 +15,9 @@ module bpsw_fab_inbuf
     output logic  [NUM_IVCS-1:0]             o_head_eop,
     output logic  [NUM_IVCS-1:0][PORT_W-1:0] o_head_dst,
     output logic  [NUM_IVCS-1:0][SLOT_W-1:0] o_head_slot,
+    output logic  [NUM_IVCS-1:0]             o_next_valid,
+    output logic  [NUM_IVCS-1:0]             o_next_sop,
+    output logic  [NUM_IVCS-1:0][PORT_W-1:0] o_next_dst,
     input  logic                             i_pop_valid,
     input  logic  [   IVC_W-1:0]             i_pop_ivc,
     input  logic  [  SLOT_W-1:0]             i_rd_slot,
@@ -55,15 +58,18 @@ module bpsw_fab_inbuf
   logic   [FAB_BUF_CELLS-1:0]             free_r;
   logic   [FAB_BUF_CELLS-1:0]             free_nxt;
   logic   [     NUM_IVCS-1:0][SLOT_W-1:0] head_slot_r;
+  logic   [     NUM_IVCS-1:0][SLOT_W-1:0] second_slot_r;
+  logic   [     NUM_IVCS-1:0][SLOT_W-1:0] third_slot_r;
   logic   [     NUM_IVCS-1:0][SLOT_W-1:0] tail_slot_r;
   logic   [     NUM_IVCS-1:0][QCNT_W-1:0] count_r;
   head_t  [     NUM_IVCS-1:0]             head_r;
   head_t  [     NUM_IVCS-1:0]             second_r;
+  head_t  [     NUM_IVCS-1:0]             third_r;
   logic                                   pend_valid_r;
   logic   [        IVC_W-1:0]             pend_ivc_r;
   logic   [     NUM_IVCS-1:0]             pend;
-  logic   [     NUM_IVCS-1:0][SLOT_W-1:0] second_slot;
-  head_t  [     NUM_IVCS-1:0]             third;
+  logic   [     NUM_IVCS-1:0][SLOT_W-1:0] fourth_slot;
+  head_t  [     NUM_IVCS-1:0]             fourth;
   logic   [        IVC_W-1:0]             wr_ivc;
   logic                                   wr_slot_found;
   logic   [       SLOT_W-1:0]             wr_slot;
@@ -84,29 +90,32 @@ module bpsw_fab_inbuf
     end
   end
 
-  // Look ahead two cells behind every head
+  // Look up the cell behind the third of every queue. Only the registered shift reads
+  // it, so the slot look-up stays off the grant path.
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
-      logic [SLOT_W-1:0] third_slot;
       pend[v] = pend_valid_r && (pend_ivc_r == IVC_W'(v));
-      second_slot[v] = link_r[head_slot_r[v]];
-      third_slot = link_r[second_slot[v]];
-      third[v] = '{
-          sop: ctrl_r[third_slot].sop,
-          eop: ctrl_r[third_slot].eop,
-          dst: route_r[third_slot].dst_port
+      fourth_slot[v] = link_r[third_slot_r[v]];
+      fourth[v] = '{
+          sop: ctrl_r[fourth_slot[v]].sop,
+          eop: ctrl_r[fourth_slot[v]].eop,
+          dst: route_r[fourth_slot[v]].dst_port
       };
     end
   end
 
-  // Expose the head of every VC, skipping a cell granted in the last cycle
+  // Expose the head of every VC and the cell behind it, skipping a cell granted in the
+  // last cycle
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
       o_head_valid[v] = pend[v] ? (count_r[v] > QCNT_W'(1)) : (count_r[v] != '0);
-      o_head_slot[v]  = pend[v] ? second_slot[v] : head_slot_r[v];
+      o_head_slot[v]  = pend[v] ? second_slot_r[v] : head_slot_r[v];
       o_head_sop[v]   = pend[v] ? second_r[v].sop : head_r[v].sop;
       o_head_eop[v]   = pend[v] ? second_r[v].eop : head_r[v].eop;
       o_head_dst[v]   = pend[v] ? second_r[v].dst : head_r[v].dst;
+      o_next_valid[v] = pend[v] ? (count_r[v] > QCNT_W'(2)) : (count_r[v] > QCNT_W'(1));
+      o_next_sop[v]   = pend[v] ? third_r[v].sop : second_r[v].sop;
+      o_next_dst[v]   = pend[v] ? third_r[v].dst : second_r[v].dst;
     end
   end
 
@@ -164,10 +173,13 @@ module bpsw_fab_inbuf
       free_r <= '1;
       link_r <= '0;
       head_slot_r <= '0;
+      second_slot_r <= '0;
+      third_slot_r <= '0;
       tail_slot_r <= '0;
       count_r <= '0;
       head_r <= '0;
       second_r <= '0;
+      third_r <= '0;
       pend_valid_r <= 1'b0;
       pend_ivc_r <= '0;
     end else begin
@@ -185,18 +197,26 @@ module bpsw_fab_inbuf
           if (count_r[v] != '0) link_r[tail_slot_r[v]] <= wr_slot;
         end
 
-        // Drop the granted head, then place the written cell first or second
+        // Drop the granted head, then place the written cell among the first three
         if (pend[v]) begin
-          head_slot_r[v] <= second_slot[v];
+          head_slot_r[v] <= second_slot_r[v];
+          second_slot_r[v] <= third_slot_r[v];
+          third_slot_r[v] <= fourth_slot[v];
           head_r[v] <= second_r[v];
-          second_r[v] <= third[v];
+          second_r[v] <= third_r[v];
+          third_r[v] <= fourth[v];
         end
         if (push && (shown == '0)) begin
           head_slot_r[v] <= wr_slot;
           head_r[v] <= wr_head;
         end
         if (push && (shown == QCNT_W'(1))) begin
+          second_slot_r[v] <= wr_slot;
           second_r[v] <= wr_head;
+        end
+        if (push && (shown == QCNT_W'(2))) begin
+          third_slot_r[v] <= wr_slot;
+          third_r[v] <= wr_head;
         end
       end
     end
@@ -252,9 +272,16 @@ module bpsw_fab_inbuf
         && head_r[v].dst == route_r[head_slot_r[v]].dst_port);
     a_second_matches_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        count_r[v] > QCNT_W'(1) |-> second_r[v].sop == ctrl_r[second_slot[v]].sop
-        && second_r[v].eop == ctrl_r[second_slot[v]].eop
-        && second_r[v].dst == route_r[second_slot[v]].dst_port);
+        count_r[v] > QCNT_W'(1) |-> second_slot_r[v] == link_r[head_slot_r[v]]
+        && second_r[v].sop == ctrl_r[second_slot_r[v]].sop
+        && second_r[v].eop == ctrl_r[second_slot_r[v]].eop
+        && second_r[v].dst == route_r[second_slot_r[v]].dst_port);
+    a_third_matches_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_r[v] > QCNT_W'(2) |-> third_slot_r[v] == link_r[second_slot_r[v]]
+        && third_r[v].sop == ctrl_r[third_slot_r[v]].sop
+        && third_r[v].eop == ctrl_r[third_slot_r[v]].eop
+        && third_r[v].dst == route_r[third_slot_r[v]].dst_port);
   end
 `endif
 

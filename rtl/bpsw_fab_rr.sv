@@ -1,4 +1,4 @@
-// Fabric round-robin arbiter
+// Fabric round-robin picker
 
 module bpsw_fab_rr #(
     parameter  int NUM_REQ = 4,
@@ -7,13 +7,12 @@ module bpsw_fab_rr #(
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic [NUM_REQ-1:0] i_req,
-    input  logic               i_update,
+    input  logic [  IDX_W-1:0] i_ptr,
     output logic               o_valid,
-    output logic [  IDX_W-1:0] o_idx
+    output logic [  IDX_W-1:0] o_idx,
+    output logic [  IDX_W-1:0] o_ptr_next
 );
 
-  logic [  IDX_W-1:0] ptr_r;
-  logic [  IDX_W-1:0] ptr_nxt;
   logic [NUM_REQ-1:0] upper_req;
   logic               upper_valid;
   logic [  IDX_W-1:0] upper_idx;
@@ -23,7 +22,7 @@ module bpsw_fab_rr #(
   // Keep requests at or above the pointer
   always_comb begin
     for (int k = 0; k < NUM_REQ; k++) begin
-      upper_req[k] = i_req[k] && (IDX_W'(k) >= ptr_r);
+      upper_req[k] = i_req[k] && (IDX_W'(k) >= i_ptr);
     end
   end
 
@@ -46,31 +45,21 @@ module bpsw_fab_rr #(
   end
 
   assign o_valid = any_valid;
-  assign o_idx   = upper_valid ? upper_idx : any_idx;
+  assign o_idx = upper_valid ? upper_idx : any_idx;
 
-  // Move priority past the winner
-  always_comb begin
-    ptr_nxt = ptr_r;
-    if (i_update && any_valid) begin
-      ptr_nxt = (o_idx == IDX_W'(NUM_REQ - 1)) ? '0 : o_idx + IDX_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ptr_r <= '0;
-    end else begin
-      ptr_r <= ptr_nxt;
-    end
-  end
+  // Pointer past the winner, for the caller to keep when the winner is served
+  assign o_ptr_next = (o_idx == IDX_W'(NUM_REQ - 1)) ? '0 : o_idx + IDX_W'(1);
 
 `ifndef SYNTHESIS
   a_pointer_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ptr_r) < NUM_REQ);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_ptr) < NUM_REQ);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_req[o_idx]);
   a_grant_when_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> o_valid);
+  a_first_at_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_req & ~((NUM_REQ'(1) << i_ptr) - NUM_REQ'(1))) != '0 |-> o_idx >= i_ptr);
 `endif
 
 endmodule

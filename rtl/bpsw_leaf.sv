@@ -66,6 +66,9 @@ module bpsw_leaf
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_eop;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   PORT_W-1:0] dn_head_dst;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   SLOT_W-1:0] dn_head_slot;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_valid;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_sop;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   PORT_W-1:0] dn_next_dst;
   cell_t [NUM_PLANES-1:0]                                dn_rd_cell;
 
   // Open packets per input and VC
@@ -101,9 +104,25 @@ module bpsw_leaf
   logic  [       PPL-1:0]                                rp_req;
   logic  [       PPL-1:0][     OUT_W-1:0]                rp_out;
 
-  // Downlink requests per VC
+  // Downlink requests per VC, and the VC chosen a cycle ahead
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_req;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] dn_req_out;
+  logic  [NUM_PLANES-1:0]                                dn_vc_valid_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_vc_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_ptr_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_past_r;
+
+  // Requests expected in the next cycle, when the chosen VC is or is not served now
+  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0]                lane_crd_one;
+  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0]                lane_crd_two;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_kept;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_served;
+  logic  [NUM_PLANES-1:0]                                dn_pick_kept_valid;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_kept;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_kept_past;
+  logic  [NUM_PLANES-1:0]                                dn_pick_served_valid;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_served;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_served_past;
 
   // Readiness from registered state, per read port and VC code
   logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                start_ok;
@@ -139,6 +158,7 @@ module bpsw_leaf
   logic  [    NUM_IN-1:0]                                gnt_eop;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                take;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                started;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                started_r;
 
   // Data path
   cell_t [       PPL-1:0]                                rp_cell_r;
@@ -168,6 +188,9 @@ module bpsw_leaf
         .o_head_eop  (dn_head_eop[d]),
         .o_head_dst  (dn_head_dst[d]),
         .o_head_slot (dn_head_slot[d]),
+        .o_next_valid(dn_next_valid[d]),
+        .o_next_sop  (dn_next_sop[d]),
+        .o_next_dst  (dn_next_dst[d]),
         .i_pop_valid (in_gnt[PPL+d]),
         .i_pop_ivc   (in_ivc[PPL+d]),
         .i_rd_slot   (dn_slot_r[d]),
@@ -349,22 +372,140 @@ module bpsw_leaf
     end
   end
 
-  // Choose one VC per downlink
+  // Count a lane's credit for the next cycle, with or without a cell taken now
+  always_comb begin
+    for (int o = 0; o < NUM_LANES; o++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        lane_crd_one[o][v] = (lane_crd_r[o][v] != '0) || out_ret[o][v];
+        lane_crd_two[o][v] = (lane_crd_r[o][v] > TX_CRD_W'(1))
+            || ((lane_crd_r[o][v] != '0) && out_ret[o][v]);
+      end
+    end
+  end
+
+  // Judge each downlink VC for the next cycle from registered state and the cell being
+  // written now. Grants of other inputs in this cycle are not seen, so a guess can fail
+  // and cost the downlink one cycle, but the request itself is always exact.
+  always_comb begin
+    for (int d = 0; d < NUM_PLANES; d++) begin
+      logic [IVC_W-1:0] chosen;
+      logic write_now;
+      logic [IVC_W-1:0] write_vc;
+
+      chosen = dn_vc_r[d];
+      write_now = i_dn_valid[d];
+      write_vc = ivc_index(i_dn_cell[d].ivc);
+
+      // Keep the head when the VC is not served now
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        logic valid;
+        logic sop;
+        logic [LOCAL_BITS-1:0] port;
+        logic [OUT_W-1:0] lane0;
+        logic turn;
+
+        valid = dn_head_valid[d][v] || (write_now && (write_vc == IVC_W'(v)));
+        sop = dn_head_valid[d][v] ? dn_head_sop[d][v] : i_dn_cell[d].sop;
+        port = dn_head_valid[d][v] ? dn_head_dst[d][v][LOCAL_BITS-1:0]
+            : i_dn_cell[d].sb.dst_port[LOCAL_BITS-1:0];
+        lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
+        turn = !named_r[port][v] || (next_r[port][v] == IN_W'(PPL + d));
+        if (open_r[PPL+d][v]) begin
+          dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[lane_r[PPL+d][v]][v];
+        end else begin
+          dn_ahead_kept[d][v] = valid && sop && turn
+              && ((!held_r[lane0][v] && lane_crd_one[lane0][v])
+              || (!held_r[lane0+1][v] && lane_crd_one[lane0+1][v]));
+        end
+      end
+
+      // Move to the cell behind the head when the chosen VC is served now
+      begin
+        logic valid;
+        logic sop;
+        logic [LOCAL_BITS-1:0] port;
+        logic [OUT_W-1:0] lane0;
+        logic [OUT_W-1:0] now_lane;
+        logic turn;
+        logic ok0;
+        logic ok1;
+
+        valid = dn_next_valid[d][chosen] || (write_now && (write_vc == chosen));
+        sop = dn_next_valid[d][chosen] ? dn_next_sop[d][chosen] : i_dn_cell[d].sop;
+        port = dn_next_valid[d][chosen] ? dn_next_dst[d][chosen][LOCAL_BITS-1:0]
+            : i_dn_cell[d].sb.dst_port[LOCAL_BITS-1:0];
+        lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
+        now_lane = dn_req_out[d][chosen];
+        turn = !named_r[port][chosen] || (next_r[port][chosen] == IN_W'(PPL + d));
+        ok0 = (lane0 == now_lane) ? lane_crd_two[lane0][chosen]
+            : !held_r[lane0][chosen] && lane_crd_one[lane0][chosen];
+        ok1 = (lane0 + OUT_W'(1) == now_lane) ? lane_crd_two[lane0+1][chosen]
+            : !held_r[lane0+1][chosen] && lane_crd_one[lane0+1][chosen];
+        if (!dn_head_eop[d][chosen]) begin
+          dn_ahead_served[d] = dn_ahead_kept[d];
+          dn_ahead_served[d][chosen] = valid && !sop && lane_crd_two[now_lane][chosen];
+        end else begin
+          dn_ahead_served[d] = dn_ahead_kept[d];
+          dn_ahead_served[d][chosen] = valid && sop && turn && (ok0 || ok1);
+        end
+      end
+    end
+  end
+
+  // Choose each downlink's VC for the next cycle under both outcomes of this cycle's
+  // grant, which then only selects one of the two
   for (genvar d = 0; d < NUM_PLANES; d++) begin : g_dn_vc
     bpsw_fab_rr #(
         .NUM_REQ(NUM_IVCS)
-    ) u_vc_arb (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_req   (dn_req[d]),
-        .i_update(in_gnt[PPL+d]),
-        .o_valid (in_valid[PPL+d]),
-        .o_idx   (in_ivc[PPL+d])
+    ) u_vc_kept (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_req     (dn_ahead_kept[d]),
+        .i_ptr     (dn_ptr_r[d]),
+        .o_valid   (dn_pick_kept_valid[d]),
+        .o_idx     (dn_pick_kept[d]),
+        .o_ptr_next(dn_pick_kept_past[d])
     );
 
-    assign in_out[PPL+d]  = dn_req_out[d][in_ivc[PPL+d]];
-    assign gnt_sop[PPL+d] = dn_head_sop[d][in_ivc[PPL+d]];
-    assign gnt_eop[PPL+d] = dn_head_eop[d][in_ivc[PPL+d]];
+    bpsw_fab_rr #(
+        .NUM_REQ(NUM_IVCS)
+    ) u_vc_served (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_req     (dn_ahead_served[d]),
+        .i_ptr     (dn_past_r[d]),
+        .o_valid   (dn_pick_served_valid[d]),
+        .o_idx     (dn_pick_served[d]),
+        .o_ptr_next(dn_pick_served_past[d])
+    );
+
+    assign in_valid[PPL+d] = dn_vc_valid_r[d] && dn_req[d][dn_vc_r[d]];
+    assign in_ivc[PPL+d]   = dn_vc_r[d];
+    assign in_out[PPL+d]   = dn_req_out[d][dn_vc_r[d]];
+    assign gnt_sop[PPL+d]  = dn_head_sop[d][dn_vc_r[d]];
+    assign gnt_eop[PPL+d]  = dn_head_eop[d][dn_vc_r[d]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dn_vc_valid_r <= '0;
+      dn_vc_r <= '0;
+      dn_ptr_r <= '0;
+      dn_past_r <= '0;
+    end else begin
+      for (int d = 0; d < NUM_PLANES; d++) begin
+        if (in_gnt[PPL+d]) begin
+          dn_vc_valid_r[d] <= dn_pick_served_valid[d];
+          dn_vc_r[d] <= dn_pick_served[d];
+          dn_ptr_r[d] <= dn_past_r[d];
+          dn_past_r[d] <= dn_pick_served_past[d];
+        end else begin
+          dn_vc_valid_r[d] <= dn_pick_kept_valid[d];
+          dn_vc_r[d] <= dn_pick_kept[d];
+          dn_past_r[d] <= dn_pick_kept_past[d];
+        end
+      end
+    end
   end
 
   for (genvar i = 0; i < PPL; i++) begin : g_rp_in
@@ -482,25 +623,25 @@ module bpsw_leaf
     end
   end
 
-  // Clear a name when its input starts, and name the candidate unless it starts now.
-  // The starts enter last, through one-hot masks, because they follow the grant.
+  // Clear a name in the cycle after its input starts on that target, and name the
+  // candidate. The starts are registered to keep the names off the grant path, so a name
+  // can outlast its start by one cycle, which holds other starts to that target back for
+  // that cycle only.
   always_comb begin
     named_nxt = named_r;
     next_nxt  = next_r;
     for (int t = 0; t < NUM_TGT; t++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [NUM_IN-1:0] named_mask;
-        logic [NUM_IN-1:0] pick_mask;
         logic [NUM_IN-1:0] started_vc;
 
         for (int i = 0; i < NUM_IN; i++) begin
           named_mask[i] = next_r[t][v] == IN_W'(i);
-          pick_mask[i]  = pick[t][v] == IN_W'(i);
-          started_vc[i] = started[i][v];
+          started_vc[i] = started_r[i][v] && (refused_tgt_r[i][v] == OUT_W'(t));
         end
 
         if (named_r[t][v] && ((started_vc & named_mask) != '0)) named_nxt[t][v] = 1'b0;
-        if (!named_r[t][v] && pick_found[t][v] && ((started_vc & pick_mask) == '0)) begin
+        if (!named_r[t][v] && pick_found[t][v]) begin
           named_nxt[t][v] = 1'b1;
           next_nxt[t][v]  = pick[t][v];
         end
@@ -529,6 +670,7 @@ module bpsw_leaf
       named_r <= '0;
       next_r <= '0;
       refused_r <= '0;
+      started_r <= '0;
       toggle_r <= 1'b0;
       for (int o = 0; o < NUM_LANES; o++) begin
         for (int v = 0; v < NUM_IVCS; v++) begin
@@ -547,6 +689,7 @@ module bpsw_leaf
         end
       end
       lane_crd_r <= lane_crd_nxt;
+      started_r <= started;
       refused_tgt_r <= start_tgt;
       toggle_r <= !toggle_r;
     end

@@ -56,6 +56,8 @@ module bpsw_spine
   logic  [NUM_LEAVES-1:0]                             gnt_eop;
   logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             gnt_out;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             take;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_r;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_past;
 
   // Data path
   logic  [NUM_LEAVES-1:0][    SLOT_W-1:0]             slot_r;
@@ -66,6 +68,8 @@ module bpsw_spine
   logic  [NUM_LEAVES-1:0]                             out_valid_r;
   cell_t [NUM_LEAVES-1:0]                             out_cell_r;
 
+  // The spine chooses its VCs in the cycle of the grant and needs no look-ahead
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar j = 0; j < NUM_LEAVES; j++) begin : g_in
     bpsw_fab_inbuf u_inbuf (
         .i_clk       (i_clk),
@@ -77,6 +81,9 @@ module bpsw_spine
         .o_head_eop  (head_eop[j]),
         .o_head_dst  (head_dst[j]),
         .o_head_slot (head_slot[j]),
+        .o_next_valid(),
+        .o_next_sop  (),
+        .o_next_dst  (),
         .i_pop_valid (in_gnt[j]),
         .i_pop_ivc   (in_ivc[j]),
         .i_rd_slot   (slot_r[j]),
@@ -84,6 +91,7 @@ module bpsw_spine
         .o_crd       (o_crd[j])
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Route every head by destination leaf
   always_comb begin
@@ -108,12 +116,13 @@ module bpsw_spine
     bpsw_fab_rr #(
         .NUM_REQ(NUM_IVCS)
     ) u_vc_arb (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_req   (req[j]),
-        .i_update(in_gnt[j]),
-        .o_valid (in_valid[j]),
-        .o_idx   (in_ivc[j])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_req     (req[j]),
+        .i_ptr     (vc_ptr_r[j]),
+        .o_valid   (in_valid[j]),
+        .o_idx     (in_ivc[j]),
+        .o_ptr_next(vc_ptr_past[j])
     );
 
     assign gnt_sop[j] = head_sop[j][in_ivc[j]];
@@ -201,12 +210,16 @@ module bpsw_spine
       open_r       <= '0;
       lane_r       <= '0;
       held_r       <= '0;
+      vc_ptr_r     <= '0;
       xbar_valid_r <= '0;
       out_valid_r  <= '0;
     end else begin
-      open_r       <= open_nxt;
-      lane_r       <= lane_nxt;
-      held_r       <= held_nxt;
+      open_r <= open_nxt;
+      lane_r <= lane_nxt;
+      held_r <= held_nxt;
+      for (int j = 0; j < NUM_LEAVES; j++) begin
+        if (in_gnt[j]) vc_ptr_r[j] <= vc_ptr_past[j];
+      end
       xbar_valid_r <= out_gnt;
       out_valid_r  <= xbar_valid_r;
     end

@@ -148,6 +148,16 @@ module tb_leaf;
   int fair_both_cycles = 0;
   int fair_cells[2];
 
+  // Turns of two VCs waiting on one downlink: the cycles in which each cell of downlink 0
+  // was sent, per VC, and how often each VC was passed over since its last cell left
+  localparam int TURN_PASS_MAX = 5;
+  localparam int TURN_VCS[2] = '{1, 4};
+  bit turn_mode = 0;
+  int turn_sent[2][$];
+  int turn_passed[2];
+  int turn_passed_max[2];
+  int turn_cells[2];
+
   // Downlink buffer fill
   localparam int FILL_HOLD = 600;
   bit fill_mode = 0;
@@ -378,6 +388,9 @@ module tb_leaf;
         v = cand[$urandom_range(cand.size()-1)];
         dn_valid[d] = 1'b1;
         dn_cell[d] = make_cell(dn_id[d][v], dn_idx[d][v], pkts[dn_id[d][v]]);
+        if (turn_mode && d == 0) begin
+          for (int f = 0; f < 2; f++) if (v == TURN_VCS[f]) turn_sent[f].push_back(cycle);
+        end
         dn_occ[d][v]++;
         dn_idx[d][v]++;
         if (dn_idx[d][v] == pkts[dn_id[d][v]].len) dn_id[d][v] = 0;
@@ -615,6 +628,51 @@ module tb_leaf;
     end
   endtask
 
+  // Follow the two VCs of downlink 0 at tx ports 0 and 1. A cell seen now was granted two
+  // cycles ago, and the other VC was waiting then if a cell of it had been written by the
+  // cycle before the grant and had not left.
+  task automatic turn_observe();
+    int grant_cycle;
+    grant_cycle = cycle - 2;
+    for (int f = 0; f < 2; f++) begin
+      bit seen;
+      seen = 1'b0;
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[f][l] && ivc_index(tx_cell[f][l].ivc) == IVC_W'(TURN_VCS[f])) seen = 1'b1;
+      end
+      if (!seen) continue;
+      if (turn_sent[f].size() == 0) begin
+        fail($sformatf("turn: VC %0d cell seen that downlink 0 never sent", TURN_VCS[f]));
+        continue;
+      end
+      void'(turn_sent[f].pop_front());
+      turn_passed[f] = 0;
+      if (cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) turn_cells[f]++;
+      if (turn_sent[1-f].size() != 0 && turn_sent[1-f][0] < grant_cycle) begin
+        turn_passed[1-f]++;
+        if (turn_passed[1-f] > turn_passed_max[1-f]) turn_passed_max[1-f] = turn_passed[1-f];
+      end
+    end
+  endtask
+
+  // Turn: downlink 0 keeps VC 1 to port 0 and VC 4 to port 1 waiting at once. Tx returns
+  // no credit at first, so the buffer fills with both VCs, and then ample credit, so the
+  // downlink must alternate between them.
+  task automatic turn_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (cycle == 0) tx_frozen = 1'b1;
+    if (cycle == SHARE_HOLD) tx_frozen = 1'b0;
+    if (dn_id[0][1] == 0) begin
+      dn_id[0][1]  = new_packet(MAX_TLP_CELLS, 1, LEAF_ID * PPL, remote, 0);
+      dn_idx[0][1] = 0;
+    end
+    if (dn_id[0][4] == 0) begin
+      dn_id[0][4]  = new_packet(MAX_TLP_CELLS, 4, LEAF_ID * PPL + 1, remote, 0);
+      dn_idx[0][4] = 0;
+    end
+  endtask
+
   function automatic bit all_idle();
     if (delivered != generated) return 0;
     for (int i = 0; i < PPL; i++) for (int v = 0; v < NUM_IVCS; v++) if (rp_id[i][v] != 0) return 0;
@@ -679,6 +737,8 @@ module tb_leaf;
       end
     end
 
+    if (turn_mode) turn_observe();
+
     // Return credits
     rx_drain();
     tx_grant();
@@ -698,6 +758,7 @@ module tb_leaf;
     if (contend_mode && gen_on) contend_flows();
     if ((share_mode || fair_mode) && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
+    if (turn_mode && gen_on) turn_flows();
     if (race_mode) race_script();
     drive_downlinks();
     drive_read_ports();
@@ -716,10 +777,14 @@ module tb_leaf;
     contend_mode = $test$plusargs("contend");
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
+    turn_mode = $test$plusargs("turn");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
-    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode;
-    if (rate_mode || contend_mode || share_mode || fair_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode
+        || turn_mode;
+    if (rate_mode || contend_mode || share_mode || fair_mode || turn_mode) begin
+      gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    end
     // Return downlink credits fast enough that both VCs keep a cell waiting
     if (fair_mode) dn_delay = 1;
     if (fill_mode) gen_cycles = 2 * FILL_HOLD;
@@ -727,7 +792,8 @@ module tb_leaf;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
-             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : "random", gen_cycles);
+             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : turn_mode ? "turn" :
+             "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
@@ -861,6 +927,23 @@ module tb_leaf;
         check(fair_cells[f] * 100 >= total * 45, $sformatf(
               "VC %0d got %0d of %0d grants while both asked", f == 0 ? 1 : 4, fair_cells[f], total));
       end
+    end
+
+    // Neither VC may be passed over more often than the downlink has other VCs
+    if (turn_mode) begin
+      int total;
+      total = turn_cells[0] + turn_cells[1];
+      for (int f = 0; f < 2; f++) begin
+        $display("turn: VC %0d sent %0d of %0d cells, passed over at most %0d times in a row",
+                 TURN_VCS[f], turn_cells[f], total, turn_passed_max[f]);
+        check(turn_passed_max[f] <= TURN_PASS_MAX, $sformatf(
+              "VC %0d passed over %0d times while waiting", TURN_VCS[f], turn_passed_max[f]));
+        check(turn_cells[f] * 100 >= total * 45, $sformatf(
+              "VC %0d got %0d of %0d cells", TURN_VCS[f], turn_cells[f], total));
+        check(turn_sent[f].size() == 0, $sformatf(
+              "VC %0d: %0d cells of downlink 0 not seen", TURN_VCS[f], turn_sent[f].size()));
+      end
+      check(total >= RATE_WINDOW * 95 / 100, $sformatf("downlink 0 carried only %0d cells", total));
     end
 
     if (rate_mode) begin
