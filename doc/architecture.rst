@@ -610,9 +610,21 @@ clear of head-of-line blocking at the load of the uniform target.
 
 ``bpsw_spine`` uses the same scheme at 4 x 4, with a 10-cell buffer on each
 input, and routes by the destination leaf (``dst_port / PORTS_PER_LEAF``).
-An input buffer keeps the data, a control field per cell and the routing
-sideband without the plane, which the receiving leaf restores from its
-downlink index. Each VC queue is a list threaded through the slots, and the
+An input buffer keeps the data and a control field (end, nullify and DW
+count) per cell, and one routing sideband per internal VC for the start
+cell that the VC holds. A sender may therefore send a start cell only when
+the previous start of its VC has left the receiving buffer, which it knows
+because a VC's cells leave in order and each returns one credit. The
+sideband is kept without the plane, which the receiving leaf restores from
+its downlink index, and without the leaf that the buffer's position fixes
+(the destination leaf on a leaf downlink, the source leaf on a spine
+input). A cell starts a packet exactly when the cell before it in its VC
+ended one, so the start flag is kept only in the head registers. Each
+buffer then holds 10 x 256 data bits, 10 x 6 control bits and 6 x 21
+sideband bits, 2,746 bits in all, and the 64 buffers hold 175,744 bits. The
+rule costs throughput only for packets shorter than the five-cycle credit
+loop, so one internal VC carries a stream of packets of L cells at L/5
+cells a cycle for L below 5. Each VC queue is a list threaded through the slots, and the
 head of every queue is kept in registers, so the allocator does not wait
 for a slot read. A granted cell frees its slot at once and leaves its queue
 at the next edge. In the cycle between, the buffer shows the cell behind

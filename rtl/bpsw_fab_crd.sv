@@ -6,8 +6,11 @@ module bpsw_fab_crd
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic [NUM_IVCS-1:0]                i_send,
+    input  logic                               i_send_sop,
     input  logic [NUM_IVCS-1:0]                i_ret,
     output logic [NUM_IVCS-1:0]                o_can_send,
+    output logic [NUM_IVCS-1:0]                o_can_start,
+    output logic [NUM_IVCS-1:0]                o_start_pub,
     output logic [NUM_IVCS-1:0][FAB_CRD_W-1:0] o_avail
 );
 
@@ -19,6 +22,11 @@ module bpsw_fab_crd
   logic [ NUM_IVCS-1:0]                shared_down;
   logic [FAB_CRD_W-1:0]                shared_r;
   logic [FAB_CRD_W-1:0]                shared_nxt;
+
+  // Returns still due per VC before its last start has left the receiver, which keeps
+  // one sideband entry per VC. The receiver frees cells of a VC in order, so the count
+  // falls with every return of that VC.
+  logic [ NUM_IVCS-1:0][FAB_CRD_W-1:0] start_due_r;
 
   // Count shared cells as they change rather than summing every VC
   always_comb begin
@@ -42,11 +50,19 @@ module bpsw_fab_crd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      taken_r  <= '0;
-      shared_r <= '0;
+      taken_r     <= '0;
+      shared_r    <= '0;
+      start_due_r <= '0;
     end else begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        taken_r[v] <= taken_r[v] + FAB_CRD_W'(i_send[v]) - FAB_CRD_W'(i_ret[v]);
+        logic [FAB_CRD_W-1:0] kept;
+        kept = taken_r[v] - FAB_CRD_W'(i_ret[v]);
+        taken_r[v] <= kept + FAB_CRD_W'(i_send[v]);
+        if (i_send[v] && i_send_sop) begin
+          start_due_r[v] <= kept + FAB_CRD_W'(1);
+        end else if (i_ret[v] && (start_due_r[v] != '0)) begin
+          start_due_r[v] <= start_due_r[v] - FAB_CRD_W'(1);
+        end
       end
       shared_r <= shared_nxt;
     end
@@ -61,6 +77,8 @@ module bpsw_fab_crd
       pool_room = FAB_CRD_W'(SHARED_CELLS) - shared_r + FAB_CRD_W'(taken_r[v] == '0);
       o_can_send[v] = (taken_r[v] < FAB_CRD_W'(FAB_VC_MAX))
           && ((taken_r[v] == '0) || (shared_r < FAB_CRD_W'(SHARED_CELLS)));
+      o_can_start[v] = o_can_send[v] && (start_due_r[v] == '0);
+      o_start_pub[v] = (start_due_r[v] == '0) || ((start_due_r[v] == FAB_CRD_W'(1)) && i_ret[v]);
       o_avail[v] = (vc_room < pool_room) ? vc_room : pool_room;
     end
   end
@@ -86,10 +104,15 @@ module bpsw_fab_crd
   for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc_check
     a_send_has_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send[v] |-> o_can_send[v]);
+    a_start_has_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_send[v] && i_send_sop |-> o_can_start[v]);
     a_taken_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret[v] |-> taken_r[v] != '0);
     a_taken_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r[v] <= FAB_CRD_W'(FAB_VC_MAX));
+    a_start_due_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) start_due_r[v] <= taken_r[v]);
   end
 `endif
 

@@ -3,11 +3,16 @@
 module bpsw_fab_inbuf
   import bpsw_pkg::*;
 #(
-    localparam int SLOT_W = $clog2(FAB_BUF_CELLS),
-    localparam int QCNT_W = $clog2(FAB_VC_MAX + 1)
+    parameter  int PORTS_PER_LEAF = 8,
+    // The buffer's position fixes one leaf of every packet it holds: the destination leaf
+    // on a leaf downlink, the source leaf on a spine input
+    parameter  bit IMPLIED_DST    = 1'b1,
+    localparam int SLOT_W         = $clog2(FAB_BUF_CELLS),
+    localparam int QCNT_W         = $clog2(FAB_VC_MAX + 1)
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  logic  [  LEAF_W-1:0]             i_leaf,
     input  logic                             i_wr_valid,
     input  cell_t                            i_wr_cell,
     output logic  [NUM_IVCS-1:0]             o_head_valid,
@@ -17,7 +22,6 @@ module bpsw_fab_inbuf
     output logic  [NUM_IVCS-1:0][SLOT_W-1:0] o_head_slot,
     output logic  [NUM_IVCS-1:0]             o_next_valid,
     output logic  [NUM_IVCS-1:0]             o_next_sop,
-    output logic  [NUM_IVCS-1:0][PORT_W-1:0] o_next_dst,
     input  logic                             i_pop_valid,
     input  logic  [   IVC_W-1:0]             i_pop_ivc,
     input  logic  [  SLOT_W-1:0]             i_rd_slot,
@@ -26,19 +30,21 @@ module bpsw_fab_inbuf
 );
 
   localparam int SHARED_CELLS = FAB_BUF_CELLS - NUM_IVCS;
+  localparam int LOCAL_BITS = $clog2(PORTS_PER_LEAF);
 
-  // Per-cell control, and the routing sideband without the plane, which the receiving
-  // leaf restores from the downlink index
+  // Per-cell control. A cell starts a packet exactly when the cell before it in its VC
+  // ended one, so the start flag is kept only in the head registers.
   typedef struct packed {
-    logic sop;
     logic eop;
     logic nullify;
     logic [DW_CNT_W-1:0] dw_cnt;
   } ctrl_t;
 
+  // Routing sideband of the one start cell that a VC may hold, without the plane and
+  // without the leaf that the buffer's position fixes
   typedef struct packed {
-    logic [PORT_W-1:0] dst_port;
-    logic [PORT_W-1:0] src_port;
+    logic [PORT_W-1:0] port;
+    logic [LOCAL_W-1:0] local_idx;
     logic cfg_t0;
     logic ack_req;
     ack_tag_t tag;
@@ -48,12 +54,12 @@ module bpsw_fab_inbuf
   typedef struct packed {
     logic sop;
     logic eop;
-    logic [PORT_W-1:0] dst;
   } head_t;
 
   logic   [       CELL_W-1:0]             data_r        [FAB_BUF_CELLS];
   ctrl_t                                  ctrl_r        [FAB_BUF_CELLS];
-  route_t                                 route_r       [FAB_BUF_CELLS];
+  route_t [     NUM_IVCS-1:0]             route_r;
+  logic   [     NUM_IVCS-1:0][PORT_W-1:0] route_dst;
   logic   [FAB_BUF_CELLS-1:0][SLOT_W-1:0] link_r;
   logic   [FAB_BUF_CELLS-1:0]             free_r;
   logic   [FAB_BUF_CELLS-1:0]             free_nxt;
@@ -67,6 +73,7 @@ module bpsw_fab_inbuf
   head_t  [     NUM_IVCS-1:0]             third_r;
   logic                                   pend_valid_r;
   logic   [        IVC_W-1:0]             pend_ivc_r;
+  logic                                   pend_sop_r;
   logic   [     NUM_IVCS-1:0]             pend;
   logic   [     NUM_IVCS-1:0][SLOT_W-1:0] fourth_slot;
   head_t  [     NUM_IVCS-1:0]             fourth;
@@ -74,9 +81,29 @@ module bpsw_fab_inbuf
   logic                                   wr_slot_found;
   logic   [       SLOT_W-1:0]             wr_slot;
   head_t                                  wr_head;
+  route_t                                 wr_route;
 
   assign wr_ivc  = ivc_index(i_wr_cell.ivc);
-  assign wr_head = '{sop: i_wr_cell.sop, eop: i_wr_cell.eop, dst: i_wr_cell.sb.dst_port};
+  assign wr_head = '{sop: i_wr_cell.sop, eop: i_wr_cell.eop};
+
+  // Keep the port whose leaf is not fixed, and the local index of the other
+  always_comb begin
+    wr_route.port = IMPLIED_DST ? i_wr_cell.sb.src_port : i_wr_cell.sb.dst_port;
+    wr_route.local_idx = LOCAL_W'(IMPLIED_DST ? i_wr_cell.sb.dst_port : i_wr_cell.sb.src_port)
+        & LOCAL_W'((1 << LOCAL_BITS) - 1);
+    wr_route.cfg_t0 = i_wr_cell.sb.cfg_t0;
+    wr_route.ack_req = i_wr_cell.sb.ack_req;
+    wr_route.tag = i_wr_cell.sb.tag;
+  end
+
+  // Rebuild the fixed port of every VC's start from the buffer's leaf
+  always_comb begin
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      logic [PORT_W-1:0] fixed;
+      fixed = (PORT_W'(i_leaf) << LOCAL_BITS) | PORT_W'(route_r[v].local_idx);
+      route_dst[v] = IMPLIED_DST ? fixed : route_r[v].port;
+    end
+  end
 
   // Find the lowest free slot
   always_comb begin
@@ -96,42 +123,40 @@ module bpsw_fab_inbuf
     for (int v = 0; v < NUM_IVCS; v++) begin
       pend[v] = pend_valid_r && (pend_ivc_r == IVC_W'(v));
       fourth_slot[v] = link_r[third_slot_r[v]];
-      fourth[v] = '{
-          sop: ctrl_r[fourth_slot[v]].sop,
-          eop: ctrl_r[fourth_slot[v]].eop,
-          dst: route_r[fourth_slot[v]].dst_port
-      };
+      fourth[v] = '{sop: third_r[v].eop, eop: ctrl_r[fourth_slot[v]].eop};
     end
   end
 
-  // Expose the head of every VC and the cell behind it, skipping a cell granted in the
-  // last cycle
+  // Expose the head of every VC and whether the cell behind it starts a packet, skipping
+  // a cell granted in the last cycle. A VC holds at most one start cell, so a start at
+  // either place takes the VC's one sideband entry.
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
       o_head_valid[v] = pend[v] ? (count_r[v] > QCNT_W'(1)) : (count_r[v] != '0);
       o_head_slot[v]  = pend[v] ? second_slot_r[v] : head_slot_r[v];
       o_head_sop[v]   = pend[v] ? second_r[v].sop : head_r[v].sop;
       o_head_eop[v]   = pend[v] ? second_r[v].eop : head_r[v].eop;
-      o_head_dst[v]   = pend[v] ? second_r[v].dst : head_r[v].dst;
+      o_head_dst[v]   = route_dst[v];
       o_next_valid[v] = pend[v] ? (count_r[v] > QCNT_W'(2)) : (count_r[v] > QCNT_W'(1));
       o_next_sop[v]   = pend[v] ? third_r[v].sop : second_r[v].sop;
-      o_next_dst[v]   = pend[v] ? third_r[v].dst : second_r[v].dst;
     end
   end
 
-  // Read a granted cell
+  // Read a granted cell in the cycle after its grant. The sideband entry of a start that
+  // left is written again at the earliest three cycles later, after its credit returns.
   always_comb begin
-    o_rd_cell.sop = ctrl_r[i_rd_slot].sop;
+    o_rd_cell.sop = pend_sop_r;
     o_rd_cell.eop = ctrl_r[i_rd_slot].eop;
     o_rd_cell.ivc = '0;
     o_rd_cell.dw_cnt = ctrl_r[i_rd_slot].dw_cnt;
     o_rd_cell.nullify = ctrl_r[i_rd_slot].nullify;
-    o_rd_cell.sb.dst_port = route_r[i_rd_slot].dst_port;
-    o_rd_cell.sb.src_port = route_r[i_rd_slot].src_port;
+    o_rd_cell.sb.dst_port = route_dst[pend_ivc_r];
+    o_rd_cell.sb.src_port = IMPLIED_DST ? route_r[pend_ivc_r].port
+        : (PORT_W'(i_leaf) << LOCAL_BITS) | PORT_W'(route_r[pend_ivc_r].local_idx);
     o_rd_cell.sb.plane = '0;
-    o_rd_cell.sb.cfg_t0 = route_r[i_rd_slot].cfg_t0;
-    o_rd_cell.sb.ack_req = route_r[i_rd_slot].ack_req;
-    o_rd_cell.sb.tag = route_r[i_rd_slot].tag;
+    o_rd_cell.sb.cfg_t0 = route_r[pend_ivc_r].cfg_t0;
+    o_rd_cell.sb.ack_req = route_r[pend_ivc_r].ack_req;
+    o_rd_cell.sb.tag = route_r[pend_ivc_r].tag;
     o_rd_cell.data = data_r[i_rd_slot];
   end
 
@@ -146,23 +171,20 @@ module bpsw_fab_inbuf
     end
   end
 
-  // Write cells
+  // Write cells, and the sideband of a start
   always_ff @(posedge i_clk) begin
     if (i_wr_valid) begin
       data_r[wr_slot] <= i_wr_cell.data;
       ctrl_r[wr_slot] <= '{
-          sop: i_wr_cell.sop,
           eop: i_wr_cell.eop,
           nullify: i_wr_cell.nullify,
           dw_cnt: i_wr_cell.dw_cnt
       };
-      route_r[wr_slot] <= '{
-          dst_port: i_wr_cell.sb.dst_port,
-          src_port: i_wr_cell.sb.src_port,
-          cfg_t0: i_wr_cell.sb.cfg_t0,
-          ack_req: i_wr_cell.sb.ack_req,
-          tag: i_wr_cell.sb.tag
-      };
+    end
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      if (i_wr_valid && i_wr_cell.sop && (wr_ivc == IVC_W'(v))) begin
+        route_r[v] <= wr_route;
+      end
     end
   end
 
@@ -182,10 +204,12 @@ module bpsw_fab_inbuf
       third_r <= '0;
       pend_valid_r <= 1'b0;
       pend_ivc_r <= '0;
+      pend_sop_r <= 1'b0;
     end else begin
       free_r <= free_nxt;
       pend_valid_r <= i_pop_valid;
       pend_ivc_r <= i_pop_ivc;
+      pend_sop_r <= o_head_sop[i_pop_ivc];
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic push;
         logic [QCNT_W-1:0] shown;
@@ -236,6 +260,9 @@ module bpsw_fab_inbuf
 `ifndef SYNTHESIS
   int shared_used;
   int held_cells;
+  logic [FAB_BUF_CELLS-1:0] sop_r;
+  logic [NUM_IVCS-1:0] ended_r;
+  logic [NUM_IVCS-1:0] start_held_r;
 
   always_comb begin
     shared_used = 0;
@@ -248,11 +275,40 @@ module bpsw_fab_inbuf
     end
   end
 
+  // Shadow the start flag of every slot, the end of every VC's last written cell, and
+  // whether a start holds the VC's sideband entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r <= '1;
+      start_held_r <= '0;
+    end else begin
+      if (i_wr_valid) begin
+        sop_r[wr_slot]  <= i_wr_cell.sop;
+        ended_r[wr_ivc] <= i_wr_cell.eop;
+      end
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (i_pop_valid && (i_pop_ivc == IVC_W'(v)) && o_head_sop[v]) start_held_r[v] <= 1'b0;
+        if (i_wr_valid && i_wr_cell.sop && (wr_ivc == IVC_W'(v))) start_held_r[v] <= 1'b1;
+      end
+    end
+  end
+
   a_write_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> wr_slot_found);
   a_write_valid_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> i_wr_cell.ivc.cls != 2'd3);
+  a_start_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid |-> i_wr_cell.sop == ended_r[wr_ivc]);
+  a_one_start_per_vc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && i_wr_cell.sop |-> !start_held_r[wr_ivc] && !(pend_valid_r && pend_sop_r
+      && pend_ivc_r == wr_ivc));
+  a_fixed_leaf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && i_wr_cell.sop |-> ((IMPLIED_DST ? i_wr_cell.sb.dst_port
+      : i_wr_cell.sb.src_port) >> LOCAL_BITS) == PORT_W'(i_leaf));
   a_pop_has_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> o_head_valid[i_pop_ivc]);
   a_shared_bound :
@@ -267,21 +323,18 @@ module bpsw_fab_inbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r[v]) <= FAB_VC_MAX);
     a_head_matches_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        count_r[v] != '0 |-> head_r[v].sop == ctrl_r[head_slot_r[v]].sop
-        && head_r[v].eop == ctrl_r[head_slot_r[v]].eop
-        && head_r[v].dst == route_r[head_slot_r[v]].dst_port);
+        count_r[v] != '0 |-> head_r[v].sop == sop_r[head_slot_r[v]]
+        && head_r[v].eop == ctrl_r[head_slot_r[v]].eop);
     a_second_matches_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         count_r[v] > QCNT_W'(1) |-> second_slot_r[v] == link_r[head_slot_r[v]]
-        && second_r[v].sop == ctrl_r[second_slot_r[v]].sop
-        && second_r[v].eop == ctrl_r[second_slot_r[v]].eop
-        && second_r[v].dst == route_r[second_slot_r[v]].dst_port);
+        && second_r[v].sop == sop_r[second_slot_r[v]]
+        && second_r[v].eop == ctrl_r[second_slot_r[v]].eop);
     a_third_matches_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         count_r[v] > QCNT_W'(2) |-> third_slot_r[v] == link_r[second_slot_r[v]]
-        && third_r[v].sop == ctrl_r[third_slot_r[v]].sop
-        && third_r[v].eop == ctrl_r[third_slot_r[v]].eop
-        && third_r[v].dst == route_r[third_slot_r[v]].dst_port);
+        && third_r[v].sop == sop_r[third_slot_r[v]]
+        && third_r[v].eop == ctrl_r[third_slot_r[v]].eop);
   end
 `endif
 

@@ -68,7 +68,6 @@ module bpsw_leaf
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   SLOT_W-1:0] dn_head_slot;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_valid;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_sop;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   PORT_W-1:0] dn_next_dst;
   cell_t [NUM_PLANES-1:0]                                dn_rd_cell;
 
   // Open packets per input and VC
@@ -92,6 +91,9 @@ module bpsw_leaf
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_ret;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] out_pub;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_can;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_can_start;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_start_pub;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_can_start;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] up_avail;
   logic                                                  toggle_r;
 
@@ -178,9 +180,13 @@ module bpsw_leaf
 
   // Downlink input buffers
   for (genvar d = 0; d < NUM_PLANES; d++) begin : g_dn
-    bpsw_fab_inbuf u_inbuf (
+    bpsw_fab_inbuf #(
+        .PORTS_PER_LEAF(PORTS_PER_LEAF),
+        .IMPLIED_DST   (1'b1)
+    ) u_inbuf (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_leaf      (LEAF_W'(LEAF_ID)),
         .i_wr_valid  (i_dn_valid[d]),
         .i_wr_cell   (i_dn_cell[d]),
         .o_head_valid(dn_head_valid[d]),
@@ -190,7 +196,6 @@ module bpsw_leaf
         .o_head_slot (dn_head_slot[d]),
         .o_next_valid(dn_next_valid[d]),
         .o_next_sop  (dn_next_sop[d]),
-        .o_next_dst  (dn_next_dst[d]),
         .i_pop_valid (in_gnt[PPL+d]),
         .i_pop_ivc   (in_ivc[PPL+d]),
         .i_rd_slot   (dn_slot_r[d]),
@@ -202,12 +207,15 @@ module bpsw_leaf
   // Uplink credit counters
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_up
     bpsw_fab_crd u_crd (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_send    (take[NUM_LANES+k]),
-        .i_ret     (i_up_crd[k]),
-        .o_can_send(up_can[k]),
-        .o_avail   (up_avail[k])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_send     (take[NUM_LANES+k]),
+        .i_send_sop (out_sop[NUM_LANES+k]),
+        .i_ret      (i_up_crd[k]),
+        .o_can_send (up_can[k]),
+        .o_can_start(up_can_start[k]),
+        .o_start_pub(up_start_pub[k]),
+        .o_avail    (up_avail[k])
     );
   end
 
@@ -217,6 +225,7 @@ module bpsw_leaf
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [TX_CRD_W:0] sum;
         out_can[o][v] = lane_crd_r[o][v] != '0;
+        out_can_start[o][v] = out_can[o][v];
         out_ret[o][v] = i_tx_crd[o/TX_LANES][o%TX_LANES][v];
         sum = (TX_CRD_W + 1)'(lane_crd_r[o][v]) + (TX_CRD_W + 1)'(out_ret[o][v]);
         out_pub[o][v] = (sum > (TX_CRD_W + 1)'(CRD_MAX)) ? FAB_CRD_W'(CRD_MAX) : FAB_CRD_W'(sum);
@@ -225,6 +234,7 @@ module bpsw_leaf
     for (int k = 0; k < NUM_PLANES; k++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         out_can[NUM_LANES+k][v] = up_can[k][v];
+        out_can_start[NUM_LANES+k][v] = up_can_start[k][v];
         out_ret[NUM_LANES+k][v] = i_up_crd[k][v];
         out_pub[NUM_LANES+k][v] = up_avail[k][v] + FAB_CRD_W'(i_up_crd[k][v]);
       end
@@ -240,7 +250,7 @@ module bpsw_leaf
         lane0 = first_lane(t);
         lane1 = lane0 + OUT_W'(1);
         if (t >= PPL) begin
-          tgt_free[t][v] = !held_r[lane0][v];
+          tgt_free[t][v] = !held_r[lane0][v] && up_start_pub[t-PPL][v];
           tgt_lane[t][v] = lane0;
         end else begin
           tgt_free[t][v] = !held_r[lane0][v] || !held_r[lane1][v];
@@ -257,7 +267,7 @@ module bpsw_leaf
   always_comb begin
     for (int t = 0; t < NUM_TGT; t++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        start_ok[t][v] = !held_r[tgt_lane[t][v]][v] && out_can[tgt_lane[t][v]][v];
+        start_ok[t][v] = !held_r[tgt_lane[t][v]][v] && out_can_start[tgt_lane[t][v]][v];
       end
     end
     for (int i = 0; i < NUM_IN; i++) begin
@@ -432,7 +442,7 @@ module bpsw_leaf
 
         valid = dn_next_valid[d][chosen] || (write_now && (write_vc == chosen));
         sop = dn_next_valid[d][chosen] ? dn_next_sop[d][chosen] : i_dn_cell[d].sop;
-        port = dn_next_valid[d][chosen] ? dn_next_dst[d][chosen][LOCAL_BITS-1:0]
+        port = dn_next_valid[d][chosen] ? dn_head_dst[d][chosen][LOCAL_BITS-1:0]
             : i_dn_cell[d].sb.dst_port[LOCAL_BITS-1:0];
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         now_lane = dn_req_out[d][chosen];

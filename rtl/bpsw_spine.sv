@@ -41,6 +41,7 @@ module bpsw_spine
 
   // Allocation
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             out_can;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             out_can_start;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             req;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][LEAF_W-1:0] req_out;
   logic  [NUM_LEAVES-1:0]                             in_valid;
@@ -71,9 +72,13 @@ module bpsw_spine
   // The spine chooses its VCs in the cycle of the grant and needs no look-ahead
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar j = 0; j < NUM_LEAVES; j++) begin : g_in
-    bpsw_fab_inbuf u_inbuf (
+    bpsw_fab_inbuf #(
+        .PORTS_PER_LEAF(PORTS_PER_LEAF),
+        .IMPLIED_DST   (1'b0)
+    ) u_inbuf (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_leaf      (LEAF_W'(j)),
         .i_wr_valid  (i_valid[j]),
         .i_wr_cell   (i_cell[j]),
         .o_head_valid(head_valid[j]),
@@ -83,7 +88,6 @@ module bpsw_spine
         .o_head_slot (head_slot[j]),
         .o_next_valid(),
         .o_next_sop  (),
-        .o_next_dst  (),
         .i_pop_valid (in_gnt[j]),
         .i_pop_ivc   (in_ivc[j]),
         .i_rd_slot   (slot_r[j]),
@@ -105,7 +109,7 @@ module bpsw_spine
         end else begin
           req_out[j][v] = dst_leaf;
           req[j][v] = head_valid[j][v] && head_sop[j][v] && !held_r[dst_leaf][v]
-              && out_can[dst_leaf][v];
+              && out_can_start[dst_leaf][v];
         end
       end
     end
@@ -191,16 +195,20 @@ module bpsw_spine
   end
 
   // Downlink credit counters
-  // The spine publishes no credit, so the available count stays unconnected.
+  // The spine publishes no credit, so the available count and start status stay
+  // unconnected.
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar o = 0; o < NUM_LEAVES; o++) begin : g_out
     bpsw_fab_crd u_crd (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_send    (take[o]),
-        .i_ret     (i_crd[o]),
-        .o_can_send(out_can[o]),
-        .o_avail   ()
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_send     (take[o]),
+        .i_send_sop (out_sop[o]),
+        .i_ret      (i_crd[o]),
+        .o_can_send (out_can[o]),
+        .o_can_start(out_can_start[o]),
+        .o_start_pub(),
+        .o_avail    ()
     );
   end
   /* verilator lint_on PINCONNECTEMPTY */

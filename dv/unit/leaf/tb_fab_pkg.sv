@@ -53,8 +53,11 @@ package tb_fab_pkg;
     return s;
   endfunction
 
-  // Sender rule of the ten-cell buffer: one cell reserved per VC, five per VC at most
-  function automatic bit can_send(int occ[NUM_IVCS], int v);
+  // Sender rule of the ten-cell buffer: one cell reserved per VC, five per VC at most, and
+  // a start only when the last start of its VC has left, because the buffer keeps one
+  // sideband per VC. Due counts the cells of the VC still held up to that last start.
+  function automatic bit can_send(int occ[NUM_IVCS], int due[NUM_IVCS], int v, bit sop);
+    if (sop && due[v] != 0) return 0;
     if (occ[v] >= FAB_VC_MAX) return 0;
     if (occ[v] == 0) return 1;
     return shared_used(occ) < FAB_BUF_CELLS - NUM_IVCS;

@@ -111,6 +111,7 @@ module tb_leaf;
   int unsigned dn_id[NPL][NUM_IVCS];
   int dn_idx[NPL][NUM_IVCS];
   int dn_occ[NPL][NUM_IVCS];
+  int dn_due[NPL][NUM_IVCS];
   int dn_ret[NPL][NUM_IVCS][RING];
   int dn_load[NPL];
 
@@ -118,9 +119,11 @@ module tb_leaf;
   typedef struct {
     int avail;
     int v;
+    bit sop;
   } rx_ent_t;
   rx_ent_t rx_q[NUM_OUT][$];
   int rx_occ[NUM_OUT][NUM_IVCS];
+  bit rx_start_held[NUM_OUT][NUM_IVCS];
   bit rx_pulse[NUM_OUT][NUM_IVCS][RING];
 
   // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
@@ -275,6 +278,10 @@ module tb_leaf;
       tx_out[o][v]--;
       tx_staged[o/TX_LANES]++;
     end else begin
+      if (c.sop && rx_start_held[o][v]) begin
+        fail($sformatf("uplink %0d VC %0d start before the last start left", o, v));
+      end
+      if (c.sop) rx_start_held[o][v] = 1'b1;
       if (rx_occ[o][v] > FAB_VC_MAX) fail($sformatf("uplink %0d VC %0d over five cells", o, v));
       if (shared_used(rx_occ[o]) > FAB_BUF_CELLS - NUM_IVCS) begin
         fail($sformatf("uplink %0d shared cells overrun", o));
@@ -282,6 +289,7 @@ module tb_leaf;
     end
     e.avail = cycle + ((o < NUM_LANES) ? tx_min : up_min);
     e.v = v;
+    e.sop = c.sop;
     rx_q[o].push_back(e);
   endtask
 
@@ -297,14 +305,19 @@ module tb_leaf;
       end
       if (rx_hold[o] > 0 || (tx_frozen && o < NUM_LANES)) continue;
       if (!drain && $urandom_range(99) >= rx_rate[o]) continue;
+      // Take only the oldest cell of each VC, as the spine's input buffer does
       for (int k = 0; k < rx_q[o].size(); k++) begin
-        if (rx_q[o][k].avail <= cycle) ready.push_back(k);
+        bit oldest;
+        oldest = 1'b1;
+        for (int m = 0; m < k; m++) if (rx_q[o][m].v == rx_q[o][k].v) oldest = 1'b0;
+        if (oldest && rx_q[o][k].avail <= cycle) ready.push_back(k);
       end
       if (ready.size() != 0) begin
         int pick;
         int v;
         pick = ready[$urandom_range(ready.size()-1)];
         v = rx_q[o][pick].v;
+        if (rx_q[o][pick].sop) rx_start_held[o][v] = 1'b0;
         rx_q[o].delete(pick);
         rx_occ[o][v]--;
         if (o < NUM_LANES) tx_staged[o/TX_LANES]--;
@@ -359,6 +372,8 @@ module tb_leaf;
       // Take this cycle's returns of every VC before any VC checks the shared cells
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_occ[d][v] -= dn_ret[d][v][cycle%RING];
+        dn_due[d][v] -= dn_ret[d][v][cycle%RING];
+        if (dn_due[d][v] < 0) dn_due[d][v] = 0;
         dn_ret[d][v][cycle%RING] = 0;
       end
 
@@ -381,7 +396,9 @@ module tb_leaf;
           );
           dn_idx[d][v] = 0;
         end
-        if (dn_id[d][v] != 0 && can_send(dn_occ[d], v)) cand.push_back(v);
+        if (dn_id[d][v] != 0 && can_send(dn_occ[d], dn_due[d], v, dn_idx[d][v] == 0)) begin
+          cand.push_back(v);
+        end
       end
       if (cand.size() != 0 && $urandom_range(99) < dn_load[d]) begin
         int v;
@@ -392,6 +409,7 @@ module tb_leaf;
           for (int f = 0; f < 2; f++) if (v == TURN_VCS[f]) turn_sent[f].push_back(cycle);
         end
         dn_occ[d][v]++;
+        if (dn_idx[d][v] == 0) dn_due[d][v] = dn_occ[d][v];
         dn_idx[d][v]++;
         if (dn_idx[d][v] == pkts[dn_id[d][v]].len) dn_id[d][v] = 0;
       end
@@ -575,6 +593,7 @@ module tb_leaf;
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_id[d][v]  = 0;
         dn_occ[d][v] = 0;
+        dn_due[d][v] = 0;
         for (int r = 0; r < RING; r++) dn_ret[d][v][r] = 0;
       end
     end
@@ -583,6 +602,7 @@ module tb_leaf;
       rx_q[o].delete();
       for (int v = 0; v < NUM_IVCS; v++) begin
         rx_occ[o][v]   = 0;
+        rx_start_held[o][v] = 1'b0;
         asm_open[o][v] = 1'b0;
         for (int r = 0; r < RING; r++) rx_pulse[o][v][r] = 1'b0;
       end
@@ -759,6 +779,7 @@ module tb_leaf;
     if ((share_mode || fair_mode) && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
     if (turn_mode && gen_on) turn_flows();
+
     if (race_mode) race_script();
     drive_downlinks();
     drive_read_ports();
@@ -778,6 +799,7 @@ module tb_leaf;
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
     turn_mode = $test$plusargs("turn");
+
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
     directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode
