@@ -161,6 +161,17 @@ module tb_leaf;
   int turn_passed_max[2];
   int turn_cells[2];
 
+  // Named lanes: read ports and downlinks contend for VC 1 of tx port 0. A run counts the
+  // cycles in which a named lane shows a lane free with credit while another read port
+  // waits with a start for it, and no start is granted.
+  localparam int NAMED_IDLE_MAX = 3;
+  bit named_mode = 0;
+  bit named_wait[3];
+  int named_run = 0;
+  int named_run_max = 0;
+  int named_wait_cycles = 0;
+  int named_starts = 0;
+
   // Downlink buffer fill
   localparam int FILL_HOLD = 600;
   bit fill_mode = 0;
@@ -693,6 +704,51 @@ module tb_leaf;
     end
   endtask
 
+  // Named: every read port and downlink sends VC 1 packets of random length to tx port 0
+  task automatic named_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    for (int i = 0; i < PPL; i++) begin
+      if (rp_id[i][1] == 0) begin
+        rp_id[i][1]  = new_packet(1 + $urandom_range(MAX_TLP_CELLS - 1), 1, LEAF_ID * PPL,
+                                  LEAF_ID * PPL + i, 0);
+        rp_idx[i][1] = 0;
+      end
+    end
+    for (int d = 0; d < NPL; d++) begin
+      if (dn_id[d][1] == 0) begin
+        dn_id[d][1]  = new_packet(1 + $urandom_range(MAX_TLP_CELLS - 1), 1, LEAF_ID * PPL, remote, d);
+        dn_idx[d][1] = 0;
+      end
+    end
+  endtask
+
+  // Judge the lane status of this cycle and the starts granted two cycles ago
+  task automatic named_observe();
+    bit wait_now;
+    bit started;
+    int owner;
+    owner = int'(start_stat[0][1].next);
+    wait_now = 1'b0;
+    if (start_stat[0][1].named && start_stat[0][1].free && start_stat[0][1].crd != '0) begin
+      for (int i = 0; i < PPL; i++) begin
+        if (i != owner && rp_id[i][1] != 0 && rp_idx[i][1] == 0) wait_now = 1'b1;
+      end
+    end
+    named_wait[2] = named_wait[1];
+    named_wait[1] = named_wait[0];
+    named_wait[0] = wait_now;
+    started = 1'b0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (tx_valid[0][l] && tx_cell[0][l].sop && ivc_index(tx_cell[0][l].ivc) == 1) started = 1'b1;
+    end
+    if (started) named_starts++;
+    if (named_wait[2]) named_wait_cycles++;
+    if (started) named_run = 0;
+    else if (named_wait[2]) named_run++;
+    if (named_run > named_run_max) named_run_max = named_run;
+  endtask
+
   function automatic bit all_idle();
     if (delivered != generated) return 0;
     for (int i = 0; i < PPL; i++) for (int v = 0; v < NUM_IVCS; v++) if (rp_id[i][v] != 0) return 0;
@@ -758,6 +814,7 @@ module tb_leaf;
     end
 
     if (turn_mode) turn_observe();
+    if (named_mode && gen_on) named_observe();
 
     // Return credits
     rx_drain();
@@ -779,7 +836,7 @@ module tb_leaf;
     if ((share_mode || fair_mode) && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
     if (turn_mode && gen_on) turn_flows();
-
+    if (named_mode && gen_on) named_flows();
     if (race_mode) race_script();
     drive_downlinks();
     drive_read_ports();
@@ -799,12 +856,12 @@ module tb_leaf;
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
     turn_mode = $test$plusargs("turn");
-
+    named_mode = $test$plusargs("named");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
     directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode
-        || turn_mode;
-    if (rate_mode || contend_mode || share_mode || fair_mode || turn_mode) begin
+        || turn_mode || named_mode;
+    if (rate_mode || contend_mode || share_mode || fair_mode || turn_mode || named_mode) begin
       gen_cycles = RATE_WARMUP + RATE_WINDOW;
     end
     // Return downlink credits fast enough that both VCs keep a cell waiting
@@ -815,12 +872,14 @@ module tb_leaf;
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
              fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : turn_mode ? "turn" :
-             "random", gen_cycles);
+             named_mode ? "named" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
     for (int d = 0; d < NPL; d++) dn_load[d] = directed ? 100 : 30 + $urandom_range(70);
     for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 30 + $urandom_range(70);
+    // Return tx credit late at times, so named lanes also wait for credit
+    if (named_mode) for (int o = 0; o < TX_LANES; o++) rx_rate[o] = 70;
     for (int o = 0; o < NUM_LANES; o++) begin
       if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
       else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
@@ -949,6 +1008,15 @@ module tb_leaf;
         check(fair_cells[f] * 100 >= total * 45, $sformatf(
               "VC %0d got %0d of %0d grants while both asked", f == 0 ? 1 : 4, fair_cells[f], total));
       end
+    end
+
+    // A named lane may stay idle only while the name passes to its owner
+    if (named_mode) begin
+      $display("named: %0d starts, %0d cycles with a named lane free and another read port waiting, %0d idle in a row at most",
+               named_starts, named_wait_cycles, named_run_max);
+      check(named_wait_cycles > 0, "no named lane was ever free while another read port waited");
+      check(named_run_max <= NAMED_IDLE_MAX, $sformatf(
+            "named lane idle for %0d cycles while another read port waited", named_run_max));
     end
 
     // Neither VC may be passed over more often than the downlink has other VCs
