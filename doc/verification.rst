@@ -76,6 +76,14 @@ rules. All unit tests run in ``make test``.
        ``leaf_fair_p2``, ``leaf_turn_p8``, ``leaf_turn_p2``,
        ``spine_share_p8``, ``spine_share_p2``
      - passes
+   * - ``bpsw_leaf``
+     - Every read port and downlink sending VC 1 packets of random length
+       to one tx port, with tx credit returned late at times. A lane named
+       for one input may stay idle for at most three cycles in a row while
+       it shows a lane free with credit and another read port waits with a
+       start for it.
+     - ``leaf_named_p8``, ``leaf_named_p2``
+     - passes
    * - ``bpsw_tx``
      - Two lanes of one class, the guard cell, egress ordering across P, NP
        and Cpl, partner credit gating with the nullify refund, VC weights,
