@@ -606,7 +606,14 @@ may therefore be held back from that target for one extra cycle.
 
 The two lanes into each tx port let a tx take two cells a cycle from
 different inputs, which keeps the downlinks, first-in first-out within a VC,
-clear of head-of-line blocking at the load of the uniform target.
+clear of head-of-line blocking at the load of the uniform target. Each lane
+has one credit count that every internal VC shares. It starts at
+``TX_LANE_CRD_INIT`` and covers only the tx write pipeline, because egress
+credit has already reserved a staging cell for every cell in the fabric.
+Tx returns one credit a cycle per lane as a cell leaves its write pipeline.
+The count of a lane, with that cycle's return, is what the leaf publishes to
+the read ports for the lane and to plane selection for the tx port (the sum
+of both lanes, the same for every internal VC).
 
 ``bpsw_spine`` uses the same scheme at 4 x 4, with a 10-cell buffer on each
 input, and routes by the destination leaf (``dst_port / PORTS_PER_LEAF``).
@@ -924,8 +931,7 @@ units that ``bpsw_top`` makes. Every unit runs on ``i_clk`` and takes
      - Downlink cells, and credit pulses per internal VC in return
    * - ``bpsw_leaf``
      - ``bpsw_tx``
-     - Two lanes of cells, and credit pulses per lane and internal VC in
-       return
+     - Two lanes of cells, and one credit pulse per lane in return
    * - ``bpsw_tx``
      - every ``bpsw_plsel``
      - Acks (``ack_t``), at most one a cycle per tx

@@ -41,9 +41,9 @@ module bpsw_leaf
     output logic  [NUM_PLANES-1:0][NUM_IVCS-1:0] o_dn_crd,
 
     // Tx lanes
-    output logic  [PORTS_PER_LEAF-1:0][TX_LANES-1:0]               o_tx_valid,
-    output cell_t [PORTS_PER_LEAF-1:0][TX_LANES-1:0]               o_tx_cell,
-    input  logic  [PORTS_PER_LEAF-1:0][TX_LANES-1:0][NUM_IVCS-1:0] i_tx_crd
+    output logic  [PORTS_PER_LEAF-1:0][TX_LANES-1:0] o_tx_valid,
+    output cell_t [PORTS_PER_LEAF-1:0][TX_LANES-1:0] o_tx_cell,
+    input  logic  [PORTS_PER_LEAF-1:0][TX_LANES-1:0] i_tx_crd
 );
 
   localparam int PPL = PORTS_PER_LEAF;
@@ -55,7 +55,7 @@ module bpsw_leaf
   localparam int OUT_W = $clog2(NUM_OUT);
   localparam int LOCAL_BITS = $clog2(PPL);
   localparam int SLOT_W = $clog2(FAB_BUF_CELLS);
-  localparam int TX_CRD_W = $clog2(STG_CELLS + 1);
+  localparam int TX_CRD_W = $clog2(TX_LANE_CRD_INIT + 1);
   localparam int CRD_MAX = 2 ** FAB_CRD_W - 1;
   localparam int VC_CODES_W = $bits(ivc_t);
   localparam int VC_CODES = 2 ** VC_CODES_W;
@@ -85,8 +85,8 @@ module bpsw_leaf
   logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] next_nxt;
 
   // Credit state
-  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_r;
-  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0][ TX_CRD_W-1:0] lane_crd_nxt;
+  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                lane_crd_r;
+  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                lane_crd_nxt;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_can;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_ret;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] out_pub;
@@ -115,8 +115,8 @@ module bpsw_leaf
   logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_past_r;
 
   // Requests expected in the next cycle, when the chosen VC is or is not served now
-  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0]                lane_crd_one;
-  logic  [ NUM_LANES-1:0][  NUM_IVCS-1:0]                lane_crd_two;
+  logic  [   NUM_OUT-1:0]                                lane_crd_one;
+  logic  [   NUM_OUT-1:0]                                lane_crd_two;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_kept;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_served;
   logic  [NUM_PLANES-1:0]                                dn_pick_kept_valid;
@@ -219,16 +219,17 @@ module bpsw_leaf
     );
   end
 
-  // Credit per output, and the count published with this cycle's returns
+  // Credit per output, and the count published with this cycle's returns. A tx lane has
+  // one count that all internal VCs share.
   always_comb begin
     for (int o = 0; o < NUM_LANES; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [TX_CRD_W:0] sum;
-        out_can[o][v] = lane_crd_r[o][v] != '0;
+        out_can[o][v] = lane_crd_r[o] != '0;
         out_can_start[o][v] = out_can[o][v];
-        out_ret[o][v] = i_tx_crd[o/TX_LANES][o%TX_LANES][v];
-        sum = (TX_CRD_W + 1)'(lane_crd_r[o][v]) + (TX_CRD_W + 1)'(out_ret[o][v]);
-        out_pub[o][v] = (sum > (TX_CRD_W + 1)'(CRD_MAX)) ? FAB_CRD_W'(CRD_MAX) : FAB_CRD_W'(sum);
+        out_ret[o][v] = i_tx_crd[o/TX_LANES][o%TX_LANES];
+        sum = (TX_CRD_W + 1)'(lane_crd_r[o]) + (TX_CRD_W + 1)'(out_ret[o][v]);
+        out_pub[o][v] = FAB_CRD_W'(sum);
       end
     end
     for (int k = 0; k < NUM_PLANES; k++) begin
@@ -384,12 +385,12 @@ module bpsw_leaf
 
   // Count a lane's credit for the next cycle, with or without a cell taken now
   always_comb begin
+    lane_crd_one = '0;
+    lane_crd_two = '0;
     for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        lane_crd_one[o][v] = (lane_crd_r[o][v] != '0) || out_ret[o][v];
-        lane_crd_two[o][v] = (lane_crd_r[o][v] > TX_CRD_W'(1))
-            || ((lane_crd_r[o][v] != '0) && out_ret[o][v]);
-      end
+      lane_crd_one[o] = (lane_crd_r[o] != '0) || i_tx_crd[o/TX_LANES][o%TX_LANES];
+      lane_crd_two[o] = (lane_crd_r[o] > TX_CRD_W'(1))
+          || ((lane_crd_r[o] != '0) && i_tx_crd[o/TX_LANES][o%TX_LANES]);
     end
   end
 
@@ -421,11 +422,11 @@ module bpsw_leaf
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         turn = !named_r[port][v] || (next_r[port][v] == IN_W'(PPL + d));
         if (open_r[PPL+d][v]) begin
-          dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[lane_r[PPL+d][v]][v];
+          dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[lane_r[PPL+d][v]];
         end else begin
           dn_ahead_kept[d][v] = valid && sop && turn
-              && ((!held_r[lane0][v] && lane_crd_one[lane0][v])
-              || (!held_r[lane0+1][v] && lane_crd_one[lane0+1][v]));
+              && ((!held_r[lane0][v] && lane_crd_one[lane0])
+              || (!held_r[lane0+1][v] && lane_crd_one[lane0+1]));
         end
       end
 
@@ -447,13 +448,13 @@ module bpsw_leaf
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         now_lane = dn_req_out[d][chosen];
         turn = !named_r[port][chosen] || (next_r[port][chosen] == IN_W'(PPL + d));
-        ok0 = (lane0 == now_lane) ? lane_crd_two[lane0][chosen]
-            : !held_r[lane0][chosen] && lane_crd_one[lane0][chosen];
-        ok1 = (lane0 + OUT_W'(1) == now_lane) ? lane_crd_two[lane0+1][chosen]
-            : !held_r[lane0+1][chosen] && lane_crd_one[lane0+1][chosen];
+        ok0 = (lane0 == now_lane) ? lane_crd_two[lane0]
+            : !held_r[lane0][chosen] && lane_crd_one[lane0];
+        ok1 = (lane0 + OUT_W'(1) == now_lane) ? lane_crd_two[lane0+1]
+            : !held_r[lane0+1][chosen] && lane_crd_one[lane0+1];
         if (!dn_head_eop[d][chosen]) begin
           dn_ahead_served[d] = dn_ahead_kept[d];
-          dn_ahead_served[d][chosen] = valid && !sop && lane_crd_two[now_lane][chosen];
+          dn_ahead_served[d][chosen] = valid && !sop && lane_crd_two[now_lane];
         end else begin
           dn_ahead_served[d] = dn_ahead_kept[d];
           dn_ahead_served[d][chosen] = valid && sop && turn && (ok0 || ok1);
@@ -662,11 +663,9 @@ module bpsw_leaf
   // Count tx lane credits
   always_comb begin
     for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        logic [TX_CRD_W-1:0] kept;
-        kept = lane_crd_r[o][v] + TX_CRD_W'(out_ret[o][v]);
-        lane_crd_nxt[o][v] = take[o][v] ? kept - TX_CRD_W'(1) : kept;
-      end
+      logic [TX_CRD_W-1:0] kept;
+      kept = lane_crd_r[o] + TX_CRD_W'(i_tx_crd[o/TX_LANES][o%TX_LANES]);
+      lane_crd_nxt[o] = out_gnt[o] ? kept - TX_CRD_W'(1) : kept;
     end
   end
 
@@ -682,11 +681,7 @@ module bpsw_leaf
       refused_r <= '0;
       started_r <= '0;
       toggle_r <= 1'b0;
-      for (int o = 0; o < NUM_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          lane_crd_r[o][v] <= TX_CRD_W'((o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT);
-        end
-      end
+      lane_crd_r <= {NUM_LANES{TX_CRD_W'(TX_LANE_CRD_INIT)}};
     end else begin
       open_r  <= open_nxt;
       lane_r  <= lane_nxt;
@@ -750,14 +745,14 @@ module bpsw_leaf
     end
   end
 
-  // Export credit for plane selection, saturated to the port width
+  // Export the credit of both lanes for plane selection, the same for every VC. The
+  // counts are small enough that the published fields never saturate.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
+      logic [TX_CRD_W:0] sum;
+      sum = (TX_CRD_W + 1)'(lane_crd_r[p*TX_LANES]) + (TX_CRD_W + 1)'(lane_crd_r[p*TX_LANES+1]);
       for (int v = 0; v < NUM_IVCS; v++) begin
-        logic [TX_CRD_W:0] sum;
-        sum = (TX_CRD_W + 1)'(lane_crd_r[p*TX_LANES][v])
-            + (TX_CRD_W + 1)'(lane_crd_r[p*TX_LANES+1][v]);
-        o_tx_crd_avail[p][v] = (sum > (TX_CRD_W + 1)'(CRD_MAX)) ? FAB_CRD_W'(CRD_MAX) : FAB_CRD_W'(sum);
+        o_tx_crd_avail[p][v] = FAB_CRD_W'(sum);
       end
     end
   end
@@ -872,6 +867,7 @@ module bpsw_leaf
     assert (NUM_PLANES == 2 || NUM_PLANES == 8);
     assert (TX_LANES == 2);
     assert (FAB_RSP_LAT == 1 && FAB_ACK_LAT == 1);
+    assert (TX_LANES * TX_LANE_CRD_INIT <= CRD_MAX);
   end
 
   for (genvar i = 0; i < PPL; i++) begin : g_rp_check
@@ -940,15 +936,12 @@ module bpsw_leaf
   end
 
   for (genvar o = 0; o < NUM_LANES; o++) begin : g_lane_check
-    for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc
-      a_lane_credit_no_underflow :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          take[o][v] |-> lane_crd_r[o][v] != '0);
-      // Tx grants lane credit as staging frees, never more than staging holds
-      a_lane_credit_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          lane_crd_r[o][v] <= TX_CRD_W'(STG_CELLS));
-    end
+    a_lane_credit_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_gnt[o] |-> lane_crd_r[o] != '0);
+    // Tx returns a lane credit for each cell taken, never more than the lane started with
+    a_lane_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_crd_r[o] <= TX_CRD_W'(TX_LANE_CRD_INIT));
   end
 `endif
 

@@ -44,7 +44,7 @@ module tb_fabric;
   logic [NUM_LEAVES-1:0][NPL-1:0][NUM_IVCS-1:0] dn_crd;
   logic [NUM_LEAVES-1:0][PPL-1:0][TX_LANES-1:0] tx_valid;
   cell_t [NUM_LEAVES-1:0][PPL-1:0][TX_LANES-1:0] tx_cell;
-  logic [NUM_LEAVES-1:0][PPL-1:0][TX_LANES-1:0][NUM_IVCS-1:0] tx_crd;
+  logic [NUM_LEAVES-1:0][PPL-1:0][TX_LANES-1:0] tx_crd;
 
   // Spine ports, indexed by plane
   logic [NPL-1:0][NUM_LEAVES-1:0] sp_in_valid;
@@ -150,14 +150,11 @@ module tb_fabric;
   } rx_ent_t;
   rx_ent_t rx_q[NUM_OUT][$];
   int rx_occ[NUM_OUT][NUM_IVCS];
-  bit rx_pulse[NUM_OUT][NUM_IVCS][RING];
 
-  // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
-  localparam int STAGE_CELLS = STG_CELLS;
-  int tx_out[NUM_OUT][NUM_IVCS];
-  int tx_cap[NUM_OUT];
-  int tx_staged[NUM_PORTS];
-  bit quiesce = 1'b0;
+  // Tx model: one credit count per lane for every VC, returned one a cycle as a cell leaves
+  // the write pipeline. Random runs delay returns and sometimes hold them for a while.
+  int tx_out[NUM_OUT];
+  bit tx_pulse[NUM_OUT][RING];
   int rx_hold[NUM_OUT];
   int rx_rate[NUM_OUT];
 
@@ -254,9 +251,8 @@ module tb_fabric;
     rx_ent_t e;
     v = int'(ivc_index(c.ivc));
     rx_occ[o][v]++;
-    if (tx_out[o][v] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
-    tx_out[o][v]--;
-    tx_staged[o/TX_LANES]++;
+    if (tx_out[o] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
+    tx_out[o]--;
     e.avail = cycle + tx_min;
     e.v = v;
     rx_q[o].push_back(e);
@@ -271,7 +267,7 @@ module tb_fabric;
       end else begin
         rx_hold[o] = 0;
       end
-      if (rx_hold[o] > 0) continue;
+      if (rx_hold[o] > 0 || tx_frozen) continue;
       if (!drain && $urandom_range(99) >= rx_rate[o]) continue;
       for (int k = 0; k < rx_q[o].size(); k++) begin
         if (rx_q[o][k].avail <= cycle) ready.push_back(k);
@@ -283,43 +279,15 @@ module tb_fabric;
         v = rx_q[o][pick].v;
         rx_q[o].delete(pick);
         rx_occ[o][v]--;
-        tx_staged[o/TX_LANES]--;
+        tx_pulse[o][(cycle+1)%RING] = 1'b1;
       end
     end
   endtask
 
   task automatic tx_reset();
     for (int o = 0; o < NUM_OUT; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
-      end
-    end
-    for (int g = 0; g < NUM_PORTS; g++) tx_staged[g] = 0;
-  endtask
-
-  // Grant at most one tx lane credit per port a cycle
-  task automatic tx_grant();
-    for (int g = 0; g < NUM_PORTS; g++) begin
-      int held;
-      int cand [$];
-      held = tx_staged[g];
-      for (int o = g * TX_LANES; o < (g + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          held += tx_out[o][v] + int'(rx_pulse[o][v][(cycle+1)%RING]);
-        end
-      end
-      if (quiesce || tx_frozen || held >= STAGE_CELLS) continue;
-      if (!drain && !directed && $urandom_range(99) < 20) continue;
-      for (int o = g * TX_LANES; o < (g + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
-        end
-      end
-      if (cand.size() != 0) begin
-        int pick;
-        pick = cand[$urandom_range(cand.size()-1)];
-        rx_pulse[pick/NUM_IVCS][pick%NUM_IVCS][(cycle+1)%RING] = 1'b1;
-      end
+      tx_out[o] = TX_LANE_CRD_INIT;
+      for (int r = 0; r < RING; r++) tx_pulse[o][r] = 1'b0;
     end
   endtask
 
@@ -447,8 +415,8 @@ module tb_fabric;
             p,
             v,
             tx_crd_avail[j][p][v],
-            tx_out[(j*PPL+p)*2][v],
-            tx_out[(j*PPL+p)*2+1][v]
+            tx_out[(j*PPL+p)*2],
+            tx_out[(j*PPL+p)*2+1]
         );
       end
     $display("stuck: leaf0 held %b open %b", g_leaf[0].u_leaf.held_r, g_leaf[0].u_leaf.open_r);
@@ -487,13 +455,10 @@ module tb_fabric;
     end
 
     rx_drain();
-    tx_grant();
     for (int o = 0; o < NUM_OUT; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_crd[o/(PPL*TX_LANES)][(o/TX_LANES)%PPL][o%TX_LANES][v] = rx_pulse[o][v][cycle%RING];
-        if (rx_pulse[o][v][cycle%RING]) tx_out[o][v]++;
-        rx_pulse[o][v][cycle%RING] = 1'b0;
-      end
+      tx_crd[o/(PPL*TX_LANES)][(o/TX_LANES)%PPL][o%TX_LANES] = tx_pulse[o][cycle%RING];
+      if (tx_pulse[o][cycle%RING]) tx_out[o]++;
+      tx_pulse[o][cycle%RING] = 1'b0;
     end
 
     read_port_results();
@@ -517,10 +482,6 @@ module tb_fabric;
 
     for (int g = 0; g < NUM_PORTS; g++) rp_load[g] = directed ? 100 : 40 + $urandom_range(60);
     for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 40 + $urandom_range(60);
-    for (int o = 0; o < NUM_OUT; o++) begin
-      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
-      else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
-    end
     tx_reset();
 
     rp_valid  = '0;
@@ -554,7 +515,6 @@ module tb_fabric;
         $fatal(1, "watchdog: fabric did not drain");
       end
     end
-    quiesce = 1'b1;
     repeat (20) begin
       @(negedge clk);
       step();
@@ -573,8 +533,7 @@ module tb_fabric;
         end
         for (int p = 0; p < PPL; p++) begin
           int given;
-          given = tx_out[(j*PPL+p)*TX_LANES][v] + tx_out[(j*PPL+p)*TX_LANES+1][v];
-          if (given > 2 ** FAB_CRD_W - 1) given = 2 ** FAB_CRD_W - 1;
+          given = tx_out[(j*PPL+p)*TX_LANES] + tx_out[(j*PPL+p)*TX_LANES+1];
           check(tx_crd_avail[j][p][v] == FAB_CRD_W'(given), $sformatf(
                 "leaf %0d tx port %0d VC %0d credit %0d, %0d given",
                 j,
@@ -587,6 +546,8 @@ module tb_fabric;
       end
     end
     for (int o = 0; o < NUM_OUT; o++) begin
+      check(tx_out[o] == TX_LANE_CRD_INIT, $sformatf(
+            "tx lane %0d: %0d of %0d credits back", o, tx_out[o], TX_LANE_CRD_INIT));
       for (int v = 0; v < NUM_IVCS; v++) begin
         check(!asm_open[o][v], $sformatf("lane %0d VC %0d left open", o, v));
       end

@@ -41,7 +41,7 @@ module tb_leaf;
   logic [NPL-1:0][NUM_IVCS-1:0] dn_crd;
   logic [PPL-1:0][TX_LANES-1:0] tx_valid;
   cell_t [PPL-1:0][TX_LANES-1:0] tx_cell;
-  logic [PPL-1:0][TX_LANES-1:0][NUM_IVCS-1:0] tx_crd;
+  logic [PPL-1:0][TX_LANES-1:0] tx_crd;
 
   bpsw_leaf #(
       .LEAF_ID       (LEAF_ID),
@@ -126,12 +126,10 @@ module tb_leaf;
   bit rx_start_held[NUM_OUT][NUM_IVCS];
   bit rx_pulse[NUM_OUT][NUM_IVCS][RING];
 
-  // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
-  localparam int STAGE_CELLS = STG_CELLS;
-  int tx_out[NUM_LANES][NUM_IVCS];
-  int tx_cap[NUM_LANES];
-  int tx_staged[PPL];
-  bit quiesce = 1'b0;
+  // Tx model: one credit count per lane for every VC, returned as a cell leaves the write
+  // pipeline, one a cycle. Random runs delay returns and sometimes hold them for a while.
+  int tx_out[NUM_LANES];
+  bit tx_pulse[NUM_LANES][RING];
   int rx_hold[NUM_OUT];
   int rx_rate[NUM_OUT];
 
@@ -285,9 +283,8 @@ module tb_leaf;
     v = int'(ivc_index(c.ivc));
     rx_occ[o][v]++;
     if (o < NUM_LANES) begin
-      if (tx_out[o][v] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
-      tx_out[o][v]--;
-      tx_staged[o/TX_LANES]++;
+      if (tx_out[o] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
+      tx_out[o]--;
     end else begin
       if (c.sop && rx_start_held[o][v]) begin
         fail($sformatf("uplink %0d VC %0d start before the last start left", o, v));
@@ -331,7 +328,7 @@ module tb_leaf;
         if (rx_q[o][pick].sop) rx_start_held[o][v] = 1'b0;
         rx_q[o].delete(pick);
         rx_occ[o][v]--;
-        if (o < NUM_LANES) tx_staged[o/TX_LANES]--;
+        if (o < NUM_LANES) tx_pulse[o][(cycle+1)%RING] = 1'b1;
         else rx_pulse[o][v][(cycle+1)%RING] = 1'b1;
       end
     end
@@ -340,36 +337,8 @@ module tb_leaf;
   // Start the tx model from the credit the leaf starts with
   task automatic tx_reset();
     for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
-      end
-    end
-    for (int p = 0; p < PPL; p++) tx_staged[p] = 0;
-  endtask
-
-  // Grant at most one tx lane credit per port a cycle
-  task automatic tx_grant();
-    for (int p = 0; p < PPL; p++) begin
-      int held;
-      int cand [$];
-      held = tx_staged[p];
-      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          held += tx_out[o][v] + int'(rx_pulse[o][v][(cycle+1)%RING]);
-        end
-      end
-      if (quiesce || tx_frozen || held >= STAGE_CELLS) continue;
-      if (!drain && !directed && $urandom_range(99) < 20) continue;
-      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
-        end
-      end
-      if (cand.size() != 0) begin
-        int pick;
-        pick = cand[$urandom_range(cand.size()-1)];
-        rx_pulse[pick/NUM_IVCS][pick%NUM_IVCS][(cycle+1)%RING] = 1'b1;
-      end
+      tx_out[o] = TX_LANE_CRD_INIT;
+      for (int r = 0; r < RING; r++) tx_pulse[o][r] = 1'b0;
     end
   endtask
 
@@ -620,9 +589,10 @@ module tb_leaf;
     end
   endtask
 
-  // Hold lane 0 of port 0 for VC 1 from a downlink while lane 1 has no credit, then offer a
-  // start from read port 0 and later from other downlinks. The refused read port is named,
-  // so it must start first once the lane frees, although downlinks ask every cycle.
+  // Hold both lanes of port 0 for VC 1 from two downlinks while tx returns no credit, then
+  // offer a VC 1 start from read port 0 and later from read port 1. The refused read port 0
+  // is named, so it must start first once a lane frees, although read port 1 asks every
+  // cycle.
   task automatic race_script();
     int remote;
     remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
@@ -631,6 +601,8 @@ module tb_leaf;
       10: begin
         dn_id[0][1]  = new_packet(8, 1, LEAF_ID * PPL, remote, 0);
         dn_idx[0][1] = 0;
+        dn_id[1][1]  = new_packet(8, 1, LEAF_ID * PPL, remote, 1);
+        dn_idx[1][1] = 0;
       end
       20: begin
         rp_id[0][1]  = new_packet(2, 1, LEAF_ID * PPL, LEAF_ID * PPL, 0);
@@ -638,8 +610,8 @@ module tb_leaf;
         race_id = rp_id[0][1];
       end
       25: begin
-        dn_id[1][1]  = new_packet(3, 1, LEAF_ID * PPL, remote, 1);
-        dn_idx[1][1] = 0;
+        rp_id[1][1]  = new_packet(3, 1, LEAF_ID * PPL, LEAF_ID * PPL + 1, 0);
+        rp_idx[1][1] = 0;
       end
       40: begin
         check(start_stat[0][1].named && int'(start_stat[0][1].next) == 0,
@@ -653,7 +625,7 @@ module tb_leaf;
       for (int l = 0; l < TX_LANES; l++) begin
         if (tx_valid[0][l] && tx_cell[0][l].sop && ivc_index(tx_cell[0][l].ivc) == 1) begin
           race_seen = 1'b1;
-          check(tx_cell[0][l].data[31:0] == race_id, "downlink start taken before the named read port");
+          check(tx_cell[0][l].data[31:0] == race_id, "other start taken before the named read port");
         end
       end
     end
@@ -818,13 +790,14 @@ module tb_leaf;
 
     // Return credits
     rx_drain();
-    tx_grant();
-    for (int o = 0; o < NUM_OUT; o++) begin
+    for (int o = 0; o < NUM_LANES; o++) begin
+      tx_crd[o/TX_LANES][o%TX_LANES] = tx_pulse[o][cycle%RING];
+      if (tx_pulse[o][cycle%RING]) tx_out[o]++;
+      tx_pulse[o][cycle%RING] = 1'b0;
+    end
+    for (int o = NUM_LANES; o < NUM_OUT; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        if (o < NUM_LANES) begin
-          tx_crd[o/TX_LANES][o%TX_LANES][v] = rx_pulse[o][v][cycle%RING];
-          if (rx_pulse[o][v][cycle%RING]) tx_out[o][v]++;
-        end else up_crd[o-NUM_LANES][v] = rx_pulse[o][v][cycle%RING];
+        up_crd[o-NUM_LANES][v] = rx_pulse[o][v][cycle%RING];
         rx_pulse[o][v][cycle%RING] = 1'b0;
       end
     end
@@ -880,10 +853,6 @@ module tb_leaf;
     for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 30 + $urandom_range(70);
     // Return tx credit late at times, so named lanes also wait for credit
     if (named_mode) for (int o = 0; o < TX_LANES; o++) rx_rate[o] = 70;
-    for (int o = 0; o < NUM_LANES; o++) begin
-      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
-      else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
-    end
     tx_reset();
 
     rp_valid  = '0;
@@ -922,7 +891,6 @@ module tb_leaf;
         $fatal(1, "watchdog: fabric did not drain");
       end
     end
-    quiesce = 1'b1;
     repeat (20) begin
       @(negedge clk);
       step();
@@ -939,11 +907,14 @@ module tb_leaf;
               "downlink %0d VC %0d holds %0d credits", k, v, dn_occ[k][v]));
       end
     end
+    for (int o = 0; o < NUM_LANES; o++) begin
+      check(tx_out[o] == TX_LANE_CRD_INIT, $sformatf(
+            "tx lane %0d: %0d of %0d credits back", o, tx_out[o], TX_LANE_CRD_INIT));
+    end
     for (int p = 0; p < PPL; p++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         int given;
-        given = tx_out[p*TX_LANES][v] + tx_out[p*TX_LANES+1][v];
-        if (given > 2 ** FAB_CRD_W - 1) given = 2 ** FAB_CRD_W - 1;
+        given = tx_out[p*TX_LANES] + tx_out[p*TX_LANES+1];
         check(tx_crd_avail[p][v] == FAB_CRD_W'(given), $sformatf(
               "tx port %0d VC %0d credit %0d, %0d given", p, v, tx_crd_avail[p][v], given));
       end
