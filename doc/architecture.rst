@@ -623,15 +623,47 @@ each output picks an input in rotation. Lane credit, held lanes and named
 owners are combined from registers ahead of the cell, which then only
 selects among the results.
 
+A downlink chooses its VC one cycle ahead, so the choice is not on the
+allocator's path. It judges each VC for the next cycle from registered state,
+the cell being written into the buffer and the cell behind each head, and it
+makes the choice twice, once for the case that the VC chosen for this cycle
+is granted and once for the case that it is not. The grant only selects
+between the two. Grants of other inputs in the same cycle are not seen, so a
+guess can be wrong and leave the downlink idle for one cycle, but the request
+that reaches the allocator is always judged from the state of its own cycle.
+A spine input, with four outputs, still chooses its VC in the cycle of the
+grant. A name is cleared in the cycle after its input starts on that target,
+because the starts are registered before they reach the names. Other inputs
+may therefore be held back from that target for one extra cycle.
+
 The two lanes into each tx port let a tx take two cells a cycle from
 different inputs, which keeps the downlinks, first-in first-out within a VC,
-clear of head-of-line blocking at the load of the uniform target.
+clear of head-of-line blocking at the load of the uniform target. Each lane
+has one credit count that every internal VC shares. It starts at
+``TX_LANE_CRD_INIT`` and covers only the tx write pipeline, because egress
+credit has already reserved a staging cell for every cell in the fabric.
+Tx returns one credit a cycle per lane as a cell leaves its write pipeline.
+The count of a lane, with that cycle's return, is what the leaf publishes to
+the read ports for the lane and to plane selection for the tx port (the sum
+of both lanes, the same for every internal VC).
 
 ``bpsw_spine`` uses the same scheme at 4 x 4, with a 10-cell buffer on each
 input, and routes by the destination leaf (``dst_port / PORTS_PER_LEAF``).
-An input buffer keeps the data, a control field per cell and the routing
-sideband without the plane, which the receiving leaf restores from its
-downlink index. Each VC queue is a list threaded through the slots, and the
+An input buffer keeps the data and a control field (end, nullify and DW
+count) per cell, and one routing sideband per internal VC for the start
+cell that the VC holds. A sender may therefore send a start cell only when
+the previous start of its VC has left the receiving buffer, which it knows
+because a VC's cells leave in order and each returns one credit. The
+sideband is kept without the plane, which the receiving leaf restores from
+its downlink index, and without the leaf that the buffer's position fixes
+(the destination leaf on a leaf downlink, the source leaf on a spine
+input). A cell starts a packet exactly when the cell before it in its VC
+ended one, so the start flag is kept only in the head registers. Each
+buffer then holds 10 x 256 data bits, 10 x 6 control bits and 6 x 21
+sideband bits, 2,746 bits in all, and the 64 buffers hold 175,744 bits. The
+rule costs throughput only for packets shorter than the five-cycle credit
+loop, so one internal VC carries a stream of packets of L cells at L/5
+cells a cycle for L below 5. Each VC queue is a list threaded through the slots, and the
 head of every queue is kept in registers, so the allocator does not wait
 for a slot read. A granted cell frees its slot at once and leaves its queue
 at the next edge. In the cycle between, the buffer shows the cell behind

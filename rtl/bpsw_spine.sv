@@ -41,6 +41,7 @@ module bpsw_spine
 
   // Allocation
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             out_can;
+  logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             out_can_start;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             req;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0][LEAF_W-1:0] req_out;
   logic  [NUM_LEAVES-1:0]                             in_valid;
@@ -56,6 +57,8 @@ module bpsw_spine
   logic  [NUM_LEAVES-1:0]                             gnt_eop;
   logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             gnt_out;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             take;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_r;
+  logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_past;
 
   // Data path
   logic  [NUM_LEAVES-1:0][    SLOT_W-1:0]             slot_r;
@@ -66,10 +69,16 @@ module bpsw_spine
   logic  [NUM_LEAVES-1:0]                             out_valid_r;
   cell_t [NUM_LEAVES-1:0]                             out_cell_r;
 
+  // The spine chooses its VCs in the cycle of the grant and needs no look-ahead
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar j = 0; j < NUM_LEAVES; j++) begin : g_in
-    bpsw_fab_inbuf u_inbuf (
+    bpsw_fab_inbuf #(
+        .PORTS_PER_LEAF(PORTS_PER_LEAF),
+        .IMPLIED_DST   (1'b0)
+    ) u_inbuf (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_leaf      (LEAF_W'(j)),
         .i_wr_valid  (i_valid[j]),
         .i_wr_cell   (i_cell[j]),
         .o_head_valid(head_valid[j]),
@@ -77,6 +86,8 @@ module bpsw_spine
         .o_head_eop  (head_eop[j]),
         .o_head_dst  (head_dst[j]),
         .o_head_slot (head_slot[j]),
+        .o_next_valid(),
+        .o_next_sop  (),
         .i_pop_valid (in_gnt[j]),
         .i_pop_ivc   (in_ivc[j]),
         .i_rd_slot   (slot_r[j]),
@@ -84,6 +95,7 @@ module bpsw_spine
         .o_crd       (o_crd[j])
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Route every head by destination leaf
   always_comb begin
@@ -97,7 +109,7 @@ module bpsw_spine
         end else begin
           req_out[j][v] = dst_leaf;
           req[j][v] = head_valid[j][v] && head_sop[j][v] && !held_r[dst_leaf][v]
-              && out_can[dst_leaf][v];
+              && out_can_start[dst_leaf][v];
         end
       end
     end
@@ -108,12 +120,13 @@ module bpsw_spine
     bpsw_fab_rr #(
         .NUM_REQ(NUM_IVCS)
     ) u_vc_arb (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_req   (req[j]),
-        .i_update(in_gnt[j]),
-        .o_valid (in_valid[j]),
-        .o_idx   (in_ivc[j])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_req     (req[j]),
+        .i_ptr     (vc_ptr_r[j]),
+        .o_valid   (in_valid[j]),
+        .o_idx     (in_ivc[j]),
+        .o_ptr_next(vc_ptr_past[j])
     );
 
     assign gnt_sop[j] = head_sop[j][in_ivc[j]];
@@ -182,16 +195,20 @@ module bpsw_spine
   end
 
   // Downlink credit counters
-  // The spine publishes no credit, so the available count stays unconnected.
+  // The spine publishes no credit, so the available count and start status stay
+  // unconnected.
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar o = 0; o < NUM_LEAVES; o++) begin : g_out
     bpsw_fab_crd u_crd (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_send    (take[o]),
-        .i_ret     (i_crd[o]),
-        .o_can_send(out_can[o]),
-        .o_avail   ()
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_send     (take[o]),
+        .i_send_sop (out_sop[o]),
+        .i_ret      (i_crd[o]),
+        .o_can_send (out_can[o]),
+        .o_can_start(out_can_start[o]),
+        .o_start_pub(),
+        .o_avail    ()
     );
   end
   /* verilator lint_on PINCONNECTEMPTY */
@@ -201,12 +218,16 @@ module bpsw_spine
       open_r       <= '0;
       lane_r       <= '0;
       held_r       <= '0;
+      vc_ptr_r     <= '0;
       xbar_valid_r <= '0;
       out_valid_r  <= '0;
     end else begin
-      open_r       <= open_nxt;
-      lane_r       <= lane_nxt;
-      held_r       <= held_nxt;
+      open_r <= open_nxt;
+      lane_r <= lane_nxt;
+      held_r <= held_nxt;
+      for (int j = 0; j < NUM_LEAVES; j++) begin
+        if (in_gnt[j]) vc_ptr_r[j] <= vc_ptr_past[j];
+      end
       xbar_valid_r <= out_gnt;
       out_valid_r  <= xbar_valid_r;
     end

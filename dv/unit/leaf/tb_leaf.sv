@@ -41,7 +41,7 @@ module tb_leaf;
   logic [NPL-1:0][NUM_IVCS-1:0] dn_crd;
   logic [PPL-1:0][TX_LANES-1:0] tx_valid;
   cell_t [PPL-1:0][TX_LANES-1:0] tx_cell;
-  logic [PPL-1:0][TX_LANES-1:0][NUM_IVCS-1:0] tx_crd;
+  logic [PPL-1:0][TX_LANES-1:0] tx_crd;
 
   bpsw_leaf #(
       .LEAF_ID       (LEAF_ID),
@@ -111,6 +111,7 @@ module tb_leaf;
   int unsigned dn_id[NPL][NUM_IVCS];
   int dn_idx[NPL][NUM_IVCS];
   int dn_occ[NPL][NUM_IVCS];
+  int dn_due[NPL][NUM_IVCS];
   int dn_ret[NPL][NUM_IVCS][RING];
   int dn_load[NPL];
 
@@ -118,17 +119,17 @@ module tb_leaf;
   typedef struct {
     int avail;
     int v;
+    bit sop;
   } rx_ent_t;
   rx_ent_t rx_q[NUM_OUT][$];
   int rx_occ[NUM_OUT][NUM_IVCS];
+  bit rx_start_held[NUM_OUT][NUM_IVCS];
   bit rx_pulse[NUM_OUT][NUM_IVCS][RING];
 
-  // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
-  localparam int STAGE_CELLS = STG_CELLS;
-  int tx_out[NUM_LANES][NUM_IVCS];
-  int tx_cap[NUM_LANES];
-  int tx_staged[PPL];
-  bit quiesce = 1'b0;
+  // Tx model: one credit count per lane for every VC, returned as a cell leaves the write
+  // pipeline, one a cycle. Random runs delay returns and sometimes hold them for a while.
+  int tx_out[NUM_LANES];
+  bit tx_pulse[NUM_LANES][RING];
   int rx_hold[NUM_OUT];
   int rx_rate[NUM_OUT];
 
@@ -147,6 +148,27 @@ module tb_leaf;
   bit fair_both[3];
   int fair_both_cycles = 0;
   int fair_cells[2];
+
+  // Turns of two VCs waiting on one downlink: the cycles in which each cell of downlink 0
+  // was sent, per VC, and how often each VC was passed over since its last cell left
+  localparam int TURN_PASS_MAX = 5;
+  localparam int TURN_VCS[2] = '{1, 4};
+  bit turn_mode = 0;
+  int turn_sent[2][$];
+  int turn_passed[2];
+  int turn_passed_max[2];
+  int turn_cells[2];
+
+  // Named lanes: read ports and downlinks contend for VC 1 of tx port 0. A run counts the
+  // cycles in which a named lane shows a lane free with credit while another read port
+  // waits with a start for it, and no start is granted.
+  localparam int NAMED_IDLE_MAX = 3;
+  bit named_mode = 0;
+  bit named_wait[3];
+  int named_run = 0;
+  int named_run_max = 0;
+  int named_wait_cycles = 0;
+  int named_starts = 0;
 
   // Downlink buffer fill
   localparam int FILL_HOLD = 600;
@@ -261,10 +283,13 @@ module tb_leaf;
     v = int'(ivc_index(c.ivc));
     rx_occ[o][v]++;
     if (o < NUM_LANES) begin
-      if (tx_out[o][v] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
-      tx_out[o][v]--;
-      tx_staged[o/TX_LANES]++;
+      if (tx_out[o] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
+      tx_out[o]--;
     end else begin
+      if (c.sop && rx_start_held[o][v]) begin
+        fail($sformatf("uplink %0d VC %0d start before the last start left", o, v));
+      end
+      if (c.sop) rx_start_held[o][v] = 1'b1;
       if (rx_occ[o][v] > FAB_VC_MAX) fail($sformatf("uplink %0d VC %0d over five cells", o, v));
       if (shared_used(rx_occ[o]) > FAB_BUF_CELLS - NUM_IVCS) begin
         fail($sformatf("uplink %0d shared cells overrun", o));
@@ -272,6 +297,7 @@ module tb_leaf;
     end
     e.avail = cycle + ((o < NUM_LANES) ? tx_min : up_min);
     e.v = v;
+    e.sop = c.sop;
     rx_q[o].push_back(e);
   endtask
 
@@ -287,17 +313,22 @@ module tb_leaf;
       end
       if (rx_hold[o] > 0 || (tx_frozen && o < NUM_LANES)) continue;
       if (!drain && $urandom_range(99) >= rx_rate[o]) continue;
+      // Take only the oldest cell of each VC, as the spine's input buffer does
       for (int k = 0; k < rx_q[o].size(); k++) begin
-        if (rx_q[o][k].avail <= cycle) ready.push_back(k);
+        bit oldest;
+        oldest = 1'b1;
+        for (int m = 0; m < k; m++) if (rx_q[o][m].v == rx_q[o][k].v) oldest = 1'b0;
+        if (oldest && rx_q[o][k].avail <= cycle) ready.push_back(k);
       end
       if (ready.size() != 0) begin
         int pick;
         int v;
         pick = ready[$urandom_range(ready.size()-1)];
         v = rx_q[o][pick].v;
+        if (rx_q[o][pick].sop) rx_start_held[o][v] = 1'b0;
         rx_q[o].delete(pick);
         rx_occ[o][v]--;
-        if (o < NUM_LANES) tx_staged[o/TX_LANES]--;
+        if (o < NUM_LANES) tx_pulse[o][(cycle+1)%RING] = 1'b1;
         else rx_pulse[o][v][(cycle+1)%RING] = 1'b1;
       end
     end
@@ -306,36 +337,8 @@ module tb_leaf;
   // Start the tx model from the credit the leaf starts with
   task automatic tx_reset();
     for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
-      end
-    end
-    for (int p = 0; p < PPL; p++) tx_staged[p] = 0;
-  endtask
-
-  // Grant at most one tx lane credit per port a cycle
-  task automatic tx_grant();
-    for (int p = 0; p < PPL; p++) begin
-      int held;
-      int cand [$];
-      held = tx_staged[p];
-      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          held += tx_out[o][v] + int'(rx_pulse[o][v][(cycle+1)%RING]);
-        end
-      end
-      if (quiesce || tx_frozen || held >= STAGE_CELLS) continue;
-      if (!drain && !directed && $urandom_range(99) < 20) continue;
-      for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
-        for (int v = 0; v < NUM_IVCS; v++) begin
-          if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
-        end
-      end
-      if (cand.size() != 0) begin
-        int pick;
-        pick = cand[$urandom_range(cand.size()-1)];
-        rx_pulse[pick/NUM_IVCS][pick%NUM_IVCS][(cycle+1)%RING] = 1'b1;
-      end
+      tx_out[o] = TX_LANE_CRD_INIT;
+      for (int r = 0; r < RING; r++) tx_pulse[o][r] = 1'b0;
     end
   endtask
 
@@ -349,6 +352,8 @@ module tb_leaf;
       // Take this cycle's returns of every VC before any VC checks the shared cells
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_occ[d][v] -= dn_ret[d][v][cycle%RING];
+        dn_due[d][v] -= dn_ret[d][v][cycle%RING];
+        if (dn_due[d][v] < 0) dn_due[d][v] = 0;
         dn_ret[d][v][cycle%RING] = 0;
       end
 
@@ -371,14 +376,20 @@ module tb_leaf;
           );
           dn_idx[d][v] = 0;
         end
-        if (dn_id[d][v] != 0 && can_send(dn_occ[d], v)) cand.push_back(v);
+        if (dn_id[d][v] != 0 && can_send(dn_occ[d], dn_due[d], v, dn_idx[d][v] == 0)) begin
+          cand.push_back(v);
+        end
       end
       if (cand.size() != 0 && $urandom_range(99) < dn_load[d]) begin
         int v;
         v = cand[$urandom_range(cand.size()-1)];
         dn_valid[d] = 1'b1;
         dn_cell[d] = make_cell(dn_id[d][v], dn_idx[d][v], pkts[dn_id[d][v]]);
+        if (turn_mode && d == 0) begin
+          for (int f = 0; f < 2; f++) if (v == TURN_VCS[f]) turn_sent[f].push_back(cycle);
+        end
         dn_occ[d][v]++;
+        if (dn_idx[d][v] == 0) dn_due[d][v] = dn_occ[d][v];
         dn_idx[d][v]++;
         if (dn_idx[d][v] == pkts[dn_id[d][v]].len) dn_id[d][v] = 0;
       end
@@ -562,6 +573,7 @@ module tb_leaf;
       for (int v = 0; v < NUM_IVCS; v++) begin
         dn_id[d][v]  = 0;
         dn_occ[d][v] = 0;
+        dn_due[d][v] = 0;
         for (int r = 0; r < RING; r++) dn_ret[d][v][r] = 0;
       end
     end
@@ -570,15 +582,17 @@ module tb_leaf;
       rx_q[o].delete();
       for (int v = 0; v < NUM_IVCS; v++) begin
         rx_occ[o][v]   = 0;
+        rx_start_held[o][v] = 1'b0;
         asm_open[o][v] = 1'b0;
         for (int r = 0; r < RING; r++) rx_pulse[o][v][r] = 1'b0;
       end
     end
   endtask
 
-  // Hold lane 0 of port 0 for VC 1 from a downlink while lane 1 has no credit, then offer a
-  // start from read port 0 and later from other downlinks. The refused read port is named,
-  // so it must start first once the lane frees, although downlinks ask every cycle.
+  // Hold both lanes of port 0 for VC 1 from two downlinks while tx returns no credit, then
+  // offer a VC 1 start from read port 0 and later from read port 1. The refused read port 0
+  // is named, so it must start first once a lane frees, although read port 1 asks every
+  // cycle.
   task automatic race_script();
     int remote;
     remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
@@ -587,6 +601,8 @@ module tb_leaf;
       10: begin
         dn_id[0][1]  = new_packet(8, 1, LEAF_ID * PPL, remote, 0);
         dn_idx[0][1] = 0;
+        dn_id[1][1]  = new_packet(8, 1, LEAF_ID * PPL, remote, 1);
+        dn_idx[1][1] = 0;
       end
       20: begin
         rp_id[0][1]  = new_packet(2, 1, LEAF_ID * PPL, LEAF_ID * PPL, 0);
@@ -594,8 +610,8 @@ module tb_leaf;
         race_id = rp_id[0][1];
       end
       25: begin
-        dn_id[1][1]  = new_packet(3, 1, LEAF_ID * PPL, remote, 1);
-        dn_idx[1][1] = 0;
+        rp_id[1][1]  = new_packet(3, 1, LEAF_ID * PPL, LEAF_ID * PPL + 1, 0);
+        rp_idx[1][1] = 0;
       end
       40: begin
         check(start_stat[0][1].named && int'(start_stat[0][1].next) == 0,
@@ -609,10 +625,100 @@ module tb_leaf;
       for (int l = 0; l < TX_LANES; l++) begin
         if (tx_valid[0][l] && tx_cell[0][l].sop && ivc_index(tx_cell[0][l].ivc) == 1) begin
           race_seen = 1'b1;
-          check(tx_cell[0][l].data[31:0] == race_id, "downlink start taken before the named read port");
+          check(tx_cell[0][l].data[31:0] == race_id, "other start taken before the named read port");
         end
       end
     end
+  endtask
+
+  // Follow the two VCs of downlink 0 at tx ports 0 and 1. A cell seen now was granted two
+  // cycles ago, and the other VC was waiting then if a cell of it had been written by the
+  // cycle before the grant and had not left.
+  task automatic turn_observe();
+    int grant_cycle;
+    grant_cycle = cycle - 2;
+    for (int f = 0; f < 2; f++) begin
+      bit seen;
+      seen = 1'b0;
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[f][l] && ivc_index(tx_cell[f][l].ivc) == IVC_W'(TURN_VCS[f])) seen = 1'b1;
+      end
+      if (!seen) continue;
+      if (turn_sent[f].size() == 0) begin
+        fail($sformatf("turn: VC %0d cell seen that downlink 0 never sent", TURN_VCS[f]));
+        continue;
+      end
+      void'(turn_sent[f].pop_front());
+      turn_passed[f] = 0;
+      if (cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) turn_cells[f]++;
+      if (turn_sent[1-f].size() != 0 && turn_sent[1-f][0] < grant_cycle) begin
+        turn_passed[1-f]++;
+        if (turn_passed[1-f] > turn_passed_max[1-f]) turn_passed_max[1-f] = turn_passed[1-f];
+      end
+    end
+  endtask
+
+  // Turn: downlink 0 keeps VC 1 to port 0 and VC 4 to port 1 waiting at once. Tx returns
+  // no credit at first, so the buffer fills with both VCs, and then ample credit, so the
+  // downlink must alternate between them.
+  task automatic turn_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (cycle == 0) tx_frozen = 1'b1;
+    if (cycle == SHARE_HOLD) tx_frozen = 1'b0;
+    if (dn_id[0][1] == 0) begin
+      dn_id[0][1]  = new_packet(MAX_TLP_CELLS, 1, LEAF_ID * PPL, remote, 0);
+      dn_idx[0][1] = 0;
+    end
+    if (dn_id[0][4] == 0) begin
+      dn_id[0][4]  = new_packet(MAX_TLP_CELLS, 4, LEAF_ID * PPL + 1, remote, 0);
+      dn_idx[0][4] = 0;
+    end
+  endtask
+
+  // Named: every read port and downlink sends VC 1 packets of random length to tx port 0
+  task automatic named_flows();
+    int remote;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    for (int i = 0; i < PPL; i++) begin
+      if (rp_id[i][1] == 0) begin
+        rp_id[i][1]  = new_packet(1 + $urandom_range(MAX_TLP_CELLS - 1), 1, LEAF_ID * PPL,
+                                  LEAF_ID * PPL + i, 0);
+        rp_idx[i][1] = 0;
+      end
+    end
+    for (int d = 0; d < NPL; d++) begin
+      if (dn_id[d][1] == 0) begin
+        dn_id[d][1]  = new_packet(1 + $urandom_range(MAX_TLP_CELLS - 1), 1, LEAF_ID * PPL, remote, d);
+        dn_idx[d][1] = 0;
+      end
+    end
+  endtask
+
+  // Judge the lane status of this cycle and the starts granted two cycles ago
+  task automatic named_observe();
+    bit wait_now;
+    bit started;
+    int owner;
+    owner = int'(start_stat[0][1].next);
+    wait_now = 1'b0;
+    if (start_stat[0][1].named && start_stat[0][1].free && start_stat[0][1].crd != '0) begin
+      for (int i = 0; i < PPL; i++) begin
+        if (i != owner && rp_id[i][1] != 0 && rp_idx[i][1] == 0) wait_now = 1'b1;
+      end
+    end
+    named_wait[2] = named_wait[1];
+    named_wait[1] = named_wait[0];
+    named_wait[0] = wait_now;
+    started = 1'b0;
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (tx_valid[0][l] && tx_cell[0][l].sop && ivc_index(tx_cell[0][l].ivc) == 1) started = 1'b1;
+    end
+    if (started) named_starts++;
+    if (named_wait[2]) named_wait_cycles++;
+    if (started) named_run = 0;
+    else if (named_wait[2]) named_run++;
+    if (named_run > named_run_max) named_run_max = named_run;
   endtask
 
   function automatic bit all_idle();
@@ -679,15 +785,19 @@ module tb_leaf;
       end
     end
 
+    if (turn_mode) turn_observe();
+    if (named_mode && gen_on) named_observe();
+
     // Return credits
     rx_drain();
-    tx_grant();
-    for (int o = 0; o < NUM_OUT; o++) begin
+    for (int o = 0; o < NUM_LANES; o++) begin
+      tx_crd[o/TX_LANES][o%TX_LANES] = tx_pulse[o][cycle%RING];
+      if (tx_pulse[o][cycle%RING]) tx_out[o]++;
+      tx_pulse[o][cycle%RING] = 1'b0;
+    end
+    for (int o = NUM_LANES; o < NUM_OUT; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        if (o < NUM_LANES) begin
-          tx_crd[o/TX_LANES][o%TX_LANES][v] = rx_pulse[o][v][cycle%RING];
-          if (rx_pulse[o][v][cycle%RING]) tx_out[o][v]++;
-        end else up_crd[o-NUM_LANES][v] = rx_pulse[o][v][cycle%RING];
+        up_crd[o-NUM_LANES][v] = rx_pulse[o][v][cycle%RING];
         rx_pulse[o][v][cycle%RING] = 1'b0;
       end
     end
@@ -698,6 +808,8 @@ module tb_leaf;
     if (contend_mode && gen_on) contend_flows();
     if ((share_mode || fair_mode) && gen_on) share_flows();
     if (fill_mode && gen_on) fill_flows();
+    if (turn_mode && gen_on) turn_flows();
+    if (named_mode && gen_on) named_flows();
     if (race_mode) race_script();
     drive_downlinks();
     drive_read_ports();
@@ -716,10 +828,15 @@ module tb_leaf;
     contend_mode = $test$plusargs("contend");
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
+    turn_mode = $test$plusargs("turn");
+    named_mode = $test$plusargs("named");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
-    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode;
-    if (rate_mode || contend_mode || share_mode || fair_mode) gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode
+        || turn_mode || named_mode;
+    if (rate_mode || contend_mode || share_mode || fair_mode || turn_mode || named_mode) begin
+      gen_cycles = RATE_WARMUP + RATE_WINDOW;
+    end
     // Return downlink credits fast enough that both VCs keep a cell waiting
     if (fair_mode) dn_delay = 1;
     if (fill_mode) gen_cycles = 2 * FILL_HOLD;
@@ -727,16 +844,15 @@ module tb_leaf;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
-             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : "random", gen_cycles);
+             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : turn_mode ? "turn" :
+             named_mode ? "named" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
     for (int d = 0; d < NPL; d++) dn_load[d] = directed ? 100 : 30 + $urandom_range(70);
     for (int o = 0; o < NUM_OUT; o++) rx_rate[o] = directed ? 100 : 30 + $urandom_range(70);
-    for (int o = 0; o < NUM_LANES; o++) begin
-      if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
-      else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
-    end
+    // Return tx credit late at times, so named lanes also wait for credit
+    if (named_mode) for (int o = 0; o < TX_LANES; o++) rx_rate[o] = 70;
     tx_reset();
 
     rp_valid  = '0;
@@ -775,7 +891,6 @@ module tb_leaf;
         $fatal(1, "watchdog: fabric did not drain");
       end
     end
-    quiesce = 1'b1;
     repeat (20) begin
       @(negedge clk);
       step();
@@ -792,11 +907,14 @@ module tb_leaf;
               "downlink %0d VC %0d holds %0d credits", k, v, dn_occ[k][v]));
       end
     end
+    for (int o = 0; o < NUM_LANES; o++) begin
+      check(tx_out[o] == TX_LANE_CRD_INIT, $sformatf(
+            "tx lane %0d: %0d of %0d credits back", o, tx_out[o], TX_LANE_CRD_INIT));
+    end
     for (int p = 0; p < PPL; p++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         int given;
-        given = tx_out[p*TX_LANES][v] + tx_out[p*TX_LANES+1][v];
-        if (given > 2 ** FAB_CRD_W - 1) given = 2 ** FAB_CRD_W - 1;
+        given = tx_out[p*TX_LANES] + tx_out[p*TX_LANES+1];
         check(tx_crd_avail[p][v] == FAB_CRD_W'(given), $sformatf(
               "tx port %0d VC %0d credit %0d, %0d given", p, v, tx_crd_avail[p][v], given));
       end
@@ -861,6 +979,32 @@ module tb_leaf;
         check(fair_cells[f] * 100 >= total * 45, $sformatf(
               "VC %0d got %0d of %0d grants while both asked", f == 0 ? 1 : 4, fair_cells[f], total));
       end
+    end
+
+    // A named lane may stay idle only while the name passes to its owner
+    if (named_mode) begin
+      $display("named: %0d starts, %0d cycles with a named lane free and another read port waiting, %0d idle in a row at most",
+               named_starts, named_wait_cycles, named_run_max);
+      check(named_wait_cycles > 0, "no named lane was ever free while another read port waited");
+      check(named_run_max <= NAMED_IDLE_MAX, $sformatf(
+            "named lane idle for %0d cycles while another read port waited", named_run_max));
+    end
+
+    // Neither VC may be passed over more often than the downlink has other VCs
+    if (turn_mode) begin
+      int total;
+      total = turn_cells[0] + turn_cells[1];
+      for (int f = 0; f < 2; f++) begin
+        $display("turn: VC %0d sent %0d of %0d cells, passed over at most %0d times in a row",
+                 TURN_VCS[f], turn_cells[f], total, turn_passed_max[f]);
+        check(turn_passed_max[f] <= TURN_PASS_MAX, $sformatf(
+              "VC %0d passed over %0d times while waiting", TURN_VCS[f], turn_passed_max[f]));
+        check(turn_cells[f] * 100 >= total * 45, $sformatf(
+              "VC %0d got %0d of %0d cells", TURN_VCS[f], turn_cells[f], total));
+        check(turn_sent[f].size() == 0, $sformatf(
+              "VC %0d: %0d cells of downlink 0 not seen", TURN_VCS[f], turn_sent[f].size()));
+      end
+      check(total >= RATE_WINDOW * 95 / 100, $sformatf("downlink 0 carried only %0d cells", total));
     end
 
     if (rate_mode) begin
