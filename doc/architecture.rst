@@ -572,6 +572,96 @@ leaf in one queue of ``ACK_DEPTH`` entries per remote egress port and
 applies two a cycle. Applying an ack never waits, so queued acks only delay
 waiting entries.
 
+Egress credit at plane selection
+--------------------------------
+
+Every TLP that ``bpsw_plsel`` grants must be covered by egress credit of its
+egress port and internal VC, whether the port is remote or local and
+whether the TLP is a broadcast copy or was injected. Each plsel keeps one
+entry per egress port and internal VC (192 entries at full size). A grant
+subtracts the TLP's ``cells`` (from ``ps_req_t``) from the entry's balance in
+the decision cycle, and only one grant a cycle may spend from one entry.
+
+.. list-table:: Egress credit entry (12 bits)
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``bal``
+     - 5
+     - Cells the leaf may still spend. A grant covers one TLP, so the
+       balance never exceeds 17.
+   * - ``state``
+     - 2
+     - Idle, ask outstanding, or grant held for the asking port
+   * - ``owner``
+     - 3
+     - Local port that sent the ask
+   * - ``used``
+     - 1
+     - Touched since the last idle tick
+   * - ``stale``
+     - 1
+     - Unused for a whole tick period, due for release
+
+When the path rule allows a TLP and its own limits leave room (ack depth,
+flow count, local depth) but the balance is short, plsel sends an ask on
+the channel toward the egress port's leaf. The ask gives back the whole
+balance and asks for the TLP's cells, or ``ECR_ASK_MIN`` (9) if that is
+more, or ``ECR_ASK_MIN_NP`` (2) for NP. While the ask is outstanding the
+entry holds nothing, and no other TLP of the leaf can spend from it or ask
+for it. When the grant arrives, its cells become the balance and are held
+for the port that asked. Only a TLP of that port can spend them, and what
+that TLP leaves joins the balance for every port. The hold is by port, not
+by descriptor, so another TLP of the asking port to the same egress port
+and internal VC may spend the grant first. If it needs more than the
+grant, the port asks again and gives the grant back.
+
+Each channel is registered and carries at most one ask or release a cycle.
+The asks of one cycle toward one leaf are taken in the rotating port order
+of the decision stage, and the others are refused and asked again by
+ordq. When a release and an ask want the same channel, they take turns.
+
+Ports that want the same entry take turns to ask. Each port keeps one
+record of the entry it waits to ask for, or last asked for. A port that
+needs to ask but cannot, because another port's ask is outstanding or
+held or because it lost the channel, records the entry as waiting. While
+any port waits for an entry, only waiting ports may ask for it, and a port
+that asks becomes served and may ask again only when no other port waits.
+Without the turns, the port asked again first after a grant is spent would
+win every time, and a port whose requests fall in the wrong cycles could
+wait without bound. A record that is not renewed within a tick period is
+dropped, so a port that stops asking holds off the others for at most 512
+cycles.
+
+A balance goes back to its tx when it has not been used for a whole period
+of ``ECR_IDLE_CYCLES`` (256) cycles. An entry is used when a request that
+the path rule allows asks for it, or when it is spent, asked for or
+granted. A tick every 256 cycles marks the unused entries with a balance
+as stale. One sweep per channel visits an entry a cycle and sends a
+release for a stale one, so a balance is released between 256 and 512
+cycles after its last use, plus up to one sweep (48 cycles at full size).
+A grant held for a port that does not return is released the same way.
+
+Plsel sends the ask when the TLP is refused for credit in its decision
+stage, not when the TLP enters the scheduling window of ordq. A TLP
+reaches plsel only through its path request, and asking from the window
+would need a second request port from every ordq into plsel and credit
+state shared between the two paths. The cost is one round trip on the
+first TLP to an egress port after an idle period. The unit bench measures
+it with a tx model that grants three cycles after it receives the ask
+(``plsel_ecr_latency_p8``): a request is granted 8 cycles after it is first
+asked when it must ask, against 2 cycles from a balance. The 6 extra cycles
+bring the last measured zero-load latency across leaves (26 cycles) to 32,
+within the 36-cycle limit, provided the tx answers within three cycles.
+
+The tx model of the unit bench lends 24 cells per P and Cpl class and 8 per
+NP class of each egress port, grants whole asks in arrival order, and takes
+asks from three simulated leaves. The bench checks every spend, ask and
+release against its own copy of the balances.
+
 Fabric
 ------
 

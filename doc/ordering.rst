@@ -321,6 +321,12 @@ request of a stream whose slot belongs to another entry is treated as
 above, and when all four slots are taken, a request that would wait is
 refused without a slot and asked again later.
 
+An entry whose wait count has reached zero holds off no other entry of its
+stream, because it may still be refused for egress credit, for thousands of
+cycles when its egress port holds the NP credits of its link partner at
+zero. Another ordered entry of the stream then goes as soon as no P of the
+stream is in flight.
+
 The counts are three bits wide. Plsel grants a TLP that needs an ack only
 while fewer than seven TLPs of its leaf to the same egress port await their
 acks (``ACK_DEPTH``), so no stream count overflows. While any entry of a
@@ -335,7 +341,9 @@ other half of the ordq rule that lets a P follow an older P that is still
 at plane selection: if the older one is refused, the younger one must not
 go. A P refused this way takes no wait slot, because the older P that it
 followed may not have been sent and would then be missing from its wait
-count.
+count. The P's own refusal does not count, because a P refused for egress
+credit is asked again within three cycles when nothing else of its port is
+eligible, and it would otherwise never pass.
 
 The bound plane may change only in a cycle in which ``bound``, including
 dispatches still in the pipeline, is zero, no entry of the stream waits,

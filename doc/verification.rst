@@ -102,8 +102,14 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_plsel``
      - Path rules, bound-plane dispatch and ack counts, off-bound counts,
        flow-table binds that collide, IDO bounds, rebinding with a write
-       pending, plane choice, and a ready request asked in every phase of
-       the same-cycle rotation beside refused requests of another port
+       pending, plane choice, a ready request asked in every phase of
+       the same-cycle rotation beside refused requests of another port, a
+       request that loses no egress port to one whose flow entry is full,
+       and egress credit against a modelled tx: four leaves asking for
+       17 cells of a 17-cell pool, release after idle, NP credit held for
+       5,000 cycles, small leftover balances on every leaf, zero-load
+       latency with and without an ask, and a request in the first cycle
+       after reset
      - ``plsel_random_p8_s1``, ``plsel_random_p8_s2``,
        ``plsel_random_p2_s1``, ``plsel_random_p2_s2``,
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
@@ -113,7 +119,12 @@ rules. All unit tests run in ``make test``.
        ``plsel_reset_p2``, ``plsel_local_c1_p8``, ``plsel_local_c1_p2``,
        ``plsel_local_np_writes_p8``, ``plsel_plane_choice_p8``,
        ``plsel_plane_choice_p2``, ``plsel_steady_conflict_p8``,
-       ``plsel_steady_conflict_p2``
+       ``plsel_steady_conflict_p2``, ``plsel_conflict_room_p8``,
+       ``plsel_conflict_room_p2``, ``plsel_ecr_pool_p8``,
+       ``plsel_ecr_pool_p2``, ``plsel_ecr_release_p8``,
+       ``plsel_ecr_release_p2``, ``plsel_ecr_np_stall_p8``,
+       ``plsel_ecr_np_stall_p2``, ``plsel_ecr_e1_p8``, ``plsel_ecr_e1_p2``,
+       ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``
      - passes
 
 Top-level environment
@@ -630,8 +641,9 @@ Formal
 of two ports, two planes, one remote egress port, two flow entries, two
 descriptors per port and at most two dispatches in flight. Acks may come at
 any time after the grant, and P acks of one plane come back in dispatch
-order. Local egress ports, local acks, the depth estimate and the hold of
-a crowded plain-write stream are not in the harness. Any status other than PASS fails the target, and so does a
+order. Local egress ports, local acks, the depth estimate, the hold of
+a crowded plain-write stream and egress credit are not in the harness. Its
+requests carry zero cells, so they always find their egress credit. Any status other than PASS fails the target, and so does a
 missing tool or a task that runs past 1,800 s.
 
 .. list-table::

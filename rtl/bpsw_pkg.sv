@@ -316,6 +316,7 @@ package bpsw_pkg;
     logic ido;
     logic pass_p;
     logic [FLOW_IDX_W-1:0] flow_idx;
+    logic [CELL_CNT_W-1:0] cells;
     logic [DESC_IDX_W-1:0] desc;
   } ps_req_t;
 

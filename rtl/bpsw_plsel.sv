@@ -28,6 +28,14 @@ module bpsw_plsel
     input logic [PPL-1:0] i_loc_ack_valid,
     input ack_t [PPL-1:0] i_loc_ack,
 
+    // Egress credit requests and releases, one channel per destination leaf
+    output logic     [NUM_LEAVES-1:0] o_ecr_valid,
+    output ecr_req_t [NUM_LEAVES-1:0] o_ecr,
+
+    // Egress credit grants from every tx port
+    input logic       [NUM_PORTS-1:0] i_ecg_valid,
+    input ecr_grant_t [NUM_PORTS-1:0] i_ecg,
+
     // Leaf credit and uplink traffic
     // Local tx credit is the read port's concern
     /* verilator lint_off UNUSEDSIGNAL */
@@ -114,6 +122,8 @@ module bpsw_plsel
   logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt;
   logic [PPL-1:0][PLANE_W-1:0] s2_flow_plane;
   logic [PPL-1:0] s2_no_room;
+  logic [PPL-1:0] s2_own_full;
+  logic [PPL-1:0] s2_cand;
   logic [PPL-1:0] s2_chained;
   logic [PPL-1:0] grant;
   logic [PPL-1:0][PLANE_W-1:0] plane;
@@ -301,28 +311,79 @@ module bpsw_plsel
   // Requests the rule allows, before the room and conflict checks
   logic [PPL-1:0] ready;
 
-  // Settle conflicts: one dispatch per flow entry and per egress port each cycle.
-  // Only a request that the rule allows takes the entry or the port from a later
-  // one. A refused request would otherwise hold off a waiting request of another
-  // port that is asked in step with the rotation, for as long as both keep asking.
+  // Egress credit of the requests in the decision stage
+  logic [PPL-1:0] crd_ok;
+  logic [PPL-1:0] can_ask;
+  logic [PPL-1:0][ECR_IDX_W-1:0] crd_idx;
+  logic [PPL-1:0] same_entry_grant;
+  logic [PPL-1:0] ask_want;
+  // Only the credit module needs to know which asks went out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PPL-1:0] ask_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Settle conflicts: one dispatch per flow entry, per egress port and per
+  // credit balance each cycle. Only a request that would be granted if alone
+  // takes the entry or the port from a later one. A refused request would
+  // otherwise hold off a request of another port that is asked in step with the
+  // rotation, for as long as both keep asking.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       s2_need_ack[p] = s2_valid_r[p] && s2_remote_r[p] && s2_req_r[p].cls != CLS_NP;
+      s2_cand[p] = ready[p] && !s2_own_full[p] && crd_ok[p];
     end
     for (int p = 0; p < PPL; p++) begin
       s2_lose[p] = 1'b0;
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
         earlier = LOCAL_BITS'(q - int'(s2_rr_r)) < LOCAL_BITS'(p - int'(s2_rr_r));
-        if (q != p && earlier && ready[q] && s2_touch_flow_r[p] && s2_touch_flow_r[q]
+        if (q != p && earlier && s2_cand[q] && s2_touch_flow_r[p] && s2_touch_flow_r[q]
             && s2_req_r[q].flow_idx == s2_req_r[p].flow_idx)
           s2_lose[p] = 1'b1;
-        if (q != p && earlier && ready[q] && s2_need_ack[p] && s2_need_ack[q]
+        if (q != p && earlier && s2_cand[q] && s2_need_ack[p] && s2_need_ack[q]
             && s2_dst_r[q] == s2_dst_r[p])
+          s2_lose[p] = 1'b1;
+        if (q != p && earlier && s2_cand[q] && s2_valid_r[p] && crd_idx[q] == crd_idx[p])
           s2_lose[p] = 1'b1;
       end
     end
   end
+
+  // Ask for egress credit when only the balance is short, and not while
+  // another port spends the same balance
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      same_entry_grant[p] = 1'b0;
+      for (int q = 0; q < PPL; q++) begin
+        if (q != p && s2_valid_r[q] && grant[q] && crd_idx[q] == crd_idx[p])
+          same_entry_grant[p] = 1'b1;
+      end
+      ask_want[p] = ready[p] && !s2_own_full[p] && !crd_ok[p] && can_ask[p] && !same_entry_grant[p];
+    end
+  end
+
+  bpsw_plsel_ecr #(
+      .LEAF_ID       (LEAF_ID),
+      .PORTS_PER_LEAF(PORTS_PER_LEAF)
+  ) u_ecr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_chk_valid(s2_valid_r),
+      .i_chk_req  (s2_req_r),
+      .o_crd_ok   (crd_ok),
+      .o_can_ask  (can_ask),
+      .o_chk_idx  (crd_idx),
+      .i_want     (s2_valid_r & ready),
+      .i_short    (s2_valid_r & ready & ~s2_own_full & ~crd_ok),
+      .i_spend    (s2_valid_r & grant),
+      .i_ask      (ask_want),
+      .i_rr       (s2_rr_r),
+      .o_ask_sent (ask_sent),
+      .o_ecr_valid(o_ecr_valid),
+      .o_ecr      (o_ecr),
+      .i_ecg_valid(i_ecg_valid),
+      .i_ecg      (i_ecg)
+  );
 
   // Give the choosers of one row in one cycle distinct free planes. Every
   // chooser counts the earlier ones of its row in the rotating order and takes
@@ -477,20 +538,24 @@ module bpsw_plsel
     end
 
     // Refuse a P of a stream whose P was refused in the last few cycles. The
-    // ordering queue may ask for a P while an older one is still here.
+    // ordering queue may ask for a P while an older one is still here. Its own
+    // earlier refusal does not count, because a P refused for egress credit is
+    // asked again within the window and would otherwise never pass.
     always_comb begin
       s2_chained[p] = 1'b0;
       for (int c = 0; c < CHAIN_CYCLES; c++) begin
-        if (chain_r[p][c].valid && chain_r[p][c].denied && chain_r[p][c].key == s2_key_r[p])
+        if (chain_r[p][c].valid && chain_r[p][c].denied && chain_r[p][c].key == s2_key_r[p]
+            && chain_r[p][c].desc != s2_req_r[p].desc)
           s2_chained[p] = 1'b1;
       end
     end
 
-    assign s2_no_room[p] = s2_lose[p]
-        || (s2_remote_r[p] && s2_req_r[p].cls != CLS_NP
+    // Own limits first, then the conflicts and the egress credit
+    assign s2_own_full[p] = (s2_remote_r[p] && s2_req_r[p].cls != CLS_NP
             && ack_cnt_r[s2_dst_r[p]] == CNT_W'(ACK_DEPTH))
         || (s2_touch_flow_r[p] && s2_flow_cnt[p] == FLOW_CNT_MAX)
         || (!s2_remote_r[p] && s2_req_r[p].cls == CLS_P && s2_local[p] == CNT_W'(LOC_DEPTH));
+    assign s2_no_room[p] = s2_own_full[p] || s2_lose[p] || !crd_ok[p];
 
     bpsw_plsel_rule u_rule (
         .i_req        (s2_req_r[p]),
@@ -556,6 +621,7 @@ module bpsw_plsel
         last_flow_wr_r[p] <= s2_valid_r[p] ? flow_wr[p] : '0;
         chain_r[p][0].valid <= s2_valid_r[p] && s2_req_r[p].cls == CLS_P;
         chain_r[p][0].key <= s2_key_r[p];
+        chain_r[p][0].desc <= s2_req_r[p].desc;
         chain_r[p][0].denied <= !grant[p];
         for (int c = 1; c < CHAIN_CYCLES; c++) chain_r[p][c] <= chain_r[p][c-1];
       end

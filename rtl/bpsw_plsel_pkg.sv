@@ -82,6 +82,7 @@ package bpsw_plsel_pkg;
   typedef struct packed {
     logic valid;
     stream_key_t key;
+    logic [DESC_IDX_W-1:0] desc;
     logic denied;
   } p_decision_t;
 
@@ -104,5 +105,23 @@ package bpsw_plsel_pkg;
   } ack_app_t;
 
   localparam int ACK_SLOTS = 2;
+
+  // Egress credit entry per egress port and internal VC. A grant is at most one
+  // TLP's cells, so a balance never exceeds MAX_TLP_CELLS.
+  localparam int ECR_IDX_W = $clog2(MAX_PORTS * NUM_IVCS);
+
+  typedef enum logic [1:0] {
+    ECR_IDLE = 2'd0,
+    ECR_OUT  = 2'd1,
+    ECR_HELD = 2'd2
+  } ecr_state_e;
+
+  typedef struct packed {
+    logic [CELL_CNT_W-1:0] bal;
+    ecr_state_e state;
+    logic [LOCAL_W-1:0] owner;
+    logic used;
+    logic stale;
+  } ecr_entry_t;
 
 endpackage

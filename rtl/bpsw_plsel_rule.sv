@@ -48,6 +48,7 @@ module bpsw_plsel_rule
   logic ordered;
   logic waiter;
   logic other_waits;
+  logic other_counting;
   logic reached;
   logic offs_zero;
   logic idle;
@@ -68,6 +69,10 @@ module bpsw_plsel_rule
     waiter = i_wait_hit && i_wait.desc == i_req.desc;
     other_waits = i_wait_hit && !waiter;
 
+    // A wait whose acks are all in holds off no other entry of its stream. Its
+    // entry may then be refused for egress credit for thousands of cycles.
+    other_counting = other_waits && i_wait.rem != '0;
+
     // A waiting entry counts down its own acks; a new one needs none in flight
     in_flight = i_remote ? i_stream.bound : i_local_cnt;
     reached = waiter ? i_wait.rem == '0 : in_flight == '0;
@@ -83,7 +88,7 @@ module bpsw_plsel_rule
     rebind = 1'b0;
     plane = i_best_plane;
     if (!i_remote) begin
-      go = !ordered || (reached && !other_waits);
+      go = !ordered || (reached && !other_counting);
       plane = '0;
     end else if (ro_p) begin
       if (other_waits) plane = i_stream.plane;
@@ -100,7 +105,7 @@ module bpsw_plsel_rule
         if (!reached || other_waits) plane = i_stream.plane;
       end
     end else begin
-      go = !ordered || (reached && !other_waits && offs_zero);
+      go = !ordered || (reached && !other_counting && offs_zero);
       if (i_req.cls == CLS_CPL && pinned) plane = i_flow_plane;
     end
 

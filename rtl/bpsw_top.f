@@ -28,6 +28,7 @@ rtl/bpsw_plsel_pkg.sv
 rtl/bpsw_plsel_ackq.sv
 rtl/bpsw_plsel_stream.sv
 rtl/bpsw_plsel_rule.sv
+rtl/bpsw_plsel_ecr.sv
 rtl/bpsw_plsel.sv
 rtl/bpsw_route_pkg.sv
 rtl/bpsw_route_lane.sv

@@ -57,6 +57,8 @@ module plsel_pin_harness
       req_valid[i] = i_rst_n && i_req_valid[i];
       req_fields[i] = '{cls: i_req_cls[i], ro: i_req_ro[i], ido: i_req_ido[i], pass_p: i_req_pass_p[i],
                         flow: i_req_flow[i]};
+      // Requests of zero cells always find their egress credit, which keeps
+      // the credit entries out of the proof
       req[i] = '0;
       req[i].dst_port = DST;
       req[i].cls = cls_e'(i_req_cls[i]);
@@ -96,6 +98,10 @@ module plsel_pin_harness
       .i_ack(ack),
       .i_loc_ack_valid('0),
       .i_loc_ack('0),
+      .o_ecr_valid(),
+      .o_ecr(),
+      .i_ecg_valid('0),
+      .i_ecg('0),
       .i_tx_crd_avail('0),
       .i_up_crd_avail(up_crd_avail),
       .i_up_valid('0),

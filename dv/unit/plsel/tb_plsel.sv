@@ -15,10 +15,18 @@ module tb_plsel;
   // Acks come back no sooner than the path from choice to staging allows
   localparam int ACK_MIN_DELAY = 14;
   localparam int WAIT_BOUND = 6000;
-  localparam int IDLE_GRANT_LIMIT = 24;
+  // Cycles from an ask on the request network to the modelled tx's grant
+  localparam int ECG_DELAY = 3;
+  // Every port asks for two balances on one channel, which carries one ask a cycle
+  localparam int IDLE_GRANT_LIMIT = 24 + 2 * PPL + ECG_DELAY + PS_LAT;
+  // Modelled tx pools per egress port and internal VC
+  localparam int POOL_PC = 24;
+  localparam int POOL_NP = ECR_NP_CELLS;
   localparam int QUEUE_LIMIT = 24;
   // Width of the depth estimate per plane and destination leaf
   localparam int DEPTH_BITS = 6;
+  // Ack-requesting TLPs in flight to one egress port
+  localparam int ACK_DEPTH_MODEL = 7;
 
   // One TLP offered by a port
   class Tlp;
@@ -49,6 +57,7 @@ module tb_plsel;
     longint ack_due;
     int denies;
     int expect_plane = -1;
+    bit credit_seen;
   endclass
 
   // Cell waiting for its uplink
@@ -61,6 +70,7 @@ module tb_plsel;
   // A P decision, for the refusal chain
   typedef struct {
     longint req_at;
+    int id;
     int dst;
     bit vc;
     bit denied;
@@ -92,6 +102,10 @@ module tb_plsel;
   logic [NUM_PLANES-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] up_crd_avail;
   logic [NUM_PLANES-1:0] up_valid;
   cell_t [NUM_PLANES-1:0] up_cell;
+  logic [NUM_LEAVES-1:0] ecr_valid;
+  ecr_req_t [NUM_LEAVES-1:0] ecr;
+  logic [NUM_PORTS-1:0] ecg_valid;
+  ecr_grant_t [NUM_PORTS-1:0] ecg;
 
   // Model state as of the cycle being checked, for the assertions below
   logic [PPL-1:0] sva_grant;
@@ -121,6 +135,10 @@ module tb_plsel;
       .i_ack(ack),
       .i_loc_ack_valid(loc_ack_valid),
       .i_loc_ack(loc_ack),
+      .o_ecr_valid(ecr_valid),
+      .o_ecr(ecr),
+      .i_ecg_valid(ecg_valid),
+      .i_ecg(ecg),
       .i_tx_crd_avail(tx_crd_avail),
       .i_up_crd_avail(up_crd_avail),
       .i_up_valid(up_valid),
@@ -147,6 +165,44 @@ module tb_plsel;
   Tlp flow_inflight[$];
   Tlp fabric[NUM_PLANES][NUM_IVCS][$];
   up_cell_t up_queue[NUM_PLANES][$];
+  // Modelled egress credit: tx pools and pending asks, credit returns, and this leaf's balances
+  typedef struct {
+    int leaf;
+    int cells;
+    longint at;
+  } ecr_pend_t;
+  typedef struct {
+    longint at;
+    int port;
+    int ivc;
+    int cells;
+  } ecr_ret_t;
+  int pool[NUM_PORTS][NUM_IVCS];
+  int pool_size[NUM_IVCS];
+  ecr_pend_t txq[NUM_PORTS][NUM_IVCS][$];
+  ecr_ret_t returns[$];
+  int m_bal[NUM_PORTS][NUM_IVCS];
+  bit m_out[NUM_PORTS][NUM_IVCS];
+  bit m_owner[NUM_PORTS][NUM_IVCS][PPL];
+  bit m_held[NUM_PORTS][NUM_IVCS];
+  longint m_touch[NUM_PORTS][NUM_IVCS];
+  longint m_grant_at[NUM_PORTS][NUM_IVCS];
+  int other_bal[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
+  bit other_out[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
+  bit np_stall[NUM_PORTS];
+  int other_pct = 0;
+  bit ask_always = 1'b0;
+  bit ask_all_next = 1'b0;
+  Tlp refused_now[$];
+  Tlp first_after_reset;
+  longint first_cycle_after_reset;
+  int n_asks = 0;
+  int n_releases = 0;
+  int n_ecr_grants = 0;
+  int n_other_grants = 0;
+  int n_held_spends = 0;
+  int n_first_asks = 0;
+  longint last_release_gap = 0;
   Tlp loc_inflight[PPL][$];
   p_decision_t p_decisions[PPL][$];
   longint loc_hold_until[PPL];
@@ -158,6 +214,7 @@ module tb_plsel;
   bit credits_full = 1'b0;
   bit credit_rotate = 1'b0;
   bit credits_held = 1'b0;
+  int held_flow = -1;
 
   // Conflict test: port 0 asks only in its phase, port 1 asks every cycle but not for its held TLP
   bit steady_on = 1'b0;
@@ -346,7 +403,8 @@ module tb_plsel;
     if (t.cls == CLS_P)
       foreach (p_decisions[t.port][k]) begin
         p_decision_t d = p_decisions[t.port][k];
-        if (d.denied && d.dst == t.dst && d.vc == t.vc && t.req_at > d.req_at && t.req_at - d.req_at <= 3)
+        if (d.denied && d.id != t.id && d.dst == t.dst && d.vc == t.vc && t.req_at > d.req_at
+            && t.req_at - d.req_at <= 3)
           check(1'b0, $sformatf("%s granted %0d cycles after a refused P of its stream was asked for", kind(t),
                                 t.req_at - d.req_at));
       end
@@ -442,8 +500,152 @@ module tb_plsel;
     if (plain && t.denies > 0) n_waited_plain++;
   endtask
 
+
+  function automatic int ivc_of(bit vc, cls_e cls);
+    return int'(vc) * NUM_CLASSES + int'(cls);
+  endfunction
+
+  function automatic int ask_of(Tlp t);
+    int least = (t.cls == CLS_NP) ? ECR_ASK_MIN_NP : ECR_ASK_MIN;
+    return (t.cells > least) ? t.cells : least;
+  endfunction
+
+  // Fill the modelled tx pools and forget every balance and ask
+  task automatic reset_credit();
+    for (int e = 0; e < NUM_PORTS; e++)
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        pool[e][v] = pool_size[v];
+        txq[e][v].delete();
+        m_bal[e][v] = 0;
+        m_out[e][v] = 1'b0;
+        m_held[e][v] = 1'b0;
+        m_touch[e][v] = now;
+        m_grant_at[e][v] = 0;
+        for (int i = 0; i < PPL; i++) m_owner[e][v][i] = 1'b0;
+        for (int l = 0; l < NUM_LEAVES; l++) begin
+          other_bal[e][v][l] = 0;
+          other_out[e][v][l] = 1'b0;
+        end
+      end
+    returns.delete();
+  endtask
+
+  // A grant spends the model's balance, and the grant of an ask serves the asking port first
+  task automatic spend_credit(Tlp t);
+    int v = ivc_of(t.vc, t.cls);
+    check(!m_out[t.dst][v], $sformatf("%s granted while an ask for its egress credit is outstanding", kind(t)));
+    check(m_bal[t.dst][v] >= t.cells, $sformatf("%s granted %0d cells against a balance of %0d", kind(t), t.cells,
+                                                m_bal[t.dst][v]));
+    if (m_held[t.dst][v]) begin
+      check(m_owner[t.dst][v][t.port], $sformatf("%s spent a grant that another port asked for", kind(t)));
+      n_held_spends++;
+    end
+    m_bal[t.dst][v] -= t.cells;
+    m_held[t.dst][v] = 1'b0;
+    m_touch[t.dst][v] = now;
+    returns.push_back('{at: now + urand(10, 60), port: t.dst, ivc: v, cells: t.cells});
+  endtask
+
+  // Modelled tx ports: credit returns, asks of the other leaves, and grants in arrival order
+  task automatic drive_ecr();
+    ecg_valid = '0;
+    ecg = '0;
+    for (int k = returns.size() - 1; k >= 0; k--)
+      if (returns[k].at <= now) begin
+        pool[returns[k].port][returns[k].ivc] += returns[k].cells;
+        returns.delete(k);
+      end
+    if (other_pct > 0 && chance(other_pct)) begin
+      int e = ((LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES) * PPL + urand(0, PPL - 1);
+      int v = urand(0, NUM_IVCS - 1);
+      int l = (LEAF_ID + 1 + urand(0, NUM_LEAVES - 2)) % NUM_LEAVES;
+      if (!other_out[e][v][l]) other_ask(e, v, l, (v % NUM_CLASSES == int'(CLS_NP)) ? 2 : (chance(50) ? 9 : 17));
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      int start = urand(0, NUM_IVCS - 1);
+      for (int n = 0; n < NUM_IVCS; n++) begin
+        int v = (start + n) % NUM_IVCS;
+        ecr_pend_t h;
+        if (txq[e][v].size() == 0) continue;
+        h = txq[e][v][0];
+        if (h.at + ECG_DELAY > now || pool[e][v] < h.cells) continue;
+        if (np_stall[e] && v % NUM_CLASSES == int'(CLS_NP)) continue;
+        void'(txq[e][v].pop_front());
+        pool[e][v] -= h.cells;
+        ecg_valid[e] = 1'b1;
+        ecg[e] = '{leaf: LEAF_W'(h.leaf), ivc: IVC_W'(v), cells: CELL_CNT_W'(h.cells)};
+        if (h.leaf == LEAF_ID) begin
+          m_bal[e][v] += h.cells;
+          m_out[e][v] = 1'b0;
+          m_held[e][v] = 1'b1;
+          m_touch[e][v] = now;
+          m_grant_at[e][v] = now;
+          n_ecr_grants++;
+        end else begin
+          // Another leaf spends its grant whole
+          other_out[e][v][h.leaf] = 1'b0;
+          returns.push_back('{at: now + urand(20, 80), port: e, ivc: v, cells: h.cells});
+          n_other_grants++;
+        end
+        break;
+      end
+    end
+  endtask
+
+  // Ask of another leaf, giving back what it holds
+  task automatic other_ask(int e, int v, int l, int cells);
+    pool[e][v] += other_bal[e][v][l];
+    other_bal[e][v][l] = 0;
+    other_out[e][v][l] = 1'b1;
+    txq[e][v].push_back('{leaf: l, cells: cells, at: now});
+  endtask
+
+  // Requests and releases on the request network
+  task automatic take_ecr();
+    for (int d = 0; d < NUM_LEAVES; d++) begin
+      int e;
+      int v;
+      if (!ecr_valid[d]) continue;
+      e = d * PPL + int'(ecr[d].dst_local);
+      v = int'(ecr[d].ivc);
+      check(int'(ecr[d].dst_local) < PPL && v < NUM_IVCS, $sformatf("channel %0d: request to local port %0d, ivc %0d",
+                                                                   d, ecr[d].dst_local, v));
+      if (int'(ecr[d].dst_local) >= PPL || v >= NUM_IVCS) continue;
+      check(!m_out[e][v], $sformatf("second ask outstanding for egress %0d ivc %0d", e, v));
+      check(int'(ecr[d].give) == m_bal[e][v], $sformatf("egress %0d ivc %0d: gives back %0d, balance is %0d", e, v,
+                                                         ecr[d].give, m_bal[e][v]));
+      pool[e][v] += int'(ecr[d].give);
+      m_bal[e][v] = 0;
+      m_held[e][v] = 1'b0;
+      if (ecr[d].ask) begin
+        bit found = 1'b0;
+        for (int i = 0; i < PPL; i++) m_owner[e][v][i] = 1'b0;
+        foreach (refused_now[k]) begin
+          Tlp t = refused_now[k];
+          if (t.dst != e || ivc_of(t.vc, t.cls) != v || ask_of(t) != int'(ecr[d].cells)) continue;
+          found = 1'b1;
+          m_owner[e][v][t.port] = 1'b1;
+          if (t == first_after_reset) n_first_asks++;
+        end
+        check(found, $sformatf("egress %0d ivc %0d: ask for %0d cells matches no TLP refused in this cycle", e, v,
+                               ecr[d].cells));
+        m_out[e][v] = 1'b1;
+        m_touch[e][v] = now;
+        txq[e][v].push_back('{leaf: LEAF_ID, cells: int'(ecr[d].cells), at: now});
+        n_asks++;
+      end else begin
+        check(ecr[d].give != '0, $sformatf("egress %0d ivc %0d: release of nothing", e, v));
+        check(now - m_touch[e][v] >= ECR_IDLE_CYCLES, $sformatf(
+              "egress %0d ivc %0d: balance released %0d cycles after its last use", e, v, now - m_touch[e][v]));
+        last_release_gap = now - m_touch[e][v];
+        n_releases++;
+      end
+    end
+  endtask
+
   // Responses of this cycle
   task automatic take_responses();
+    refused_now.delete();
     sva_grant = '0;
     sva_needs_flow = '0;
     sva_flow_idx = '0;
@@ -468,6 +670,7 @@ module tb_plsel;
         if (t.cls == CLS_P) begin
           p_decision_t d;
           d.req_at = t.req_at;
+          d.id = t.id;
           d.dst = t.dst;
           d.vc = t.vc;
           d.denied = !rsp[i].grant;
@@ -477,8 +680,16 @@ module tb_plsel;
         if (!rsp[i].grant) begin
           t.denies++;
           n_denies++;
+          refused_now.push_back(t);
+          begin
+            int v = ivc_of(t.vc, t.cls);
+            // Grants driven after the request's cycle reached the table after the decision
+            t.credit_seen = !m_out[t.dst][v] && m_grant_at[t.dst][v] <= t.req_at && m_bal[t.dst][v] >= t.cells
+                && (!m_held[t.dst][v] || m_owner[t.dst][v][t.port]);
+          end
           continue;
         end
+        spend_credit(t);
         n_grants++;
         t.granted = 1'b1;
         t.granted_at = now;
@@ -526,7 +737,8 @@ module tb_plsel;
       Tlp t;
       if (fabric[plane][ivc].size() == 0 || plane_frozen[plane]) continue;
       t = fabric[plane][ivc][0];
-      if (t.ack_due > now || used[t.dst] || !chance(plane_ack_pct[plane]))
+      if (t.ack_due > now || used[t.dst] || !chance(plane_ack_pct[plane])
+          || (t.cls == CLS_CPL && t.flow == held_flow))
         continue;
       fabric[plane][ivc].pop_front();
       used[t.dst] = 1'b1;
@@ -606,11 +818,12 @@ module tb_plsel;
         if (choices.size() == 0) continue;
         pick = choices[0];
       end else begin
-        if (!chance(80)) continue;
+        if (!ask_always && !ask_all_next && !chance(80)) continue;
         foreach (queue[i][k])
           if (eligible(i, k)) choices.push_back(k);
         if (choices.size() == 0) continue;
         pick = chance(50) ? choices[0] : choices[urand(0, choices.size() - 1)];
+        if (ask_all_next) foreach (choices[k]) if (queue[i][choices[k]] == first_after_reset) pick = choices[k];
       end
       begin
         Tlp t = queue[i][pick];
@@ -622,13 +835,15 @@ module tb_plsel;
         p.tlp = t;
         pending[i].push_back(p);
         req_valid[i] = 1'b1;
+        if (ask_all_next && t == first_after_reset)
+          $display("[%0d] %s asked in the first cycle after reset", now, kind(t));
         sva_idle_probe[i] = sva_idle;
         if (t.cls == CLS_CPL || t.ido) begin
           if (flows_asked.exists(t.flow)) n_same_cycle_req++;
           flows_asked[t.flow] = 1'b1;
         end
         req[i] = '{dst_port: PORT_W'(t.dst), dst_vc: t.vc, cls: t.cls, ro: t.ro, ido: t.ido, pass_p: t.pass_p,
-                   flow_idx: FLOW_IDX_W'(t.flow), desc: DESC_IDX_W'(t.desc)};
+                   flow_idx: FLOW_IDX_W'(t.flow), cells: CELL_CNT_W'(t.cells), desc: DESC_IDX_W'(t.desc)};
         foreach (pending[i][k])
           if (pending[i][k].tlp != t && pending[i][k].tlp.cls == CLS_P && t.cls == CLS_P &&
               pending[i][k].tlp.dst == t.dst && pending[i][k].tlp.vc == t.vc)
@@ -705,8 +920,11 @@ module tb_plsel;
       drive_requests();
       drive_acks();
       drive_credits();
+      drive_ecr();
       #1;
       take_responses();
+      take_ecr();
+      ask_all_next = 1'b0;
     end
   end
 
@@ -735,6 +953,7 @@ module tb_plsel;
       for (int d = 0; d < PORT_DESCS; d++) desc_used[i][d] = 1'b0;
     end
     flow_inflight.delete();
+    reset_credit();
     picks.delete();
     rebinds.delete();
     for (int p = 0; p < NUM_PLANES; p++) begin
@@ -750,9 +969,16 @@ module tb_plsel;
     ack_valid = '0;
     up_valid = '0;
     loc_ack_valid = '0;
+    ecg_valid = '0;
     clear_model();
     repeat (length) @(posedge clk);
+
+    // Ask for a cold egress port in the first cycle after reset
+    first_after_reset = make_tlp(0, ((LEAF_ID + 1) % NUM_LEAVES) * PPL + 1, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 5, 5);
+    queue[0].push_back(first_after_reset);
+    ask_all_next = 1'b1;
     rst_n = 1'b1;
+    first_cycle_after_reset = now + 1;
   endtask
 
   function automatic int queued_total();
@@ -781,9 +1007,24 @@ module tb_plsel;
     return n;
   endfunction
 
+  function automatic int pending_asks();
+    int n = 0;
+    for (int e = 0; e < NUM_PORTS; e++)
+      for (int v = 0; v < NUM_IVCS; v++) n += int'(m_out[e][v]);
+    return n;
+  endfunction
+
+  function automatic int held_balances();
+    int n = 0;
+    for (int e = 0; e < NUM_PORTS; e++)
+      for (int v = 0; v < NUM_IVCS; v++) n += int'(m_bal[e][v] > 0);
+    return n;
+  endfunction
+
   // Random traffic from every port
   task automatic random_traffic(int length);
     longint stop = now + length;
+    other_pct = 3;
     while (now < stop) begin
       if (now % 500 == 0)
         for (int p = 0; p < NUM_PLANES; p++) begin
@@ -791,7 +1032,8 @@ module tb_plsel;
           plane_frozen[p] = chance(10);
         end
       if (reset_at > 0 && now == reset_at) begin
-        $display("[%0d] reset in mid-traffic", now);
+        $display("[%0d] reset in mid-traffic with %0d asks pending at the modelled tx and %0d balances held", now,
+                 pending_asks(), held_balances());
         apply_reset(5);
       end
       for (int i = 0; i < PPL; i++)
@@ -801,6 +1043,15 @@ module tb_plsel;
       if (now % 5000 == 0)
         $display("[%0d] grants %0d denies %0d off_ro %0d off_ido %0d local %0d queued %0d in fabric %0d", now,
                  n_grants, n_denies, n_off_ro, n_off_ido, n_local, queued_total(), fabric_total());
+    end
+    other_pct = 0;
+    if (reset_at > 0) begin
+      check(first_after_reset.first_req == first_cycle_after_reset, $sformatf(
+            "reset: %s first asked in cycle %0d, not in the first cycle after reset (%0d)", kind(first_after_reset),
+            first_after_reset.first_req, first_cycle_after_reset));
+      check(n_first_asks >= 1 && first_after_reset.granted, $sformatf(
+            "reset: the write asked for in the first cycle after reset made %0d asks, granted %0b", n_first_asks,
+            first_after_reset.granted));
     end
   endtask
 
@@ -839,6 +1090,13 @@ module tb_plsel;
     sva_idle = 1'b0;
     check(queued_total() == 0, $sformatf("idle: %0d requests not granted within %0d cycles with nothing in flight",
                                          queued_total(), IDLE_GRANT_LIMIT));
+    for (int i = 0; i < PPL; i++)
+      foreach (queue[i][k]) begin
+        Tlp t = queue[i][k];
+        int v = ivc_of(t.vc, t.cls);
+        $display("[%0d] idle: %s waits, balance %0d, ask outstanding %0b, held %0b, %0d denies", now, kind(t),
+                 m_bal[t.dst][v], m_out[t.dst][v], m_held[t.dst][v], t.denies);
+      end
     credits_full = 1'b0;
     drain();
   endtask
@@ -1055,6 +1313,278 @@ module tb_plsel;
     check(starved == 0, $sformatf("steady_conflict: %0d of %0d rounds starved", starved, rounds));
   endtask
 
+
+
+  // A completion whose flow entry is full is asked in the same cycles as a
+  // completion of another port and flow entry to the same egress port, which
+  // must not lose the port to it
+  task automatic conflict_room(int length);
+    int leaf1 = (LEAF_ID + 1) % NUM_LEAVES;
+    int leaf2 = (LEAF_ID + 2) % NUM_LEAVES;
+    int dst_e = leaf2 * PPL + 1;
+    int dsts[3] = '{leaf1 * PPL, leaf1 * PPL + 1, leaf2 * PPL};
+    int counts[3] = '{ACK_DEPTH_MODEL, ACK_DEPTH_MODEL, 15 - 2 * ACK_DEPTH_MODEL};
+    int together = 0;
+    int lost = 0;
+    Tlp blocked;
+    Tlp fill[$];
+    longint start;
+    longint stop;
+    generate_on = 1'b0;
+    credits_full = 1'b1;
+
+    // Fill flow entry 70 to its limit with completions whose acks are held
+    held_flow = 70;
+    foreach (dsts[n])
+      for (int k = 0; k < counts[n]; k++) begin
+        Tlp t = make_tlp(k % PPL, dsts[n], 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 70, 1);
+        fill.push_back(t);
+        queue[k % PPL].push_back(t);
+      end
+    start = now;
+    while (queued_total() > 0 && now < start + 2000) step();
+    check(queued_total() == 0, $sformatf("conflict_room: %0d completions of the full flow entry not granted",
+                                         queued_total()));
+
+    // Port 0 keeps asking for a completion of the full entry, port 1 for completions of another entry
+    blocked = make_tlp(0, dst_e, 1'b0, CLS_CPL, 1'b0, 1'b0, 1'b1, 70, 1);
+    queue[0].push_back(blocked);
+    stop = now + length;
+    while (now < stop) begin
+      if (queue[1].size() == 0 && now % 12 == 0) queue[1].push_back(make_tlp(1, dst_e, 1'b1, CLS_CPL, 1'b0, 1'b0, 1'b1, 71, 1));
+      step();
+      foreach (refused_now[k]) begin
+        Tlp t = refused_now[k];
+        if (t.port != 1 || blocked.req_at != t.req_at || !t.credit_seen) continue;
+        lost++;
+        $display("[%0d] conflict_room: %s refused while free to go", now, kind(t));
+      end
+      if (pending[1].size() > 0 && pending[0].size() > 0 && pending[1][0].at == pending[0][0].at) together++;
+    end
+    $display("[%0d] conflict_room: port 1 asked together with the blocked completion %0d times, refused %0d times with credit",
+             now, together, lost);
+    check(together > length / 40, $sformatf("conflict_room: only %0d requests asked together", together));
+    check(lost == 0, $sformatf("conflict_room: a completion free to go lost its egress port %0d times", lost));
+    credits_full = 1'b0;
+    held_flow = -1;
+    drain();
+  endtask
+
+  // Remote egress port of the credit tests and its P internal VC of VC0
+  function automatic int credit_dst();
+    return ((LEAF_ID + 2) % NUM_LEAVES) * PPL + PPL - 1;
+  endfunction
+
+  // Every port of the leaf and three other leaves ask for 17 cells of a pool that holds one such grant
+  task automatic ecr_pool(int length);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    int own_before = n_ecr_grants;
+    int other_before = n_other_grants;
+    int own;
+    int other;
+    longint stop = now + length;
+    generate_on = 1'b0;
+    pool[dst][v] = 17;
+    while (now < stop) begin
+      for (int i = 0; i < PPL; i++)
+        if (queue[i].size() == 0) queue[i].push_back(make_tlp(i, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 17));
+      for (int l = 0; l < NUM_LEAVES; l++)
+        if (l != LEAF_ID && !other_out[dst][v][l] && chance(20)) other_ask(dst, v, l, 17);
+      step();
+      check_waits();
+    end
+    own = n_ecr_grants - own_before;
+    other = n_other_grants - other_before;
+    $display("[%0d] ecr_pool: %0d grants to this leaf, %0d to the other three leaves in %0d cycles", now, own, other,
+             length);
+    // Grants go in arrival order and every leaf keeps one ask pending, so each leaf gets about a quarter
+    check(own * 100 >= (own + other) * 15, $sformatf("ecr_pool: this leaf got %0d of %0d grants", own, own + other));
+    check(other * 100 >= (own + other) * 45, $sformatf("ecr_pool: the other leaves got %0d of %0d grants", other,
+                                                       own + other));
+    drain();
+    pool[dst][v] = pool_size[v];
+  endtask
+
+  // A one-cell write leaves 8 cells unspent, which go back after the idle time and serve another leaf
+  task automatic ecr_release(int rounds);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    int other = (LEAF_ID + 1) % NUM_LEAVES;
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      Tlp first;
+      Tlp big;
+      int releases = n_releases;
+      int others = n_other_grants;
+      longint used_at;
+      longint start;
+      drain_credit(dst, v);
+      pool[dst][v] = 17;
+
+      first = make_tlp(round % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 1);
+      queue[round % PPL].push_back(first);
+      start = now;
+      while (!first.granted && now < start + 100) step();
+      check(first.granted && m_bal[dst][v] == ECR_ASK_MIN - 1, $sformatf(
+            "ecr_release: %s not granted or balance %0d after it", kind(first), m_bal[dst][v]));
+      used_at = now;
+
+      // Another leaf needs the whole pool, so only the release lets it go
+      repeat (50) step();
+      other_ask(dst, v, other, 17);
+      while (n_releases == releases && now < used_at + 3 * ECR_IDLE_CYCLES) step();
+      check(n_releases == releases + 1, "ecr_release: unspent balance never released");
+      $display("[%0d] ecr_release round %0d: released %0d cycles after the last grant", now, round, now - used_at);
+      check(now - used_at <= 2 * ECR_IDLE_CYCLES + PPL * NUM_IVCS + 8, $sformatf(
+            "ecr_release: released %0d cycles after the last grant", now - used_at));
+      start = now;
+      while (n_other_grants == others && now < start + 200) step();
+      check(n_other_grants == others + 1, "ecr_release: the other leaf's ask was not granted after the release");
+
+      // A later ask of this leaf is granted from the returned credit
+      big = make_tlp((round + 1) % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 17);
+      queue[(round + 1) % PPL].push_back(big);
+      start = now;
+      while (!big.granted && now < start + 300) step();
+      check(big.granted, $sformatf("ecr_release: %s not granted after the release", kind(big)));
+      drain();
+    end
+    pool[dst][v] = pool_size[v];
+  endtask
+
+  // Wait until this leaf holds nothing of one balance
+  task automatic drain_credit(int dst, int v);
+    longint start = now;
+    while ((m_bal[dst][v] > 0 || m_out[dst][v]) && now < start + 4 * ECR_IDLE_CYCLES) step();
+    check(m_bal[dst][v] == 0 && !m_out[dst][v], "unspent balance not released while idle");
+  endtask
+
+  // NP asks at one egress port are not granted for 5,000 cycles while P and Cpl to it go on
+  task automatic ecr_np_stall(int length);
+    int dst = credit_dst();
+    int offered = 0;
+    int granted = 0;
+    Tlp reads[$];
+    Tlp others[$];
+    longint stop;
+    generate_on = 1'b0;
+    np_stall[dst] = 1'b1;
+    stop = now + length;
+    while (now < stop) begin
+      if (now % 40 == 0) begin
+        Tlp r = make_tlp(0, dst, 1'b0, CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1);
+        if (reads.size() < 4) begin
+          reads.push_back(r);
+          queue[0].push_back(r);
+        end else desc_used[0][r.desc] = 1'b0;
+      end
+      for (int i = 0; i < PPL; i++)
+        // Offer about 0.7 cells a cycle to the egress port in all, within what its pools return
+        if (queue[i].size() < 6 && chance(10 / PPL)) begin
+          bit cpl = chance(50);
+          Tlp t = make_tlp(i, dst, 1'b0, cpl ? CLS_CPL : CLS_P, 1'b0, 1'b0, 1'b1, 20 + i, urand(1, 17));
+          others.push_back(t);
+          queue[i].push_back(t);
+          offered++;
+        end
+      step();
+      // Only the held reads may wait long
+      foreach (others[k])
+        if (others[k].first_req >= 0 && !others[k].granted && now - others[k].first_req > 1000)
+          check(1'b0, $sformatf("ecr_np_stall: %s waits %0d cycles", kind(others[k]), now - others[k].first_req));
+    end
+    foreach (others[k]) granted += int'(others[k].granted);
+    foreach (reads[k]) check(!reads[k].granted, $sformatf("ecr_np_stall: %s granted while its NP credit is held", kind(reads[k])));
+    $display("[%0d] ecr_np_stall: %0d of %0d writes and completions granted while %0d reads wait", now, granted,
+             offered, reads.size());
+    check(granted + 6 * PPL >= offered, $sformatf("ecr_np_stall: only %0d of %0d writes and completions granted",
+                                                 granted, offered));
+    np_stall[dst] = 1'b0;
+    drain();
+    foreach (reads[k]) check(reads[k].granted, $sformatf("ecr_np_stall: %s not granted after the stall", kind(reads[k])));
+  endtask
+
+  // Every leaf holds a small balance of one egress port, then asks for 9 and 17 cells
+  task automatic ecr_e1(int rounds);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      Tlp one_cell;
+      Tlp writes[$];
+      longint start;
+      int others = n_other_grants;
+      drain_credit(dst, v);
+      pool[dst][v] = 40;
+
+      // The other leaves keep 8 cells each, and this leaf keeps 8 of a 9-cell grant
+      for (int l = 0; l < NUM_LEAVES; l++)
+        if (l != LEAF_ID) begin
+          other_bal[dst][v][l] = 8;
+          pool[dst][v] -= 8;
+        end
+      one_cell = make_tlp(0, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 1);
+      queue[0].push_back(one_cell);
+      start = now;
+      while (!one_cell.granted && now < start + 100) step();
+      check(one_cell.granted && m_bal[dst][v] == 8, $sformatf("ecr_e1: balance %0d after the one-cell write",
+                                                           m_bal[dst][v]));
+
+      // Then 9- and 17-cell writes from this leaf and from the others
+      for (int i = 0; i < PPL; i++) begin
+        Tlp w = make_tlp(i, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, (i % 2 == 0) ? 9 : 17);
+        writes.push_back(w);
+        queue[i].push_back(w);
+      end
+      for (int l = 0; l < NUM_LEAVES; l++)
+        if (l != LEAF_ID) other_ask(dst, v, l, (l % 2 == 0) ? 9 : 17);
+      start = now;
+      while (queued_total() > 0 && now < start + 2000) step();
+      foreach (writes[k]) check(writes[k].granted, $sformatf("ecr_e1: %s never granted", kind(writes[k])));
+      check(n_other_grants >= others + NUM_LEAVES - 1, "ecr_e1: the other leaves' asks were not all granted");
+      $display("[%0d] ecr_e1 round %0d: %0d writes granted in %0d cycles, %0d grants to other leaves", now, round,
+               writes.size(), now - start, n_other_grants - others);
+      drain();
+      for (int l = 0; l < NUM_LEAVES; l++) other_bal[dst][v][l] = 0;
+    end
+    pool[dst][v] = pool_size[v];
+  endtask
+
+  // Zero-load grant latency with and without an ask round trip
+  task automatic ecr_latency(int rounds);
+    int cold_total = 0;
+    int warm_total = 0;
+    generate_on = 1'b0;
+    ask_always = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int dst = ((LEAF_ID + 1 + round % (NUM_LEAVES - 1)) % NUM_LEAVES) * PPL + round % PPL;
+      Tlp cold;
+      Tlp warm;
+      longint start;
+      drain_credit(dst, ivc_of(1'b0, CLS_P));
+      cold = make_tlp(round % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 1);
+      queue[round % PPL].push_back(cold);
+      start = now;
+      while (!cold.granted && now < start + 100) step();
+      repeat (40) step();
+      warm = make_tlp(round % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 1);
+      queue[round % PPL].push_back(warm);
+      start = now;
+      while (!warm.granted && now < start + 100) step();
+      check(cold.granted && warm.granted, "ecr_latency: a write was not granted");
+      cold_total += int'(cold.granted_at - cold.first_req);
+      warm_total += int'(warm.granted_at - warm.first_req);
+      drain();
+    end
+    ask_always = 1'b0;
+    $display("ecr_latency: request to grant %0d cycles with an ask, %0d from a balance, over %0d rounds (modelled tx answers %0d cycles after the ask)",
+             cold_total / rounds, warm_total / rounds, rounds, ECG_DELAY);
+    // The across-leaf budget of 36 cycles leaves 10 over the last measured 26
+    check((cold_total - warm_total) / rounds <= 10, $sformatf("ecr_latency: an ask adds %0d cycles",
+                                                              (cold_total - warm_total) / rounds));
+  endtask
+
   // Unacked remote grants that need an ack, per plane, to one leaf
   function automatic int depth_of(int plane, int leaf);
     int n = 0;
@@ -1187,6 +1717,10 @@ module tb_plsel;
     up_crd_avail = '1;
     up_valid = '0;
     up_cell = '0;
+    ecg_valid = '0;
+    ecg = '0;
+    for (int v = 0; v < NUM_IVCS; v++) pool_size[v] = (v % NUM_CLASSES == int'(CLS_NP)) ? POOL_NP : POOL_PC;
+    reset_credit();
     sva_grant = '0;
     sva_idle = 1'b0;
     sva_idle_probe = '0;
@@ -1207,6 +1741,12 @@ module tb_plsel;
       "local_np_writes": local_np_writes(cycles / 500);
       "plane_choice": plane_choice(cycles / 500);
       "steady_conflict": steady_conflict(cycles / 500);
+      "conflict_room": conflict_room(cycles);
+      "ecr_pool": ecr_pool(cycles);
+      "ecr_release": ecr_release(cycles / 1000);
+      "ecr_np_stall": ecr_np_stall(cycles);
+      "ecr_e1": ecr_e1(cycles / 500);
+      "ecr_latency": ecr_latency(cycles / 200);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -1216,6 +1756,8 @@ module tb_plsel;
     $display("local acks %0d, local reads that waited %0d, P asked behind a P in flight %0d", n_local_acks,
              n_local_waited, n_follow);
     $display("rebinds of plain P %0d", n_rebinds);
+    $display("egress credit: asks %0d, grants %0d (other leaves %0d), grants spent by the asking port %0d, releases %0d",
+             n_asks, n_ecr_grants, n_other_grants, n_held_spends, n_releases);
     $finish;
   end
 
