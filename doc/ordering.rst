@@ -318,8 +318,12 @@ first ``bound`` acks belong to the P that were in flight when the entry
 began to wait, and any later ack belongs to a younger P. An entry without a
 slot has a wait count of ``bound``. A stream holds at most one slot. A
 request of a stream whose slot belongs to another entry is treated as
-above, and when all four slots are taken, a request that would wait is
-refused without a slot and asked again later.
+above. When all four slots are taken, a request that would wait takes over
+the slot of an entry whose count has reached zero, and that entry waits
+again from its stream's count when it is next refused. Only when every slot
+is still counting is a request that would wait refused without a slot and
+asked again later, and those counts reach zero within the time their acks
+take.
 
 An entry whose wait count has reached zero holds off no other entry of its
 stream, because it may still be refused for egress credit, for thousands of

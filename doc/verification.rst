@@ -108,8 +108,9 @@ rules. All unit tests run in ``make test``.
        and egress credit against a modelled tx: four leaves asking for
        17 cells of a 17-cell pool, release after idle, NP credit held for
        5,000 cycles, small leftover balances on every leaf, zero-load
-       latency with and without an ask, and a request in the first cycle
-       after reset
+       latency with and without an ask, a request in the first cycle
+       after reset, and a read to a fifth stream while four reads held for
+       NP credit keep every wait slot of their port
      - ``plsel_random_p8_s1``, ``plsel_random_p8_s2``,
        ``plsel_random_p2_s1``, ``plsel_random_p2_s2``,
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
@@ -124,7 +125,8 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_pool_p2``, ``plsel_ecr_release_p8``,
        ``plsel_ecr_release_p2``, ``plsel_ecr_np_stall_p8``,
        ``plsel_ecr_np_stall_p2``, ``plsel_ecr_e1_p8``, ``plsel_ecr_e1_p2``,
-       ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``
+       ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
+       ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``
      - passes
 
 Top-level environment

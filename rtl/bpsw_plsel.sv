@@ -518,12 +518,19 @@ module bpsw_plsel
       end
     end
 
-    // Find the wait of the stream and a free slot
+    // Find the wait of the stream and a free slot. With every slot taken, a
+    // new wait takes over one whose count is at zero, because that entry may
+    // be held for egress credit for thousands of cycles. It waits again from
+    // its stream's count when it is next refused.
     always_comb begin
+      logic done_valid;
+      logic [WAIT_SLOT_W-1:0] done_slot;
       wait_hit   = 1'b0;
       wait_slot  = '0;
       free_valid = 1'b0;
       free_slot  = '0;
+      done_valid = 1'b0;
+      done_slot  = '0;
       for (int w = WAIT_SLOTS - 1; w >= 0; w--) begin
         if (waits[w].valid && waits[w].key == s2_key_r[p]) begin
           wait_hit  = 1'b1;
@@ -533,6 +540,14 @@ module bpsw_plsel
           free_valid = 1'b1;
           free_slot  = WAIT_SLOT_W'(w);
         end
+        if (waits[w].valid && waits[w].rem == '0) begin
+          done_valid = 1'b1;
+          done_slot  = WAIT_SLOT_W'(w);
+        end
+      end
+      if (!free_valid) begin
+        free_valid = done_valid;
+        free_slot  = done_slot;
       end
       wait_entry = waits[wait_slot];
     end

@@ -197,9 +197,10 @@ module bpsw_plsel_stream
   end
 
   for (genvar w = 0; w < WAIT_SLOTS; w++) begin : g_wait_check
-    a_set_free :
+    a_set_free_or_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wr.valid && i_wr.set_wait && i_wr.set_slot == WAIT_SLOT_W'(w) |-> !wait_r[w].valid);
+        i_wr.valid && i_wr.set_wait && i_wr.set_slot == WAIT_SLOT_W'(w)
+        |-> !wait_r[w].valid || wait_r[w].rem == '0);
   end
 
   // An ordered NP or Cpl leaves only after every earlier P of its stream was acked

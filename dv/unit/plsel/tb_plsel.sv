@@ -27,6 +27,8 @@ module tb_plsel;
   localparam int DEPTH_BITS = 6;
   // Ack-requesting TLPs in flight to one egress port
   localparam int ACK_DEPTH_MODEL = 7;
+  // Wait slots of one ingress port
+  localparam int WAIT_SLOTS_MODEL = 4;
 
   // One TLP offered by a port
   class Tlp;
@@ -1370,6 +1372,73 @@ module tb_plsel;
     drain();
   endtask
 
+
+  // Four reads of port 0 hold its wait slots while their egress ports lend no
+  // NP credit, and a read to a fifth stream with writes always in flight must
+  // still be granted within a bound
+  task automatic wait_slots(int length);
+    int leaf1 = (LEAF_ID + 1) % NUM_LEAVES;
+    int dst_y = ((LEAF_ID + 2) % NUM_LEAVES) * PPL;
+    Tlp reads[$];
+    Tlp fifth;
+    longint start;
+    longint stop;
+    generate_on = 1'b0;
+    for (int p = 0; p < NUM_PLANES; p++) plane_frozen[p] = 1'b1;
+
+    // A write and then a read on each of four streams, so each read waits
+    for (int k = 0; k < WAIT_SLOTS_MODEL; k++) begin
+      int dst = leaf1 * PPL + k / 2;
+      Tlp r;
+      queue[0].push_back(make_tlp(0, dst, 1'(k % 2), CLS_P, 1'b0, 1'b0, 1'b1, 0, 1));
+      r = make_tlp(0, dst, 1'(k % 2), CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1);
+      reads.push_back(r);
+      queue[0].push_back(r);
+      np_stall[dst] = 1'b1;
+    end
+    start = now;
+    while (now < start + 300 && (queue[0].size() > WAIT_SLOTS_MODEL || !all_denied(reads))) step();
+    check(all_denied(reads), "wait_slots: the four reads were never refused");
+
+    // Their writes are acked, and the reads then wait for NP credit only
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      plane_frozen[p] = 1'b0;
+      plane_ack_pct[p] = 30;
+    end
+    repeat (200) step();
+
+    // Writes of a fifth stream stay in flight, and a read of that stream follows
+    stop = now + length;
+    fifth = null;
+    while (now < stop) begin
+      int writes = 0;
+      foreach (queue[0][k]) writes += int'(queue[0][k].cls == CLS_P);
+      if (writes < 3) queue[0].push_back(make_tlp(0, dst_y, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, urand(1, 3)));
+      if (fifth == null && now >= stop - length + 200) begin
+        fifth = make_tlp(0, dst_y, 1'b0, CLS_NP, 1'b0, 1'b0, 1'b0, 0, 1);
+        queue[0].push_back(fifth);
+      end
+      step();
+      if (fifth != null && fifth.granted) break;
+    end
+    foreach (reads[k]) check(!reads[k].granted, $sformatf("wait_slots: %s granted without NP credit", kind(reads[k])));
+    check(fifth != null && fifth.granted, $sformatf("wait_slots: %s not granted within %0d cycles with four slots held",
+                                                    kind(fifth), length - 200));
+    if (fifth != null && fifth.granted)
+      $display("[%0d] wait_slots: %s granted %0d cycles after it was first asked, %0d refusals", now, kind(fifth),
+               fifth.granted_at - fifth.first_req, fifth.denies);
+
+    // Let the four reads go
+    for (int k = 0; k < NUM_PORTS; k++) np_stall[k] = 1'b0;
+    for (int p = 0; p < NUM_PLANES; p++) plane_ack_pct[p] = 80;
+    drain();
+  endtask
+
+  function automatic bit all_denied(Tlp reads[$]);
+    foreach (reads[k]) if (reads[k].denies == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Remote egress port of the credit tests and its P internal VC of VC0
   function automatic int credit_dst();
     return ((LEAF_ID + 2) % NUM_LEAVES) * PPL + PPL - 1;
@@ -1742,6 +1811,7 @@ module tb_plsel;
       "plane_choice": plane_choice(cycles / 500);
       "steady_conflict": steady_conflict(cycles / 500);
       "conflict_room": conflict_room(cycles);
+      "wait_slots": wait_slots(cycles);
       "ecr_pool": ecr_pool(cycles);
       "ecr_release": ecr_release(cycles / 1000);
       "ecr_np_stall": ecr_np_stall(cycles);
