@@ -105,7 +105,12 @@ module bpsw_top
   ack_t [NUM_PORTS-1:0] loc_ack;
   logic [NUM_PORTS-1:0] ack_valid;
   ack_t [NUM_PORTS-1:0] ack;
-  logic [NUM_PORTS-1:0][NUM_IVCS-1:0] cong;
+
+  // Egress credit requests, indexed [source leaf][destination leaf], and grants by egress port
+  logic [NUM_LEAVES-1:0][NUM_LEAVES-1:0] ecr_valid;
+  ecr_req_t [NUM_LEAVES-1:0][NUM_LEAVES-1:0] ecr;
+  logic [NUM_PORTS-1:0] ecg_valid;
+  ecr_grant_t [NUM_PORTS-1:0] ecg;
 
   // Configuration requests, carried by port 0 only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,7 +122,7 @@ module bpsw_top
   // Tx lanes
   logic [NUM_PORTS-1:0][TX_LANES-1:0] lane_valid;
   cell_t [NUM_PORTS-1:0][TX_LANES-1:0] lane_cell;
-  logic [NUM_PORTS-1:0][TX_LANES-1:0][NUM_IVCS-1:0] lane_crd;
+  logic [NUM_PORTS-1:0][TX_LANES-1:0] lane_crd;
 
   // Leaf and plane links, indexed [leaf][plane]
   logic [NUM_LEAVES-1:0][NUM_PLANES-1:0] up_valid;
@@ -227,6 +232,14 @@ module bpsw_top
     logic leaf_pme_clear;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [PPL-1:0][UNIT_W:0] units_used;
+    logic [NUM_LEAVES-1:0] ecr_in_valid;
+    ecr_req_t [NUM_LEAVES-1:0] ecr_in;
+
+    // Take every leaf's request channel toward this leaf
+    for (genvar s = 0; s < NUM_LEAVES; s++) begin : g_ecr_in
+      assign ecr_in_valid[s] = ecr_valid[s][l];
+      assign ecr_in[s] = ecr[s][l];
+    end
 
     bpsw_route #(
         .LEAF_ID       (l),
@@ -281,6 +294,10 @@ module bpsw_top
         .i_ack          (ack),
         .i_loc_ack_valid(loc_ack_valid[BASE+:PPL]),
         .i_loc_ack      (loc_ack[BASE+:PPL]),
+        .o_ecr_valid    (ecr_valid[l]),
+        .o_ecr          (ecr[l]),
+        .i_ecg_valid    (ecg_valid),
+        .i_ecg          (ecg),
         .i_tx_crd_avail (tx_crd_avail),
         .i_up_crd_avail (up_crd_avail),
         .i_up_valid     (up_valid[l]),
@@ -459,7 +476,10 @@ module bpsw_top
           .o_crd        (lane_crd[P]),
           .o_ack_valid  (ack_valid[P]),
           .o_ack        (ack[P]),
-          .o_cong       (cong[P]),
+          .i_ecr_valid  (ecr_in_valid),
+          .i_ecr        (ecr_in),
+          .o_ecg_valid  (ecg_valid[P]),
+          .o_ecg        (ecg[P]),
           .o_tx_valid   (o_tx_valid[P]),
           .o_tx_sop     (o_tx_sop[P]),
           .o_tx_eop     (o_tx_eop[P]),
