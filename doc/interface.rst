@@ -276,7 +276,7 @@ minimum is also the advertisement after reset and after every link-up.
      - the ceiling covers an 800 ns loop of 256-byte writes
    * - NP
      - 1 / 2
-     - 7 / 16
+     - 8 / 16 on VC0 while VC1 is disabled, else 7 / 16
      - two data credits admit a 128-bit CAS
    * - Cpl
      - 1 / 32
@@ -335,18 +335,23 @@ minimums of the other classes, and they run on their minimums.
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
 has not yet been sent, never exceed eight per port. NP header top-ups are
-limited to the room this leaves, split between the two VCs. The part of a
-top-up above the minimum also leaves one header of that room for each VC
-whose NP class has none outstanding, and for VC1 also while VC1 is
-disabled. The NP class of either VC therefore holds at most seven headers,
-and either can always get back to its minimum once its own NPs have left.
+limited to the room this leaves, split between the two VCs while VC1 is on.
+While VC1 is disabled, VC0 NP can hold all eight headers. Once VC1 Enable
+is set, the part of a VC0 top-up above the minimum leaves one header of that
+room for VC1, and with VC1 on the NP class of either VC holds at most seven
+headers. Either VC can always get back to its minimum once its own NPs have
+left.
+
 When you enable VC1, every class of VC1 steps to its minimum within 32
-cycles of VC1 Enable being set, without waiting for traffic on VC0, unless
-all eight headers are taken by NPs already received. That happens only
-after VC0 has taken its minimum header back beside seven UR completions
-still to be sent, and VC1 then steps within 32 cycles of the injection of
-one of them. An NP that the switch answers with UR keeps its header credit
-until that completion has been injected.
+cycles of VC1 Enable being set if one of the eight NP headers is free then.
+VC0 NP gets no top-up from VC1 Enable being set until VC1 has stepped. If
+VC0 holds all eight, outstanding or answered with UR completions still to
+be sent, VC1 stays at zero until one of them is free. VC1 then steps
+within 48 cycles of the first beat of the next VC0 NP that the switch
+forwards, or within 32 cycles of the injection of a UR completion. You
+must therefore not make VC0 traffic wait for VC1's flow control
+initialization. An NP that the switch answers with UR keeps its header
+credit until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are
 returned to the class they were taken from. After the switch has drained,

@@ -73,6 +73,9 @@ module bpsw_rx_credit
     return (cls == int'(CLS_NP)) ? UR_QUEUE_DEPTH - MIN_HDR : 48;
   endfunction
 
+  // VC0 NP may take the whole UR queue while VC1 is disabled
+  localparam int NP_SOLE_HDR = UR_QUEUE_DEPTH;
+
   function automatic int ceil_data(int cls);
     return (cls == int'(CLS_NP)) ? 2 * UR_QUEUE_DEPTH : 752;
   endfunction
@@ -313,7 +316,10 @@ module bpsw_rx_credit
       assign busy[vc][cls] = active && vc_on_r[vc];
 
       if (cls == int'(CLS_NP)) begin : g_np_target
-        assign target_hdr  = active ? FC_HDR_W'(CEIL_HDR) : FC_HDR_W'(MIN_HDR);
+        logic [FC_HDR_W-1:0] ceil_now;
+
+        assign ceil_now = (vc == 0 && !i_vc1_en) ? FC_HDR_W'(NP_SOLE_HDR) : FC_HDR_W'(CEIL_HDR);
+        assign target_hdr  = active ? ceil_now : FC_HDR_W'(MIN_HDR);
         assign target_data = active ? FC_DATA_W'(CEIL_DATA) : FC_DATA_W'(MIN_DATA);
       end else begin : g_share_target
         // Count what the class received in this block and the one before
@@ -612,10 +618,15 @@ module bpsw_rx_credit
       end
 
       logic apply;
+      logic vc1_waits;
       logic [FC_HDR_W-1:0] top_hdr;
       logic [FC_DATA_W-1:0] top_data;
 
-      assign apply = slot_r == SLOT_APPLY && vc_on_r[vc] && vc_step == '0;
+      // Hold VC0 NP top-ups while VC1 waits for its step. The spare room
+      // sees VC1 Enable a few cycles late, so a decided top-up could
+      // otherwise take the header that VC1 steps with.
+      assign vc1_waits = vc == 0 && cls == int'(CLS_NP) && i_vc1_en && !vc_on_r[1];
+      assign apply = slot_r == SLOT_APPLY && vc_on_r[vc] && vc_step == '0 && !vc1_waits;
       assign top_hdr = apply ? FC_HDR_W'(top_hdr_r) : '0;
       assign top_data = apply ? FC_DATA_W'(top_data_r) : '0;
 
@@ -719,9 +730,11 @@ module bpsw_rx_credit
           prev_ok_r |-> FC_DATA_W'(limit_data_r - prev_data_r) <= FC_DATA_W'(DATA_STEP));
 
       // Outstanding credits stay within the ceiling, far below half the counter range
+      localparam int CEIL_ANY_HDR = (vc == 0 && cls == int'(CLS_NP)) ? NP_SOLE_HDR : CEIL_HDR;
+
       a_open_in_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          32'(open_hdr_r) <= CEIL_HDR && 32'(open_data_r) <= CEIL_DATA);
+          32'(open_hdr_r) <= CEIL_ANY_HDR && 32'(open_data_r) <= CEIL_DATA);
 
       // Releases match stored TLPs
       a_release_stored :
@@ -823,20 +836,25 @@ module bpsw_rx_credit
       ur_share_r[vc] <= (np_turn_r == 1'(vc)) ? UR_CNT_W'(({1'b0, ur_room_r} + 1'b1) >> 1) :
           ur_room_r >> 1;
     end
+    if (!vc_on_r[1]) ur_share_r[0] <= ur_room_r;
   end
 
-  // Count each VC's NP class as holding at least its minimum header, also
-  // while VC1 is disabled. Top-ups above the minimum are cut to the room that
-  // leaves, so VC0 never holds the header that VC1 needs when it is enabled,
-  // and either VC gets back to its minimum once its own NPs leave.
+  // Count each enabled VC's NP class as holding at least its minimum header.
+  // Top-ups above the minimum are cut to the room that leaves, so once VC1 is
+  // enabled VC0 no longer takes the header that VC1 steps with, and either
+  // VC gets back to its minimum once its own NPs leave. A disabled VC1 keeps
+  // nothing, so VC0 can then hold all eight headers.
+  logic [NUM_VCS-1:0] np_keep;
   logic [NUM_VCS-1:0][FC_HDR_W-1:0] np_floor;
   logic [FC_HDR_W:0] np_kept_r;
   logic [FC_HDR_W+1:0] spare_used_r;
   logic [UR_CNT_W-1:0] spare_room_r;
 
+  assign np_keep = {i_vc1_en, 1'b1};
+
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      np_floor[vc] = (open_hdr[vc][CLS_NP] < FC_HDR_W'(MIN_HDR)) ?
+      np_floor[vc] = (np_keep[vc] && open_hdr[vc][CLS_NP] < FC_HDR_W'(MIN_HDR)) ?
           FC_HDR_W'(MIN_HDR) : open_hdr[vc][CLS_NP];
     end
   end
@@ -850,6 +868,7 @@ module bpsw_rx_credit
       spare_share_r[vc] <= (np_turn_r == 1'(vc)) ?
           UR_CNT_W'(({1'b0, spare_room_r} + 1'b1) >> 1) : spare_room_r >> 1;
     end
+    if (!vc_on_r[1]) spare_share_r[0] <= spare_room_r;
   end
 
   // Check that a step of the VCs fits the free room
@@ -901,10 +920,10 @@ module bpsw_rx_credit
       32'(open_hdr[0][CLS_NP]) + 32'(open_hdr[1][CLS_NP]) + 32'(pending_r) + 32'(held_r) <=
       UR_QUEUE_DEPTH);
 
-  // Neither NP class holds the other's minimum header, whether VC1 is on or not
+  // With VC1 on, neither NP class holds the other's minimum header
   a_np_minimum_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(open_hdr[0][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR &&
+      vc_on_r[1] |-> 32'(open_hdr[0][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR &&
       32'(open_hdr[1][CLS_NP]) <= UR_QUEUE_DEPTH - MIN_HDR);
 
   // Every routed NP was charged, and every completion done was held

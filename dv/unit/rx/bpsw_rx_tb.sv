@@ -445,6 +445,13 @@ module bpsw_rx_tb;
     return (cls == CLS_NP) ? 7 : 48;
   endfunction
 
+  // VC0 NP may hold all eight headers of the UR queue while VC1 is disabled
+  localparam int NP_SOLE_HDR = 8;
+
+  function automatic int ceil_hdr_vc(int vc, int cls, bit vc1);
+    return (vc == 0 && cls == CLS_NP && !vc1) ? NP_SOLE_HDR : ceil_hdr(cls);
+  endfunction
+
   function automatic int ceil_data(int cls);
     return (cls == CLS_NP) ? 16 : 752;
   endfunction
@@ -469,7 +476,7 @@ module bpsw_rx_tb;
         on = vc == 0 || vc1;
         lo_h = on ? min_hdr(cls) : 0;
         lo_d = on ? min_data(cls) : 0;
-        hi_h = !on ? 0 : exact ? lo_h : ceil_hdr(cls);
+        hi_h = !on ? 0 : exact ? lo_h : ceil_hdr_vc(vc, cls, vc1);
         hi_d = !on ? 0 : exact ? lo_d : ceil_data(cls);
         got_h = out_hdr(p, vc, cls);
         got_d = out_data(p, vc, cls);
@@ -519,9 +526,12 @@ module bpsw_rx_tb;
             halves += 3 * h + d;
             descs += h;
             if (cls == CLS_NP) np += h;
-            if (h > ceil_hdr(cls) || d > ceil_data(cls)) bad = 1;
+            if (h > ceil_hdr_vc(vc, cls, 0) || d > ceil_data(cls)) bad = 1;
           end
         end
+
+        // Once VC1 has stepped, VC0 NP leaves it its minimum header
+        if (fc_hdr[p][1][CLS_NP] != '0 && out_hdr(p, 0, CLS_NP) > ceil_hdr(CLS_NP)) bad = 1;
         if (halves > 2 * 506 || descs > 66 || np > 8) bad = 1;
         if (bad && monitor_bad < 5) begin
           $display("  cycle %0d port %0d: %0d half cells, %0d descriptors, %0d NP with UR held",
@@ -1073,7 +1083,9 @@ module bpsw_rx_tb;
     check(sent > 2 * UR_QUEUE_DEPTH && np_seen == sent, $sformatf(
           "%0d forwarded reads flow while UR done is held", sent));
     settle(100);
-    check(out_hdr(1, 0, CLS_NP) == ceil_hdr(CLS_NP), "forwarded reads return their NP headers");
+    check(out_hdr(1, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "forwarded reads return their NP headers, and VC0 NP reaches %0d with VC1 disabled (%0d)",
+          NP_SOLE_HDR, out_hdr(1, 0, CLS_NP)));
     hold_ur = 0;
     flush();
 
@@ -1358,11 +1370,11 @@ module bpsw_rx_tb;
     expect_credits(0, "port 0 classes within minimum and ceiling after the write leaves", 0);
   endtask
 
-  // Every class of an enabled VC advertises at least its minimum. VC0 NP
-  // keeps one of the port's eight NP headers free for VC1 even while VC1 is
-  // disabled, so VC1 steps to its minimum without any VC0 traffic, and waits
-  // only while UR completions of NPs already received are held.
+  // Every class of an enabled VC advertises at least its minimum. While VC1
+  // is disabled VC0 NP may hold all eight NP headers, so VC1 then steps only
+  // after one of them is used and its NP has been routed.
   localparam int VC1_STEP_CYCLES = 32;
+  localparam int ROUTE_CYCLES = 16;
 
   function automatic bit vc1_at_minimum(int p);
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -1386,32 +1398,62 @@ module bpsw_rx_tb;
   endtask
 
   task automatic run_vc1_enable_np_full();
-    int sent, waited;
+    int sent, waited, used_at, step_at, np_at_step;
     bit stayed;
 
-    // Top up VC0 NP to its ceiling with forwarded reads, then let it go idle
+    // Top up VC0 NP to all eight headers with forwarded reads, then let it go idle
     reset_dut();
     stream(0, 0, CLS_NP, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0, 300, 400, sent);
     settle(600);
-    check(out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
-          "%0d forwarded reads leave VC0 NP at %0d headers, want %0d", sent,
-          out_hdr(0, 0, CLS_NP), ceil_hdr(CLS_NP)));
+    check(out_hdr(0, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "%0d forwarded reads leave VC0 NP at %0d headers with VC1 disabled, want %0d", sent,
+          out_hdr(0, 0, CLS_NP), NP_SOLE_HDR));
 
-    // Enable VC1 and wait for its minimum
-    enable_vc1(0, 200, waited);
-    check(vc1_at_minimum(0), $sformatf(
-          "VC1 at its minimum 200 cycles after it is enabled (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
+    // Enable VC1, which must wait while VC0 holds every NP header
+    cfg[0].vc1_en = 1'b1;
+    cfg[0].vc1_tc_map = 8'b1111_0000;
+    stayed = 1;
+    repeat (500) begin
+      @(posedge clk);
+      for (int cls = 0; cls < NUM_CLASSES; cls++) if (fc_hdr[0][1][cls] != '0) stayed = 0;
+    end
+    check(stayed && out_hdr(0, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "VC1 limits stay at zero for 500 cycles while VC0 holds %0d NP headers",
+          out_hdr(0, 0, CLS_NP)));
+
+    // Use one VC0 NP header and watch VC1 step once that read is routed
+    consume(0, 0, CLS_NP, 0);
+    used_at = cycle;
+    send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
+    step_at = -1;
+    np_at_step = 0;
+    while (cycle - used_at < 1000 && step_at < 0) begin
+      if (fc_hdr[0][1][CLS_NP] != '0) begin
+        step_at = cycle;
+        np_at_step = out_hdr(0, 0, CLS_NP) + out_hdr(0, 1, CLS_NP) + ur_held[0];
+      end else begin
+        @(posedge clk);
+      end
+    end
+    check(step_at >= 0 && vc1_at_minimum(0), $sformatf(
+          "VC1 at its minimum once a VC0 read has used a header (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
           out_hdr(0, 1, CLS_P), out_data(0, 1, CLS_P), out_hdr(0, 1, CLS_NP),
           out_data(0, 1, CLS_NP), out_hdr(0, 1, CLS_CPL), out_data(0, 1, CLS_CPL)));
-    check(waited <= VC1_STEP_CYCLES && out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
-          "VC1 stepped %0d cycles after it was enabled, want at most %0d, beside VC0 NP at %0d",
-          waited, VC1_STEP_CYCLES, out_hdr(0, 0, CLS_NP)));
+    check(step_at - used_at <= ROUTE_CYCLES + VC1_STEP_CYCLES, $sformatf(
+          "VC1 stepped %0d cycles after the VC0 read was sent, want at most %0d", step_at - used_at,
+          ROUTE_CYCLES + VC1_STEP_CYCLES));
+    check(np_at_step <= UR_QUEUE_DEPTH && out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
+          "at the step %0d NP headers are outstanding or held, want at most %0d, with VC0 at %0d",
+          np_at_step, UR_QUEUE_DEPTH, out_hdr(0, 0, CLS_NP)));
 
-    // Use one VC0 NP header, which frees room in the UR queue
+    // Another VC0 read leaves VC0 below its new ceiling
     consume(0, 0, CLS_NP, 0);
     send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
     settle(200);
-    expect_credits(0, "both VCs within minimum and ceiling once a VC0 read has gone", 1);
+    expect_credits(0, "both VCs within minimum and ceiling once VC0 reads have gone", 1);
+    check(out_hdr(0, 0, CLS_NP) <= ceil_hdr(CLS_NP), $sformatf(
+          "VC0 NP at %0d headers beside VC1, want at most %0d", out_hdr(0, 0, CLS_NP),
+          ceil_hdr(CLS_NP)));
     cfg[0].vc1_en = 1'b0;
     cfg[0].vc1_tc_map = '0;
     flush();
