@@ -643,9 +643,10 @@ upstream line give one Assert, and the Deassert leaves when the last of them
 deasserts. A repeated Assert for a wire that is already asserted sends
 nothing.
 
-A port whose link goes down has all its wires deasserted. Note that a
-contained port discards its link input, Deassert_INTx included, so its wires
-keep their state until its link goes down or it is released and sends again.
+A port whose link goes down or that is contained has all its wires
+deasserted, and they stay deasserted while the link is down or the port is
+contained, because the port's link input is discarded then. After the
+release the port's wires follow the INTx messages that it sends.
 While port 0's link is down the switch sends nothing and forgets what it had
 sent, so after the link comes up it sends an Assert for every upstream line
 that is then asserted. A line that changes and changes back before its
@@ -831,7 +832,8 @@ must accept either outcome.
        line, in any order
      - One Assert_INTx leaves port 0, and one Deassert_INTx once both
        wires are deasserted.
-   * - A port's link goes down while its INTx wires are asserted
+   * - A port's link goes down, or the port is contained, while its INTx
+       wires are asserted
      - Its wires are deasserted, and a Deassert_INTx leaves port 0 for
        every upstream line that no other port holds.
    * - A port's link goes down while a gather is open

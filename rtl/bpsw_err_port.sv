@@ -306,7 +306,7 @@ module bpsw_err_port
 
   assign o_drain_room = alive_r && !drain_full;
 
-  // Track the port's INTx wires, cleared at link-down
+  // Track the port's INTx wires, cleared at link-down and while contained
   logic [NUM_INTX-1:0] intx_r;
   logic intx_msg;
   logic [1:0] intx_line;
@@ -319,7 +319,7 @@ module bpsw_err_port
   assign pme_msg   = rx_msg && i_rx_ev.hdr[39:32] == MSG_CODE_PME_TO_ACK;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_up) begin
+    if (!i_rst_n || !i_link_up || contained_r) begin
       intx_r <= '0;
     end else if (intx_msg) begin
       intx_r[intx_line] <= !i_rx_ev.hdr[34];

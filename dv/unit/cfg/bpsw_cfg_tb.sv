@@ -382,15 +382,25 @@ module bpsw_cfg_tb;
     return lines;
   endfunction
 
+  // A contained port ignores INTx messages and holds its wires deasserted
+  bit model_contained[NUM_PORTS];
+
   task automatic intx_event(int port, int pin, bit assert_it);
     send_msg(port, MRT_LOCAL, (assert_it ? 8'h20 : 8'h24) + 8'(pin));
-    model_wires[port][pin] = assert_it;
+    if (!model_contained[port]) model_wires[port][pin] = assert_it;
   endtask
 
   task automatic set_link(int port, bit up);
     @(negedge clk);
     link_up[port] = up;
     if (!up) model_wires[port] = '0;
+  endtask
+
+  task automatic set_contained(int port, bit on);
+    if (on) write_reg(port, 12'h158, 4'h8, 32'h8000_0000);
+    else write_reg(port, 12'h15C, 4'hF, 32'h1);
+    model_contained[port] = on;
+    if (on) model_wires[port] = '0;
   endtask
 
   // Apply the INTx messages sent upstream, each of which must change its line
@@ -523,6 +533,24 @@ module bpsw_cfg_tb;
     set_link(3, 1);
     expect_intx("links back up", 0);
 
+    $display("step: INTx containment");
+    intx_event(3, 2, 1);
+    intx_event(6, 1, 1);
+    expect_intx("ports 3 and 6 assert upstream INTA and INTC", 2);
+    set_contained(3, 1);
+    expect_intx("port 3 containment deasserts INTA", 1);
+    intx_event(3, 0, 1);
+    expect_intx("a contained port ignores Assert_INTx", 0);
+    set_contained(6, 1);
+    expect_intx("port 6 containment deasserts INTC", 1);
+    set_contained(3, 0);
+    set_contained(6, 0);
+    expect_intx("release asserts nothing", 0);
+    intx_event(3, 2, 1);
+    expect_intx("port 3 asserts again after release", 1);
+    intx_event(3, 2, 0);
+    expect_intx("port 3 deasserts", 1);
+
     $display("step: INTx random");
     steps = 0;
     while (steps < 300) begin
@@ -533,6 +561,8 @@ module bpsw_cfg_tb;
       end
       if ($urandom_range(29) == 0) begin
         set_link(port, 0);
+      end else if ($urandom_range(29) == 0) begin
+        set_contained(port, !model_contained[port]);
       end else begin
         intx_event(port, $urandom_range(NUM_INTX - 1), $urandom_range(1));
       end
@@ -543,6 +573,7 @@ module bpsw_cfg_tb;
     expect_intx("random end", -1);
     ending = model_lines();
     check("random run ends with a line asserted", 64'(ending != '0), 1);
+    for (int p = 1; p < NUM_PORTS; p++) if (model_contained[p]) set_contained(p, 0);
     for (int p = 1; p < NUM_PORTS; p++) begin
       set_link(p, p != 4);
       for (int w = 0; w < NUM_INTX; w++) begin
