@@ -751,6 +751,19 @@ per enabled VC. Then the limits step to the minimum in one cycle and grow
 from there. VC1 steps with VC0, or later when it is enabled,
 and its limits drop to zero when it is disabled.
 
+UR completions for NPs that a port received before its link went down are
+not sent on the new link. Those still queued for injection when
+``i_link_up`` falls, and those queued while it is low, are dropped, one a
+cycle, and each returns its NP header to the UR limit as it goes. A
+completion that the switch is already offering for injection when the link
+goes down is injected first and then dropped at the port's transmit side,
+and the ones behind it wait for that. Held UR completions therefore delay
+the step after a link-up by at most eight cycles beyond that injection,
+and not at all once the link has been down for eight cycles after it. The
+injection of such a completion waits only for the port's own injection
+reserve of two TLPs, which frees once the injected TLPs already queued for
+the down link have left the packet buffer.
+
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
 once and leaves nullified or is not sent. If a port's link goes down while
 it is sending a TLP, ``o_tx_valid`` goes low from the cycle after

@@ -93,7 +93,9 @@ module bpsw_err_port
   logic [1:0] poisoned_inc;
 
   logic ur_push;
+  logic ur_pop;
   logic ur_full;
+  logic ur_queued;
   logic [UR_COUNT_W-1:0] ur_count;
   logic [UR_W-1:0] ur_head_bits;
   cpl_info_t ur_head;
@@ -251,8 +253,8 @@ module bpsw_err_port
       .i_data(cpl_info(
           i_rx_ev.hdr[23:19], i_rx_ev.hdr[13:12], i_rx_ev.hdr[63:48], i_rx_ev.hdr[47:40]
       )),
-      .i_pop(o_ur_valid && i_ur_ready),
-      .o_valid(o_ur_valid),
+      .i_pop(ur_pop),
+      .o_valid(ur_queued),
       .o_data(ur_head_bits),
       .o_full(ur_full),
       .o_count(ur_count)
@@ -264,7 +266,34 @@ module bpsw_err_port
   assign o_ur_inj.cls = CLS_CPL;
   assign o_ur_inj.dw_cnt = DW_CNT_NO_DATA;
   assign o_ur_inj.data = {128'h0, cpl_hdr(ur_head, i_func_id, CPL_UR, 1'b0)};
-  assign o_ur_done = o_ur_valid && i_ur_ready;
+
+  // Drop UR completions whose requests came over a link that has since gone
+  // down, one a cycle, so they never hold the port's NP credit past a
+  // link-up. Every entry queued while the link is down counts as stale, and
+  // stale entries leave ahead of later ones. A completion already offered to
+  // the arbiter stays offered until it is taken, as the arbiter requires.
+  logic ur_drop;
+  logic ur_offered_r;
+  logic [UR_COUNT_W-1:0] ur_stale_r;
+
+  assign ur_drop = ur_queued && (!i_link_up || ur_stale_r != '0) && !ur_offered_r;
+  assign o_ur_valid = ur_queued && !ur_drop;
+  assign ur_pop = ur_drop || (o_ur_valid && i_ur_ready);
+  assign o_ur_done = ur_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ur_offered_r <= 1'b0;
+      ur_stale_r   <= '0;
+    end else begin
+      ur_offered_r <= o_ur_valid && !i_ur_ready;
+      if (!i_link_up) begin
+        ur_stale_r <= ur_count + UR_COUNT_W'(ur_push) - UR_COUNT_W'(ur_pop);
+      end else if (ur_pop && ur_stale_r != '0) begin
+        ur_stale_r <= ur_stale_r - 1'b1;
+      end
+    end
+  end
 
   // Queue UR completions for requests that reached this port while contained
   assign drain_push = i_tx_valid && i_tx_ev.kind == EV_CONTAIN_NP;
@@ -369,7 +398,7 @@ module bpsw_err_port
       ur_owed <= 0;
       drain_owed <= 0;
     end else begin
-      ur_owed <= ur_owed + int'(ur_push) - int'(o_ur_valid && i_ur_ready);
+      ur_owed <= ur_owed + int'(ur_push) - int'(ur_pop);
       drain_owed <= drain_owed + int'(drain_push) - int'(o_drain_valid && i_drain_ready);
     end
   end
@@ -424,6 +453,10 @@ module bpsw_err_port
       i_tx_ev.hdr[30], i_tx_ev.hdr[28:24]
   ))
   else $error("bpsw_err_port %0d: containment event for a TLP that is not a request", PORT_ID);
+
+  a_ur_stale_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ur_stale_r <= ur_count)
+  else $error("bpsw_err_port %0d: more stale UR completions than queued", PORT_ID);
 
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

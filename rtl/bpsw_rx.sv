@@ -484,6 +484,9 @@ module bpsw_rx
       (enq_kind == EV_UR_NP || (enq_kind == EV_SRC_VALID && enq.cls == CLS_NP));
 
   // Advertise credits
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][FC_HDR_W-1:0] fc_hdr;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][FC_DATA_W-1:0] fc_data;
+
   bpsw_rx_credit u_credit (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -503,9 +506,25 @@ module bpsw_rx
       .i_units    (i_buf_units),
       .i_put_cells(put_cells),
       .i_out_cells(out_cells),
-      .o_fc_hdr   (o_fc_hdr),
-      .o_fc_data  (o_fc_data)
+      .o_fc_hdr   (fc_hdr),
+      .o_fc_data  (fc_data)
   );
+
+  // Show zero limits for the two cycles after a link-down. The credit state
+  // sees the link two cycles late, so after a one-cycle link-down it would
+  // otherwise show the old link's limits in the first cycles of the new one.
+  logic [1:0] link_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_seen_r <= 2'b11;
+    end else begin
+      link_seen_r <= {link_seen_r[0], i_link_up};
+    end
+  end
+
+  assign o_fc_hdr  = (&link_seen_r) ? fc_hdr : '0;
+  assign o_fc_data = (&link_seen_r) ? fc_data : '0;
 
 `ifndef SYNTHESIS
   // Beats of one TLP come on consecutive cycles

@@ -61,6 +61,7 @@ module bpsw_cfg_tb;
   inj_t seen_msi[$];
   inj_t seen_msg[$];
   int ur_done_count[NUM_PORTS];
+  int ur_done_before_reset;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -849,6 +850,66 @@ module bpsw_cfg_tb;
     end
     check("UR credits returned", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
 
+    // UR completions queued at a link-down are dropped, one a cycle, behind
+    // the one already offered for injection
+    $display("step: UR completions at a link-down");
+    begin
+      int done_before;
+      int drop_cycles;
+      backpressure_pct = 100;
+      @(negedge clk);
+      for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+        rx_err_valid[6/PPL][6%PPL] = 1'b1;
+        rx_err[6/PPL][6%PPL] = '{
+            kind: EV_UR_NP,
+            src_port: PORT_W'(6),
+            hdr: mrd_header(16'h0B00, 10'(10'h40 + n), 3'd0, 2'b00)
+        };
+        @(negedge clk);
+      end
+      rx_err_valid[6/PPL][6%PPL] = 1'b0;
+      repeat (5) @(posedge clk);
+      done_before = ur_done_count[6];
+      set_link(6, 0);
+      set_link(6, 1);
+      repeat (20) @(posedge clk);
+      check("UR completions kept behind the offered one", 64'(ur_done_count[6] - done_before), 0);
+      backpressure_pct = 0;
+      expect_ur_cpl(6, 6, 16'h0B00, 10'h40, 3'd0, 2'b00, port_id(6), 1'b0);
+      drop_cycles = 0;
+      while (ur_done_count[6] - done_before < UR_QUEUE_DEPTH && drop_cycles < 100) begin
+        @(posedge clk);
+        drop_cycles++;
+      end
+      check("stale UR completions dropped one a cycle after the offered one",
+            64'(drop_cycles <= UR_QUEUE_DEPTH + 2), 1);
+      expect_no_inj(6, 50, "no stale UR completion injected");
+      check("every stale UR completion done", 64'(ur_done_count[6] - done_before),
+            UR_QUEUE_DEPTH);
+
+      // Requests routed while the link is down are dropped at once
+      backpressure_pct = 100;
+      done_before = ur_done_count[6];
+      set_link(6, 0);
+      @(negedge clk);
+      for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+        rx_err_valid[6/PPL][6%PPL] = 1'b1;
+        rx_err[6/PPL][6%PPL] = '{
+            kind: EV_UR_NP,
+            src_port: PORT_W'(6),
+            hdr: mrd_header(16'h0B00, 10'(10'h60 + n), 3'd0, 2'b00)
+        };
+        @(negedge clk);
+      end
+      rx_err_valid[6/PPL][6%PPL] = 1'b0;
+      repeat (3) @(posedge clk);
+      check("UR completions of a down link dropped", 64'(ur_done_count[6] - done_before),
+            UR_QUEUE_DEPTH);
+      set_link(6, 1);
+      backpressure_pct = 30;
+      expect_no_inj(6, 50, "no UR completion of a down link injected");
+    end
+
     // Counters and clear
     $display("step: counters");
     error_event(0, 1, EV_POISONED, mwr_header(16'h0C00), 1);
@@ -1047,6 +1108,7 @@ module bpsw_cfg_tb;
     // Reset with completions queued and a request in flight
     $display("step: reset in traffic");
     repeat (20) @(posedge clk);
+    ur_done_before_reset = ur_done_count[6];
     write_reg(5, 12'h158, 4'h8, 32'h8000_0000);
     write_reg(3, 12'h020, 4'hF, 32'h5550_4440);
     backpressure_pct = 100;
@@ -1094,7 +1156,8 @@ module bpsw_cfg_tb;
     expect_reg(0, 12'h178, 32'h0, "MSI control after reset");
     expect_reg(0, 12'h004, 32'h0010_0000, "command after reset");
     expect_no_inj(6, 50, "queued UR completion dropped by reset");
-    check("UR credit not returned after reset", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
+    check("UR credit not returned after reset", 64'(ur_done_count[6]),
+          64'(ur_done_before_reset));
 
     repeat (20) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin

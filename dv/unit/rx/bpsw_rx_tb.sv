@@ -222,11 +222,16 @@ module bpsw_rx_tb;
     end
   end
 
-  // Error unit model: one UR completion per NP answered with UR, in order
+  // Error unit model: one UR completion per NP answered with UR, in order.
+  // Those queued while the link is down are dropped one a cycle, behind one
+  // that is already offered for injection (due and held by hold_ur).
   localparam int UR_DELAY = 20;
   int ur_due[PPL][$];
   int ur_held[PPL];
   int ur_done_count[PPL];
+  int ur_stale[PPL];
+  bit ur_keep[PPL];
+  bit ur_link_r[PPL];
   bit hold_ur = 0;
   int ur_allow = 0;
 
@@ -250,12 +255,25 @@ module bpsw_rx_tb;
         ur_due[p].push_back(cycle + UR_DELAY);
         ur_held[p]++;
       end
+      if (!link_up[p] && ur_link_r[p]) begin
+        ur_keep[p] = hold_ur && ur_due[p].size() > 0 && ur_due[p][0] <= cycle;
+      end
+      ur_link_r[p] = link_up[p];
+      if (!link_up[p]) ur_stale[p] = ur_due[p].size();
       if (ur_due[p].size() > 0 && ur_due[p][0] <= cycle && (!hold_ur || ur_allow > 0)) begin
         if (hold_ur) ur_allow--;
         void'(ur_due[p].pop_front());
         ur_done[p] <= 1'b1;
         ur_held[p]--;
         ur_done_count[p]++;
+        if (ur_stale[p] > 0) ur_stale[p]--;
+        ur_keep[p] = 0;
+      end else if (ur_due[p].size() > 0 && ur_stale[p] > 0 && !ur_keep[p]) begin
+        void'(ur_due[p].pop_front());
+        ur_done[p] <= 1'b1;
+        ur_held[p]--;
+        ur_done_count[p]++;
+        ur_stale[p]--;
       end
     end
   end
@@ -977,6 +995,8 @@ module bpsw_rx_tb;
       rel_pending[p].delete();
       ur_due[p].delete();
       ur_held[p] = 0;
+      ur_stale[p] = 0;
+      ur_keep[p] = 0;
       stored_cells_tb[p] = 0;
       stored_descs_tb[p] = 0;
       put_cells_tb[p] = 0;
@@ -1484,6 +1504,84 @@ module bpsw_rx_tb;
     cfg[0].vc1_en = 1'b0;
     cfg[0].vc1_tc_map = '0;
     flush();
+    reset_dut();
+    settle();
+  endtask
+
+  // Link-up with seven or eight UR completions held from before a one-cycle
+  // link-down. The one offered for injection is injected in the first cycle
+  // after the link-up and the rest are dropped, so the limits step within
+  // the drops and one round of the advertisement.
+  task automatic run_linkup_ur();
+    int sent, up_at, step_at;
+    bit zero;
+    for (int vc1 = 0; vc1 < NUM_VCS; vc1++) begin
+      $display("cycle %0d: link-up with UR completions held, VC1 %s", cycle,
+               vc1 ? "enabled" : "disabled");
+      reset_dut();
+      cfg[0].vc1_en = 1'(vc1);
+      cfg[0].vc1_tc_map = vc1 ? 8'b1111_0000 : '0;
+      settle(40);
+      hold_ur = 1;
+      stream(0, 0, CLS_NP, mem_hdr(0, 64'h2000_0000, 1, 16'h0100), 0, 300, 3000, sent);
+      settle(40);
+      check(sent == UR_QUEUE_DEPTH - vc1 && ur_held[0] == sent, $sformatf(
+            "%0d UR reads accepted and %0d held before the link-down, want %0d", sent,
+            ur_held[0], UR_QUEUE_DEPTH - vc1));
+
+      // Take the link down for one cycle
+      link_up[0] <= 1'b0;
+      @(posedge clk);
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cons_hdr[0][vc][cls]  = 0;
+          cons_data[0][vc][cls] = 0;
+        end
+      end
+      link_up[0] <= 1'b1;
+      up_at = cycle + 1;
+
+      // First cycles after the link-up: limits at zero, every UR completion held
+      zero = 1;
+      for (int n = 0; n < 4; n++) begin
+        @(negedge clk);
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            if (fc_hdr[0][vc][cls] != '0 || fc_data[0][vc][cls] != '0) zero = 0;
+          end
+        end
+        if (n == 0) begin
+          check(ur_held[0] == sent, $sformatf(
+                "first cycle after the link-up: %0d UR completions held", ur_held[0]));
+        end
+      end
+      check(zero, "limits at zero in the first four cycles after the link-up");
+      ur_allow = 1;
+
+      // Wait for the step of every enabled VC
+      step_at = -1;
+      while (cycle - up_at < 1000 && step_at < 0) begin
+        bit ok;
+        ok = 1;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (out_hdr(0, 0, cls) < min_hdr(cls) || out_data(0, 0, cls) < min_data(cls)) ok = 0;
+        end
+        if (vc1 && !vc1_at_minimum(0)) ok = 0;
+        if (ok) step_at = cycle;
+        else @(posedge clk);
+      end
+      check(step_at >= 0 && step_at - up_at <= UR_QUEUE_DEPTH + VC1_STEP_CYCLES, $sformatf(
+            "limits stepped %0d cycles after the link-up, want at most %0d", step_at - up_at,
+            UR_QUEUE_DEPTH + VC1_STEP_CYCLES));
+      check(ur_held[0] == 0, $sformatf("UR completions from before the link-down gone (%0d held)",
+                                       ur_held[0]));
+      hold_ur = 0;
+      ur_allow = 0;
+      settle(200);
+      expect_credits(0, "credits after the link-up", 1'(vc1), 1);
+      cfg[0].vc1_en = 1'b0;
+      cfg[0].vc1_tc_map = '0;
+    end
     reset_dut();
     settle();
   endtask
@@ -2046,6 +2144,7 @@ module bpsw_rx_tb;
     else if (test == "enable_lookup") run_enable_lookup();
     else if (test == "cpl_share") run_cpl_share();
     else if (test == "vc1_enable_np_full") run_vc1_enable_np_full();
+    else if (test == "linkup_ur") run_linkup_ur();
     else if (test == "idle_share") run_idle_share();
     else $fatal(1, "unknown test %s", test);
 
