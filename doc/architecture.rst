@@ -310,9 +310,9 @@ drain completions at the contained port.
 Packet buffer
 -------------
 
-Each leaf's ``bpsw_buf`` holds 128 KiB as 32 banks of 128 rows of 256 bits,
-4096 cells in all. Each bank is two ``fakeram7_64x256`` macros stacked, 64
-macros per leaf, and does one access a cycle. The banks are divided evenly
+Each leaf's ``bpsw_buf`` holds 128 KiB as 64 banks of 64 rows of 256 bits,
+4096 cells in all. Each bank is one ``fakeram7_64x256`` macro and does one
+access a cycle. The banks are divided evenly
 among the leaf's ports, and each port owns a group of
 ``NUM_BANKS / PORTS_PER_LEAF`` banks. A group has one writer, the port's
 rx, and one reader, the port's ordq read port, so ports never meet on a
@@ -321,7 +321,7 @@ bank.
 Storage is allocated in units of two cells. A unit is one row of an
 adjacent bank pair of the group, and the low bits of the unit number pick
 the pair. A port uses 256 units at every size, so at
-``PORTS_PER_LEAF = 2`` it uses 32 rows of each of its eight pairs. Unit 255
+``PORTS_PER_LEAF = 2`` it uses 16 rows of each of its 16 pairs. Unit 255
 is the port's pad unit (below). The other 255 units hold the port's
 reservation of 253 units, its injection reserve of two units, and the at
 most two cells that sharing units between TLPs leaves unused.
@@ -366,8 +366,11 @@ the unit read returns ``BUF_LINK_LAT`` (1) cycle later. The cell and its
 unit's nullify mark return ``BUF_RD_LAT`` (2) cycles later from a register
 after the bank multiplexer, so the SRAM output does not have to reach the
 read port in the same cycle. A read with skip returns only the link and
-uses no bank. With eight writers and eight readers at line rate, 3.8
+uses no bank. With eight writers and eight readers at line rate, 2.9
 percent of reads wait for a bank (``make test``, ``buf_linerate_ppl8``).
+With two macros stacked in each bank, half as many banks, it was 3.8
+percent, so doubling the banks removes about a quarter of the waits, not
+half of them.
 
 The read port reports each cell that will never be read again as done, at
 most one a cycle. A unit is freed when both its cells are done, in either

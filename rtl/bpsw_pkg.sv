@@ -43,8 +43,8 @@ package bpsw_pkg;
   localparam int CELL_CNT_W = $clog2(MAX_TLP_CELLS + 1);
 
   // Packet buffer
-  localparam int NUM_BANKS = 32;
-  localparam int BANK_ROWS = 128;
+  localparam int NUM_BANKS = 64;
+  localparam int BANK_ROWS = 64;
   localparam int ROW_W = $clog2(BANK_ROWS);
   localparam int LEAF_CELLS = NUM_BANKS * BANK_ROWS;
   localparam int BUF_HEAD_LAT = 1;

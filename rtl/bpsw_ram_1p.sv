@@ -20,31 +20,42 @@ module bpsw_ram_1p #(
   localparam int SEL_W = (NUM_MACROS > 1) ? $clog2(NUM_MACROS) : 1;
 
   // Stop elaboration on a shape the macro cannot build
-  if (WIDTH != 256 || DEPTH % MACRO_ROWS != 0 || NUM_MACROS < 2) begin : g_bad_shape
+  if (WIDTH != 256 || DEPTH % MACRO_ROWS != 0 || NUM_MACROS < 1) begin : g_bad_shape
     $error("bpsw_ram_1p: %0d x %0d has no fakeram7_64x256 mapping", DEPTH, WIDTH);
   end
 
-  logic [NUM_MACROS-1:0][WIDTH-1:0] macro_rdata;
-  logic [SEL_W-1:0] sel_r;
-
-  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
-    logic macro_en;
-    assign macro_en = i_en && (NUM_MACROS == 1 || i_addr[ADDR_W-1:6] == (ADDR_W - 6)'(m));
+  if (NUM_MACROS == 1) begin : g_single
     fakeram7_64x256 u_macro (
         .clk    (i_clk),
-        .ce_in  (macro_en),
+        .ce_in  (i_en),
         .we_in  (i_we),
-        .addr_in(i_addr[5:0]),
+        .addr_in(i_addr),
         .wd_in  (i_wdata),
-        .rd_out (macro_rdata[m])
+        .rd_out (o_rdata)
     );
-  end
+  end else begin : g_stack
+    logic [NUM_MACROS-1:0][WIDTH-1:0] macro_rdata;
+    logic [SEL_W-1:0] sel_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en && !i_we) sel_r <= SEL_W'(i_addr >> 6);
-  end
+    for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
+      logic macro_en;
+      assign macro_en = i_en && i_addr[ADDR_W-1:6] == (ADDR_W - 6)'(m);
+      fakeram7_64x256 u_macro (
+          .clk    (i_clk),
+          .ce_in  (macro_en),
+          .we_in  (i_we),
+          .addr_in(i_addr[5:0]),
+          .wd_in  (i_wdata),
+          .rd_out (macro_rdata[m])
+      );
+    end
 
-  assign o_rdata = macro_rdata[sel_r];
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) sel_r <= SEL_W'(i_addr >> 6);
+    end
+
+    assign o_rdata = macro_rdata[sel_r];
+  end
 `else
   // Behavioral model: one access a cycle, read data registered
   logic [WIDTH-1:0] mem[DEPTH];
