@@ -37,9 +37,17 @@ rules. All unit tests run in ``make test``.
      - passes
    * - ``bpsw_cfg``
      - Register reset values, access types and writes, completions, with
-       and without back-pressure on the completion path
+       and without back-pressure on the completion path, and UR answers
+       dropped at a link-down behind the one offered for injection
      - ``cfg_registers_ppl2``, ``cfg_registers_ppl8``,
        ``cfg_registers_stall_ppl8``
+     - passes
+   * - ``bpsw_cfg`` with ``bpsw_err``
+     - INTx collapse against a reference of wires and lines, wires
+       deasserted at link-down and at containment, and the PME_TO_Ack
+       gather
+     - ``cfg_messages_ppl2``, ``cfg_messages_ppl8``,
+       ``cfg_messages_stall_ppl8``
      - passes
    * - ``bpsw_rx`` with ``bpsw_route``
      - Header decode and checks, routing, P2P redirect, error events and
@@ -49,9 +57,17 @@ rules. All unit tests run in ``make test``.
        ``rx_enable_lookup``, ``rx_cpl_share``, ``rx_idle_share``
      - passes
    * - ``bpsw_rx``
-     - VC1 enabled while the VC0 NP class holds its seven headers, and
-       while eight UR answers are held
+     - VC0 NP holding all eight NP headers while VC1 is disabled, VC1
+       enabled then and stepping only once a VC0 NP has used a header, and
+       VC1 enabled while eight UR answers are held
      - ``rx_vc1_enable_np_full``
+     - passes
+   * - ``bpsw_rx``
+     - A one-cycle link-down with seven or eight UR answers held, with VC1
+       disabled and enabled: limits at zero in the first cycles after the
+       link-up, and the step within 40 cycles once the held answers are
+       dropped as the error unit drops them
+     - ``rx_linkup_ur``
      - passes
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
