@@ -1394,6 +1394,7 @@ module bpsw_rx_tb;
   // is disabled VC0 NP may hold all eight NP headers, so VC1 then steps only
   // after one of them is used and its NP has been routed.
   localparam int VC1_STEP_CYCLES = 32;
+  localparam int ROUND_CYCLES = 16;
   localparam int ROUTE_CYCLES = 16;
 
   function automatic bit vc1_at_minimum(int p);
@@ -1584,6 +1585,42 @@ module bpsw_rx_tb;
     end
     reset_dut();
     settle();
+  endtask
+
+  // 128-bit CAS forwarded to a held egress stay stored, and the NP class
+  // that received them keeps being topped up from the free reservation
+  task automatic run_np_topup_stored();
+    int sent, waited, worst;
+    logic [127:0] cas;
+    reset_dut();
+    hold_cls[CLS_NP] = 1'b1;
+    cas = {32'h0, 32'h0300_0000, 16'h0100, 8'h22, 8'hFF, dw0(3'b010, TYP_CAS, 8, 0, 0, 0)};
+
+    // Send twelve, each as soon as the advertisement covers it
+    sent = 0;
+    worst = 0;
+    waited = 0;
+    while (sent < 12 && waited < 1000) begin
+      if (can_send(0, 0, CLS_NP, 8)) begin
+        consume(0, 0, CLS_NP, 8);
+        send(0, cas, 8, -1, -1, -1, 1);
+        if (waited > worst) worst = waited;
+        sent++;
+        waited = 0;
+      end else begin
+        idle(0);
+        @(posedge clk);
+        waited++;
+      end
+    end
+    idle(0);
+    check(sent == 12 && worst <= 2 * ROUND_CYCLES, $sformatf(
+          "%0d stored 128-bit CAS sent, the longest wait for NP credit %0d cycles, want 12 within %0d",
+          sent, worst, 2 * ROUND_CYCLES));
+    hold_cls = '0;
+    flush();
+    settle(600);
+    expect_credits(0, "credits once the CAS have left", 0);
   endtask
 
   // Limits as the partner sees them, some cycles late
@@ -2145,6 +2182,7 @@ module bpsw_rx_tb;
     else if (test == "cpl_share") run_cpl_share();
     else if (test == "vc1_enable_np_full") run_vc1_enable_np_full();
     else if (test == "linkup_ur") run_linkup_ur();
+    else if (test == "np_topup_stored") run_np_topup_stored();
     else if (test == "idle_share") run_idle_share();
     else $fatal(1, "unknown test %s", test);
 
