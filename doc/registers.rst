@@ -224,7 +224,8 @@ You must enable VC1 identically at both ends of a link, because the switch
 does not negotiate VCs with the link partner. Setting VC1 Enable restarts
 the flow control of VC1 in both directions, with the link up or down
 (Interface document, sections "Credit advertisement" and "Transmit
-interface").
+interface"). While VC1 is disabled, VC0 can hold all eight NP headers of
+the port, and VC1's advertisement then waits until one of them is free.
 
 Vendor-specific capability
 --------------------------
