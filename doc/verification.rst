@@ -54,7 +54,8 @@ rules. All unit tests run in ``make test``.
        the credit advertisement with its minimum, ceiling and restarts
      - ``rx_directed``, ``rx_random_a``, ``rx_random_b``,
        ``rx_random_redirect``, ``rx_credit``, ``rx_np_minimum``,
-       ``rx_enable_lookup``, ``rx_cpl_share``, ``rx_idle_share``
+       ``rx_enable_lookup``, ``rx_cpl_share``, ``rx_idle_share``,
+       ``rx_np_topup_stored``
      - passes
    * - ``bpsw_rx``
      - VC0 NP holding all eight NP headers while VC1 is disabled, VC1
