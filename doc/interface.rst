@@ -276,7 +276,7 @@ minimum is also the advertisement after reset and after every link-up.
      - the ceiling covers an 800 ns loop of 256-byte writes
    * - NP
      - 1 / 2
-     - 7 / 16
+     - 8 / 16 on VC0 while VC1 is disabled, else 7 / 16
      - two data credits admit a 128-bit CAS
    * - Cpl
      - 1 / 32
@@ -335,18 +335,23 @@ minimums of the other classes, and they run on their minimums.
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
 has not yet been sent, never exceed eight per port. NP header top-ups are
-limited to the room this leaves, split between the two VCs. The part of a
-top-up above the minimum also leaves one header of that room for each VC
-whose NP class has none outstanding, and for VC1 also while VC1 is
-disabled. The NP class of either VC therefore holds at most seven headers,
-and either can always get back to its minimum once its own NPs have left.
+limited to the room this leaves, split between the two VCs while VC1 is on.
+While VC1 is disabled, VC0 NP can hold all eight headers. Once VC1 Enable
+is set, the part of a VC0 top-up above the minimum leaves one header of that
+room for VC1, and with VC1 on the NP class of either VC holds at most seven
+headers. Either VC can always get back to its minimum once its own NPs have
+left.
+
 When you enable VC1, every class of VC1 steps to its minimum within 32
-cycles of VC1 Enable being set, without waiting for traffic on VC0, unless
-all eight headers are taken by NPs already received. That happens only
-after VC0 has taken its minimum header back beside seven UR completions
-still to be sent, and VC1 then steps within 32 cycles of the injection of
-one of them. An NP that the switch answers with UR keeps its header credit
-until that completion has been injected.
+cycles of VC1 Enable being set if one of the eight NP headers is free then.
+VC0 NP gets no top-up from VC1 Enable being set until VC1 has stepped. If
+VC0 holds all eight, outstanding or answered with UR completions still to
+be sent, VC1 stays at zero until one of them is free. VC1 then steps
+within 48 cycles of the first beat of the next VC0 NP that the switch
+forwards, or within 32 cycles of the injection of a UR completion. You
+must therefore not make VC0 traffic wait for VC1's flow control
+initialization. An NP that the switch answers with UR keeps its header
+credit until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are
 returned to the class they were taken from. After the switch has drained,
@@ -638,9 +643,10 @@ upstream line give one Assert, and the Deassert leaves when the last of them
 deasserts. A repeated Assert for a wire that is already asserted sends
 nothing.
 
-A port whose link goes down has all its wires deasserted. Note that a
-contained port discards its link input, Deassert_INTx included, so its wires
-keep their state until its link goes down or it is released and sends again.
+A port whose link goes down or that is contained has all its wires
+deasserted, and they stay deasserted while the link is down or the port is
+contained, because the port's link input is discarded then. After the
+release the port's wires follow the INTx messages that it sends.
 While port 0's link is down the switch sends nothing and forgets what it had
 sent, so after the link comes up it sends an Assert for every upstream line
 that is then asserted. A line that changes and changes back before its
@@ -745,6 +751,19 @@ per enabled VC. Then the limits step to the minimum in one cycle and grow
 from there. VC1 steps with VC0, or later when it is enabled,
 and its limits drop to zero when it is disabled.
 
+UR completions for NPs that a port received before its link went down are
+not sent on the new link. Those still queued for injection when
+``i_link_up`` falls, and those queued while it is low, are dropped, one a
+cycle, and each returns its NP header to the UR limit as it goes. A
+completion that the switch is already offering for injection when the link
+goes down is injected first and then dropped at the port's transmit side,
+and the ones behind it wait for that. Held UR completions therefore delay
+the step after a link-up by at most eight cycles beyond that injection,
+and not at all once the link has been down for eight cycles after it. The
+injection of such a completion waits only for the port's own injection
+reserve of two TLPs, which frees once the injected TLPs already queued for
+the down link have left the packet buffer.
+
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
 once and leaves nullified or is not sent. If a port's link goes down while
 it is sending a TLP, ``o_tx_valid`` goes low from the cycle after
@@ -826,7 +845,8 @@ must accept either outcome.
        line, in any order
      - One Assert_INTx leaves port 0, and one Deassert_INTx once both
        wires are deasserted.
-   * - A port's link goes down while its INTx wires are asserted
+   * - A port's link goes down, or the port is contained, while its INTx
+       wires are asserted
      - Its wires are deasserted, and a Deassert_INTx leaves port 0 for
        every upstream line that no other port holds.
    * - A port's link goes down while a gather is open

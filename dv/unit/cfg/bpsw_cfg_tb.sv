@@ -61,6 +61,7 @@ module bpsw_cfg_tb;
   inj_t seen_msi[$];
   inj_t seen_msg[$];
   int ur_done_count[NUM_PORTS];
+  int ur_done_before_reset;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -382,15 +383,25 @@ module bpsw_cfg_tb;
     return lines;
   endfunction
 
+  // A contained port ignores INTx messages and holds its wires deasserted
+  bit model_contained[NUM_PORTS];
+
   task automatic intx_event(int port, int pin, bit assert_it);
     send_msg(port, MRT_LOCAL, (assert_it ? 8'h20 : 8'h24) + 8'(pin));
-    model_wires[port][pin] = assert_it;
+    if (!model_contained[port]) model_wires[port][pin] = assert_it;
   endtask
 
   task automatic set_link(int port, bit up);
     @(negedge clk);
     link_up[port] = up;
     if (!up) model_wires[port] = '0;
+  endtask
+
+  task automatic set_contained(int port, bit on);
+    if (on) write_reg(port, 12'h158, 4'h8, 32'h8000_0000);
+    else write_reg(port, 12'h15C, 4'hF, 32'h1);
+    model_contained[port] = on;
+    if (on) model_wires[port] = '0;
   endtask
 
   // Apply the INTx messages sent upstream, each of which must change its line
@@ -523,6 +534,24 @@ module bpsw_cfg_tb;
     set_link(3, 1);
     expect_intx("links back up", 0);
 
+    $display("step: INTx containment");
+    intx_event(3, 2, 1);
+    intx_event(6, 1, 1);
+    expect_intx("ports 3 and 6 assert upstream INTA and INTC", 2);
+    set_contained(3, 1);
+    expect_intx("port 3 containment deasserts INTA", 1);
+    intx_event(3, 0, 1);
+    expect_intx("a contained port ignores Assert_INTx", 0);
+    set_contained(6, 1);
+    expect_intx("port 6 containment deasserts INTC", 1);
+    set_contained(3, 0);
+    set_contained(6, 0);
+    expect_intx("release asserts nothing", 0);
+    intx_event(3, 2, 1);
+    expect_intx("port 3 asserts again after release", 1);
+    intx_event(3, 2, 0);
+    expect_intx("port 3 deasserts", 1);
+
     $display("step: INTx random");
     steps = 0;
     while (steps < 300) begin
@@ -533,6 +562,8 @@ module bpsw_cfg_tb;
       end
       if ($urandom_range(29) == 0) begin
         set_link(port, 0);
+      end else if ($urandom_range(29) == 0) begin
+        set_contained(port, !model_contained[port]);
       end else begin
         intx_event(port, $urandom_range(NUM_INTX - 1), $urandom_range(1));
       end
@@ -543,6 +574,7 @@ module bpsw_cfg_tb;
     expect_intx("random end", -1);
     ending = model_lines();
     check("random run ends with a line asserted", 64'(ending != '0), 1);
+    for (int p = 1; p < NUM_PORTS; p++) if (model_contained[p]) set_contained(p, 0);
     for (int p = 1; p < NUM_PORTS; p++) begin
       set_link(p, p != 4);
       for (int w = 0; w < NUM_INTX; w++) begin
@@ -818,6 +850,66 @@ module bpsw_cfg_tb;
     end
     check("UR credits returned", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
 
+    // UR completions queued at a link-down are dropped, one a cycle, behind
+    // the one already offered for injection
+    $display("step: UR completions at a link-down");
+    begin
+      int done_before;
+      int drop_cycles;
+      backpressure_pct = 100;
+      @(negedge clk);
+      for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+        rx_err_valid[6/PPL][6%PPL] = 1'b1;
+        rx_err[6/PPL][6%PPL] = '{
+            kind: EV_UR_NP,
+            src_port: PORT_W'(6),
+            hdr: mrd_header(16'h0B00, 10'(10'h40 + n), 3'd0, 2'b00)
+        };
+        @(negedge clk);
+      end
+      rx_err_valid[6/PPL][6%PPL] = 1'b0;
+      repeat (5) @(posedge clk);
+      done_before = ur_done_count[6];
+      set_link(6, 0);
+      set_link(6, 1);
+      repeat (20) @(posedge clk);
+      check("UR completions kept behind the offered one", 64'(ur_done_count[6] - done_before), 0);
+      backpressure_pct = 0;
+      expect_ur_cpl(6, 6, 16'h0B00, 10'h40, 3'd0, 2'b00, port_id(6), 1'b0);
+      drop_cycles = 0;
+      while (ur_done_count[6] - done_before < UR_QUEUE_DEPTH && drop_cycles < 100) begin
+        @(posedge clk);
+        drop_cycles++;
+      end
+      check("stale UR completions dropped one a cycle after the offered one",
+            64'(drop_cycles <= UR_QUEUE_DEPTH + 2), 1);
+      expect_no_inj(6, 50, "no stale UR completion injected");
+      check("every stale UR completion done", 64'(ur_done_count[6] - done_before),
+            UR_QUEUE_DEPTH);
+
+      // Requests routed while the link is down are dropped at once
+      backpressure_pct = 100;
+      done_before = ur_done_count[6];
+      set_link(6, 0);
+      @(negedge clk);
+      for (int n = 0; n < UR_QUEUE_DEPTH; n++) begin
+        rx_err_valid[6/PPL][6%PPL] = 1'b1;
+        rx_err[6/PPL][6%PPL] = '{
+            kind: EV_UR_NP,
+            src_port: PORT_W'(6),
+            hdr: mrd_header(16'h0B00, 10'(10'h60 + n), 3'd0, 2'b00)
+        };
+        @(negedge clk);
+      end
+      rx_err_valid[6/PPL][6%PPL] = 1'b0;
+      repeat (3) @(posedge clk);
+      check("UR completions of a down link dropped", 64'(ur_done_count[6] - done_before),
+            UR_QUEUE_DEPTH);
+      set_link(6, 1);
+      backpressure_pct = 30;
+      expect_no_inj(6, 50, "no UR completion of a down link injected");
+    end
+
     // Counters and clear
     $display("step: counters");
     error_event(0, 1, EV_POISONED, mwr_header(16'h0C00), 1);
@@ -1016,6 +1108,7 @@ module bpsw_cfg_tb;
     // Reset with completions queued and a request in flight
     $display("step: reset in traffic");
     repeat (20) @(posedge clk);
+    ur_done_before_reset = ur_done_count[6];
     write_reg(5, 12'h158, 4'h8, 32'h8000_0000);
     write_reg(3, 12'h020, 4'hF, 32'h5550_4440);
     backpressure_pct = 100;
@@ -1063,7 +1156,8 @@ module bpsw_cfg_tb;
     expect_reg(0, 12'h178, 32'h0, "MSI control after reset");
     expect_reg(0, 12'h004, 32'h0010_0000, "command after reset");
     expect_no_inj(6, 50, "queued UR completion dropped by reset");
-    check("UR credit not returned after reset", 64'(ur_done_count[6]), UR_QUEUE_DEPTH);
+    check("UR credit not returned after reset", 64'(ur_done_count[6]),
+          64'(ur_done_before_reset));
 
     repeat (20) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin

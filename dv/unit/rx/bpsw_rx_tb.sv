@@ -222,11 +222,16 @@ module bpsw_rx_tb;
     end
   end
 
-  // Error unit model: one UR completion per NP answered with UR, in order
+  // Error unit model: one UR completion per NP answered with UR, in order.
+  // Those queued while the link is down are dropped one a cycle, behind one
+  // that is already offered for injection (due and held by hold_ur).
   localparam int UR_DELAY = 20;
   int ur_due[PPL][$];
   int ur_held[PPL];
   int ur_done_count[PPL];
+  int ur_stale[PPL];
+  bit ur_keep[PPL];
+  bit ur_link_r[PPL];
   bit hold_ur = 0;
   int ur_allow = 0;
 
@@ -250,12 +255,25 @@ module bpsw_rx_tb;
         ur_due[p].push_back(cycle + UR_DELAY);
         ur_held[p]++;
       end
+      if (!link_up[p] && ur_link_r[p]) begin
+        ur_keep[p] = hold_ur && ur_due[p].size() > 0 && ur_due[p][0] <= cycle;
+      end
+      ur_link_r[p] = link_up[p];
+      if (!link_up[p]) ur_stale[p] = ur_due[p].size();
       if (ur_due[p].size() > 0 && ur_due[p][0] <= cycle && (!hold_ur || ur_allow > 0)) begin
         if (hold_ur) ur_allow--;
         void'(ur_due[p].pop_front());
         ur_done[p] <= 1'b1;
         ur_held[p]--;
         ur_done_count[p]++;
+        if (ur_stale[p] > 0) ur_stale[p]--;
+        ur_keep[p] = 0;
+      end else if (ur_due[p].size() > 0 && ur_stale[p] > 0 && !ur_keep[p]) begin
+        void'(ur_due[p].pop_front());
+        ur_done[p] <= 1'b1;
+        ur_held[p]--;
+        ur_done_count[p]++;
+        ur_stale[p]--;
       end
     end
   end
@@ -445,6 +463,13 @@ module bpsw_rx_tb;
     return (cls == CLS_NP) ? 7 : 48;
   endfunction
 
+  // VC0 NP may hold all eight headers of the UR queue while VC1 is disabled
+  localparam int NP_SOLE_HDR = 8;
+
+  function automatic int ceil_hdr_vc(int vc, int cls, bit vc1);
+    return (vc == 0 && cls == CLS_NP && !vc1) ? NP_SOLE_HDR : ceil_hdr(cls);
+  endfunction
+
   function automatic int ceil_data(int cls);
     return (cls == CLS_NP) ? 16 : 752;
   endfunction
@@ -469,7 +494,7 @@ module bpsw_rx_tb;
         on = vc == 0 || vc1;
         lo_h = on ? min_hdr(cls) : 0;
         lo_d = on ? min_data(cls) : 0;
-        hi_h = !on ? 0 : exact ? lo_h : ceil_hdr(cls);
+        hi_h = !on ? 0 : exact ? lo_h : ceil_hdr_vc(vc, cls, vc1);
         hi_d = !on ? 0 : exact ? lo_d : ceil_data(cls);
         got_h = out_hdr(p, vc, cls);
         got_d = out_data(p, vc, cls);
@@ -519,9 +544,12 @@ module bpsw_rx_tb;
             halves += 3 * h + d;
             descs += h;
             if (cls == CLS_NP) np += h;
-            if (h > ceil_hdr(cls) || d > ceil_data(cls)) bad = 1;
+            if (h > ceil_hdr_vc(vc, cls, 0) || d > ceil_data(cls)) bad = 1;
           end
         end
+
+        // Once VC1 has stepped, VC0 NP leaves it its minimum header
+        if (fc_hdr[p][1][CLS_NP] != '0 && out_hdr(p, 0, CLS_NP) > ceil_hdr(CLS_NP)) bad = 1;
         if (halves > 2 * 506 || descs > 66 || np > 8) bad = 1;
         if (bad && monitor_bad < 5) begin
           $display("  cycle %0d port %0d: %0d half cells, %0d descriptors, %0d NP with UR held",
@@ -967,6 +995,8 @@ module bpsw_rx_tb;
       rel_pending[p].delete();
       ur_due[p].delete();
       ur_held[p] = 0;
+      ur_stale[p] = 0;
+      ur_keep[p] = 0;
       stored_cells_tb[p] = 0;
       stored_descs_tb[p] = 0;
       put_cells_tb[p] = 0;
@@ -1073,7 +1103,9 @@ module bpsw_rx_tb;
     check(sent > 2 * UR_QUEUE_DEPTH && np_seen == sent, $sformatf(
           "%0d forwarded reads flow while UR done is held", sent));
     settle(100);
-    check(out_hdr(1, 0, CLS_NP) == ceil_hdr(CLS_NP), "forwarded reads return their NP headers");
+    check(out_hdr(1, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "forwarded reads return their NP headers, and VC0 NP reaches %0d with VC1 disabled (%0d)",
+          NP_SOLE_HDR, out_hdr(1, 0, CLS_NP)));
     hold_ur = 0;
     flush();
 
@@ -1358,11 +1390,12 @@ module bpsw_rx_tb;
     expect_credits(0, "port 0 classes within minimum and ceiling after the write leaves", 0);
   endtask
 
-  // Every class of an enabled VC advertises at least its minimum. VC0 NP
-  // keeps one of the port's eight NP headers free for VC1 even while VC1 is
-  // disabled, so VC1 steps to its minimum without any VC0 traffic, and waits
-  // only while UR completions of NPs already received are held.
+  // Every class of an enabled VC advertises at least its minimum. While VC1
+  // is disabled VC0 NP may hold all eight NP headers, so VC1 then steps only
+  // after one of them is used and its NP has been routed.
   localparam int VC1_STEP_CYCLES = 32;
+  localparam int ROUND_CYCLES = 16;
+  localparam int ROUTE_CYCLES = 16;
 
   function automatic bit vc1_at_minimum(int p);
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -1386,32 +1419,62 @@ module bpsw_rx_tb;
   endtask
 
   task automatic run_vc1_enable_np_full();
-    int sent, waited;
+    int sent, waited, used_at, step_at, np_at_step;
     bit stayed;
 
-    // Top up VC0 NP to its ceiling with forwarded reads, then let it go idle
+    // Top up VC0 NP to all eight headers with forwarded reads, then let it go idle
     reset_dut();
     stream(0, 0, CLS_NP, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0, 300, 400, sent);
     settle(600);
-    check(out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
-          "%0d forwarded reads leave VC0 NP at %0d headers, want %0d", sent,
-          out_hdr(0, 0, CLS_NP), ceil_hdr(CLS_NP)));
+    check(out_hdr(0, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "%0d forwarded reads leave VC0 NP at %0d headers with VC1 disabled, want %0d", sent,
+          out_hdr(0, 0, CLS_NP), NP_SOLE_HDR));
 
-    // Enable VC1 and wait for its minimum
-    enable_vc1(0, 200, waited);
-    check(vc1_at_minimum(0), $sformatf(
-          "VC1 at its minimum 200 cycles after it is enabled (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
+    // Enable VC1, which must wait while VC0 holds every NP header
+    cfg[0].vc1_en = 1'b1;
+    cfg[0].vc1_tc_map = 8'b1111_0000;
+    stayed = 1;
+    repeat (500) begin
+      @(posedge clk);
+      for (int cls = 0; cls < NUM_CLASSES; cls++) if (fc_hdr[0][1][cls] != '0) stayed = 0;
+    end
+    check(stayed && out_hdr(0, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "VC1 limits stay at zero for 500 cycles while VC0 holds %0d NP headers",
+          out_hdr(0, 0, CLS_NP)));
+
+    // Use one VC0 NP header and watch VC1 step once that read is routed
+    consume(0, 0, CLS_NP, 0);
+    used_at = cycle;
+    send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
+    step_at = -1;
+    np_at_step = 0;
+    while (cycle - used_at < 1000 && step_at < 0) begin
+      if (fc_hdr[0][1][CLS_NP] != '0) begin
+        step_at = cycle;
+        np_at_step = out_hdr(0, 0, CLS_NP) + out_hdr(0, 1, CLS_NP) + ur_held[0];
+      end else begin
+        @(posedge clk);
+      end
+    end
+    check(step_at >= 0 && vc1_at_minimum(0), $sformatf(
+          "VC1 at its minimum once a VC0 read has used a header (P %0d/%0d, NP %0d/%0d, Cpl %0d/%0d)",
           out_hdr(0, 1, CLS_P), out_data(0, 1, CLS_P), out_hdr(0, 1, CLS_NP),
           out_data(0, 1, CLS_NP), out_hdr(0, 1, CLS_CPL), out_data(0, 1, CLS_CPL)));
-    check(waited <= VC1_STEP_CYCLES && out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
-          "VC1 stepped %0d cycles after it was enabled, want at most %0d, beside VC0 NP at %0d",
-          waited, VC1_STEP_CYCLES, out_hdr(0, 0, CLS_NP)));
+    check(step_at - used_at <= ROUTE_CYCLES + VC1_STEP_CYCLES, $sformatf(
+          "VC1 stepped %0d cycles after the VC0 read was sent, want at most %0d", step_at - used_at,
+          ROUTE_CYCLES + VC1_STEP_CYCLES));
+    check(np_at_step <= UR_QUEUE_DEPTH && out_hdr(0, 0, CLS_NP) == ceil_hdr(CLS_NP), $sformatf(
+          "at the step %0d NP headers are outstanding or held, want at most %0d, with VC0 at %0d",
+          np_at_step, UR_QUEUE_DEPTH, out_hdr(0, 0, CLS_NP)));
 
-    // Use one VC0 NP header, which frees room in the UR queue
+    // Another VC0 read leaves VC0 below its new ceiling
     consume(0, 0, CLS_NP, 0);
     send(0, mem_hdr(0, 64'h0300_0000, 1, 16'h0100), 0);
     settle(200);
-    expect_credits(0, "both VCs within minimum and ceiling once a VC0 read has gone", 1);
+    expect_credits(0, "both VCs within minimum and ceiling once VC0 reads have gone", 1);
+    check(out_hdr(0, 0, CLS_NP) <= ceil_hdr(CLS_NP), $sformatf(
+          "VC0 NP at %0d headers beside VC1, want at most %0d", out_hdr(0, 0, CLS_NP),
+          ceil_hdr(CLS_NP)));
     cfg[0].vc1_en = 1'b0;
     cfg[0].vc1_tc_map = '0;
     flush();
@@ -1444,6 +1507,120 @@ module bpsw_rx_tb;
     flush();
     reset_dut();
     settle();
+  endtask
+
+  // Link-up with seven or eight UR completions held from before a one-cycle
+  // link-down. The one offered for injection is injected in the first cycle
+  // after the link-up and the rest are dropped, so the limits step within
+  // the drops and one round of the advertisement.
+  task automatic run_linkup_ur();
+    int sent, up_at, step_at;
+    bit zero;
+    for (int vc1 = 0; vc1 < NUM_VCS; vc1++) begin
+      $display("cycle %0d: link-up with UR completions held, VC1 %s", cycle,
+               vc1 ? "enabled" : "disabled");
+      reset_dut();
+      cfg[0].vc1_en = 1'(vc1);
+      cfg[0].vc1_tc_map = vc1 ? 8'b1111_0000 : '0;
+      settle(40);
+      hold_ur = 1;
+      stream(0, 0, CLS_NP, mem_hdr(0, 64'h2000_0000, 1, 16'h0100), 0, 300, 3000, sent);
+      settle(40);
+      check(sent == UR_QUEUE_DEPTH - vc1 && ur_held[0] == sent, $sformatf(
+            "%0d UR reads accepted and %0d held before the link-down, want %0d", sent,
+            ur_held[0], UR_QUEUE_DEPTH - vc1));
+
+      // Take the link down for one cycle
+      link_up[0] <= 1'b0;
+      @(posedge clk);
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cons_hdr[0][vc][cls]  = 0;
+          cons_data[0][vc][cls] = 0;
+        end
+      end
+      link_up[0] <= 1'b1;
+      up_at = cycle + 1;
+
+      // First cycles after the link-up: limits at zero, every UR completion held
+      zero = 1;
+      for (int n = 0; n < 4; n++) begin
+        @(negedge clk);
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            if (fc_hdr[0][vc][cls] != '0 || fc_data[0][vc][cls] != '0) zero = 0;
+          end
+        end
+        if (n == 0) begin
+          check(ur_held[0] == sent, $sformatf(
+                "first cycle after the link-up: %0d UR completions held", ur_held[0]));
+        end
+      end
+      check(zero, "limits at zero in the first four cycles after the link-up");
+      ur_allow = 1;
+
+      // Wait for the step of every enabled VC
+      step_at = -1;
+      while (cycle - up_at < 1000 && step_at < 0) begin
+        bit ok;
+        ok = 1;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (out_hdr(0, 0, cls) < min_hdr(cls) || out_data(0, 0, cls) < min_data(cls)) ok = 0;
+        end
+        if (vc1 && !vc1_at_minimum(0)) ok = 0;
+        if (ok) step_at = cycle;
+        else @(posedge clk);
+      end
+      check(step_at >= 0 && step_at - up_at <= UR_QUEUE_DEPTH + VC1_STEP_CYCLES, $sformatf(
+            "limits stepped %0d cycles after the link-up, want at most %0d", step_at - up_at,
+            UR_QUEUE_DEPTH + VC1_STEP_CYCLES));
+      check(ur_held[0] == 0, $sformatf("UR completions from before the link-down gone (%0d held)",
+                                       ur_held[0]));
+      hold_ur = 0;
+      ur_allow = 0;
+      settle(200);
+      expect_credits(0, "credits after the link-up", 1'(vc1), 1);
+      cfg[0].vc1_en = 1'b0;
+      cfg[0].vc1_tc_map = '0;
+    end
+    reset_dut();
+    settle();
+  endtask
+
+  // 128-bit CAS forwarded to a held egress stay stored, and the NP class
+  // that received them keeps being topped up from the free reservation
+  task automatic run_np_topup_stored();
+    int sent, waited, worst;
+    logic [127:0] cas;
+    reset_dut();
+    hold_cls[CLS_NP] = 1'b1;
+    cas = {32'h0, 32'h0300_0000, 16'h0100, 8'h22, 8'hFF, dw0(3'b010, TYP_CAS, 8, 0, 0, 0)};
+
+    // Send twelve, each as soon as the advertisement covers it
+    sent = 0;
+    worst = 0;
+    waited = 0;
+    while (sent < 12 && waited < 1000) begin
+      if (can_send(0, 0, CLS_NP, 8)) begin
+        consume(0, 0, CLS_NP, 8);
+        send(0, cas, 8, -1, -1, -1, 1);
+        if (waited > worst) worst = waited;
+        sent++;
+        waited = 0;
+      end else begin
+        idle(0);
+        @(posedge clk);
+        waited++;
+      end
+    end
+    idle(0);
+    check(sent == 12 && worst <= 2 * ROUND_CYCLES, $sformatf(
+          "%0d stored 128-bit CAS sent, the longest wait for NP credit %0d cycles, want 12 within %0d",
+          sent, worst, 2 * ROUND_CYCLES));
+    hold_cls = '0;
+    flush();
+    settle(600);
+    expect_credits(0, "credits once the CAS have left", 0);
   endtask
 
   // Limits as the partner sees them, some cycles late
@@ -2004,6 +2181,8 @@ module bpsw_rx_tb;
     else if (test == "enable_lookup") run_enable_lookup();
     else if (test == "cpl_share") run_cpl_share();
     else if (test == "vc1_enable_np_full") run_vc1_enable_np_full();
+    else if (test == "linkup_ur") run_linkup_ur();
+    else if (test == "np_topup_stored") run_np_topup_stored();
     else if (test == "idle_share") run_idle_share();
     else $fatal(1, "unknown test %s", test);
 
