@@ -193,10 +193,27 @@ any lost, duplicated, corrupted or unexpected TLP. The ordering checker
 flags every pair of delivered TLPs of one ingress port, egress port and TC
 that the ordering table forbids, as the Transaction ordering document
 applies it. The order of arrival is the order in which the first beats
-entered the ingress port. Completions of configuration requests with
-different tags may leave port 0 in any order. A posted TLP or completion that has not left
-2,000 cycles after it entered is reported when the test sets that bound,
-except at an egress port whose partner credits the test holds. A test
+entered the ingress port. Completions of one transaction are matched by
+requester ID and the whole 10-bit tag, and random traffic and the memory
+requests of every test draw 10-bit tags, stepping bits 9 and 8 fastest so
+that requests in a row differ only there. Completions of configuration
+requests with different tags may leave port 0 in any order.
+
+Every test checks the posted bound of the Interface document (section
+"Ordering") by counting, for each posted TLP and completion in the switch,
+the cycles in which its egress link is idle and the partner holds credits
+of its VC and class for a 512-byte TLP. A cycle is counted only while some
+non-posted request waits for partner credits and no posted TLP or
+completion does. The test fails when the count passes 2,000. A test can
+also set an age bound, and a posted TLP or completion that has not left
+2,000 cycles after it entered is then reported too, except at an egress
+port whose partner credits the test holds. The tests that set the age bound
+keep the egress below its link rate (``top_np_credit_zero``,
+``top_ord_local_np_zero``, ``top_bcast_vc1_held``, ``top_ord_b4_pass``).
+Note that the count stops while the egress link is
+busy, so a stream held behind stalled requests while the egress carries
+other traffic is caught only by the age bound. Each test prints the
+longest count it saw. A test
 that does not drain in time prints the TLPs still in the switch, and every
 TLP that a partner still holds with its class, the limits the BFM judged it
 against, the current limits and the cycle since which they hold.

@@ -648,6 +648,21 @@ class bpsw_tx_bfm;
   function int available_hdr(int v, int c);
     return (limit_hdr[v][c] - consumed_hdr[v][c] + (1 << FC_HDR_W)) % (1 << FC_HDR_W);
   endfunction
+
+  function int available_data(int v, int c);
+    return (limit_data[v][c] - consumed_data[v][c] + (1 << FC_DATA_W)) % (1 << FC_DATA_W);
+  endfunction
+
+  // Credits for a TLP of the class with the largest payload (32 data credits)
+  function bit has_credit(int v, int c);
+    if (mode[v][c] == PC_INFINITE) return 1;
+    return available_hdr(v, c) >= 1 && available_data(v, c) >= (c == CLS_NP ? 1 : 32);
+  endfunction
+
+  // Link idle: ready for a beat and none in progress
+  function bit idle();
+    return vif.tx_ready[port] === 1'b1 && vif.tx_valid[port] !== 1'b1 && !in_tlp;
+  endfunction
 endclass
 
 // Device or host behind a port: answers the non-posted requests it receives

@@ -15,11 +15,12 @@ class bpsw_env;
   bit link[];
   int link_age[];
   bit optional_ingress[];
-  bit busy_tag[bit [23:0]];
-  bit [31:0] host_data[bit [23:0]];
-  bit [2:0] host_status[bit [23:0]];
+  bit busy_tag[bit [25:0]];
+  bit [31:0] host_data[bit [25:0]];
+  bit [2:0] host_status[bit [25:0]];
   bpsw_expect by_serial[int][$];
   int next_tag[bit [15:0]];
+  int next_tag10[bit [15:0]];
   string test_name;
   bit drive_in_reset;
   bit credit_checks = 1;
@@ -92,6 +93,8 @@ class bpsw_env;
   // Cycle loop: drive at the falling edge, sample just after
   task run();
     int reset_age;
+    bit np_stalled;
+    bit pc_stalled;
     forever begin
       @(negedge vif.clk);
       cycle++;
@@ -110,9 +113,22 @@ class bpsw_env;
         rx[p].sample(cycle, rst_n && link[p] && link_age[p] == 0 && credit_checks);
         tx[p].sample(cycle, reset_age > 1);
       end
+      if (cycle % 16 == 0) sb.credit_waits(tx, np_stalled, pc_stalled);
+      if (rst_n && np_stalled && !pc_stalled) advance_stall_clocks();
       if (cycle % 64 == 0) sb.check_bound();
     end
   endtask
+
+  // Count a cycle of the stall bound at every idle egress with partner credits
+  function void advance_stall_clocks();
+    for (int e = 0; e < num_ports; e++) begin
+      if (!link[e] || link_age[e] != 0 || !tx[e].idle()) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (tx[e].has_credit(v, CLS_P)) sb.stall_clock[e][v][CLS_P]++;
+        if (tx[e].has_credit(v, CLS_CPL)) sb.stall_clock[e][v][CLS_CPL]++;
+      end
+    end
+  endfunction
 
   task wait_cycles(int count);
     repeat (count) @(negedge vif.clk);
@@ -331,7 +347,7 @@ class bpsw_env;
         if (other.ingress / ports_per_leaf != item.ingress / ports_per_leaf) continue;
         if (other.ingress / ports_per_leaf == e / ports_per_leaf) continue;
         if (other.ingress == item.ingress && e == item.egress &&
-            other.tlp.req_id == item.tlp.req_id && other.tlp.tag == item.tlp.tag)
+            txn_key(other.tlp) == txn_key(item.tlp))
           continue;
         if (flow_of(other) == flow) return 1;
       end
@@ -405,8 +421,8 @@ class bpsw_env;
     if (item != null && item.serial == probe_serial) probe_latency = tlp.out_cycle - item.in_cycle;
     if (tlp.cls() == CLS_NP && item != null) completer[port].accept(tlp, cycle);
     if (tlp.is_cpl()) begin
-      bit [23:0] key;
-      key = {tlp.req_id, tlp.tag};
+      bit [25:0] key;
+      key = txn_key(tlp);
       if (port == 0 && tlp.req_id[15:8] == 0) begin
         host_status[key] = tlp.status;
         if (tlp.kind == TK_CPLD && tlp.payload.size() >= 4)
@@ -437,7 +453,11 @@ class bpsw_env;
     end
   endfunction
 
-  // Tags
+  // Tags: a transaction is keyed by its requester ID and the whole 10-bit tag
+  function bit [25:0] txn_key(bpsw_tlp tlp);
+    return {tlp.req_id, tlp.tag_hi, tlp.tag};
+  endfunction
+
   function bit [7:0] take_tag(bit [15:0] req_id);
     int tries;
     bit [7:0] tag;
@@ -445,18 +465,33 @@ class bpsw_env;
     for (tries = 0; tries < 256; tries++) begin
       tag = 8'(next_tag[req_id]);
       next_tag[req_id] = (next_tag[req_id] + 1) % 256;
-      if (!busy_tag.exists({req_id, tag})) break;
+      if (!busy_tag.exists({req_id, 2'b00, tag})) break;
     end
-    busy_tag[{req_id, tag}] = 1;
+    busy_tag[{req_id, 2'b00, tag}] = 1;
     return tag;
   endfunction
 
-  function bit tag_busy(bit [15:0] req_id, bit [7:0] tag);
-    return busy_tag.exists({req_id, tag});
+  // Give a request a free 10-bit tag. Step the upper two bits fastest, so that
+  // requests in a row carry tags that differ only in bits 9 and 8.
+  function void take_tag10(bpsw_tlp tlp);
+    int count;
+    if (!next_tag10.exists(tlp.req_id)) next_tag10[tlp.req_id] = $urandom_range(1023);
+    for (int tries = 0; tries < 1024; tries++) begin
+      count = next_tag10[tlp.req_id];
+      next_tag10[tlp.req_id] = (count + 1) % 1024;
+      tlp.tag_hi = 2'(count);
+      tlp.tag = 8'(count >> 2);
+      if (!busy_tag.exists(txn_key(tlp))) break;
+    end
+    busy_tag[txn_key(tlp)] = 1;
+  endfunction
+
+  function bit tag_busy(bit [15:0] req_id, bit [7:0] tag, bit [1:0] tag_hi = 2'b00);
+    return busy_tag.exists({req_id, tag_hi, tag});
   endfunction
 
   function void release_tag(bpsw_tlp tlp);
-    if (tlp.cls() == CLS_NP) busy_tag.delete({tlp.req_id, tlp.tag});
+    if (tlp.cls() == CLS_NP) busy_tag.delete(txn_key(tlp));
   endfunction
 
   // Make every prediction for TLPs from a port optional
@@ -699,8 +734,8 @@ class bpsw_env;
     tlp.req_id = requester(src);
     tlp.fill();
     tlp.addr = address_for(dst, addr64, 4 * dw);
-    if (kind != TK_MWR) tlp.tag = take_tag(tlp.req_id);
-    else tlp.tag = 8'($urandom);
+    if (kind != TK_MWR) take_tag10(tlp);
+    else {tlp.tag_hi, tlp.tag} = 10'($urandom);
     return tlp;
   endfunction
 
@@ -708,7 +743,7 @@ class bpsw_env;
   task cfg_access(bit write, bit type1, bit [15:0] target, int offset, bit [31:0] value,
                   bit [3:0] be, output bit [31:0] data, output bit [2:0] status);
     bpsw_tlp tlp;
-    bit [23:0] key;
+    bit [25:0] key;
     longint start;
     tlp = new();
     tlp.kind = write ? (type1 ? TK_CFGWR1 : TK_CFGWR0) : (type1 ? TK_CFGRD1 : TK_CFGRD0);
@@ -720,7 +755,7 @@ class bpsw_env;
     tlp.reg_num = 10'(offset / 4);
     tlp.tag = take_tag(tlp.req_id);
     for (int b = 0; b < 4; b++) if (write) tlp.payload[b] = value[8*b+:8];
-    key = {tlp.req_id, tlp.tag};
+    key = txn_key(tlp);
     host_data.delete(key);
     host_status.delete(key);
     send(0, tlp);

@@ -286,6 +286,8 @@ class bpsw_expect;
   int ingress;
   int serial;
   longint in_cycle;
+  int vc;
+  longint stall_start;
   bit optional;
   bit cpl_io_cfg;
   bit ro_honored;

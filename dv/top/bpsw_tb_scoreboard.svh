@@ -1,5 +1,7 @@
 // Scoreboard and ordering checker
 
+typedef class bpsw_tx_bfm;
+
 class bpsw_scoreboard;
   int num_ports;
   bpsw_model model;
@@ -10,9 +12,16 @@ class bpsw_scoreboard;
   int messages;
   longint now;
 
-  // Posted bound behind stalled non-posted requests
+  // Posted bound behind stalled non-posted requests. The age bound counts every
+  // cycle since entry and is set only by tests that keep the egress below its
+  // link rate. The stall bound runs in every test and counts only the cycles in
+  // which an NP request waits for partner credits, no P or Cpl waits for them,
+  // and the egress link idles with partner credits of the TLP's class.
   int posted_bound;
+  int stall_bound = 2000;
   bit p_throttled[];
+  longint stall_clock[][NUM_VCS][NUM_CLASSES];
+  longint longest_stall;
 
   // Statistics; ordering_checks counts earlier TLPs still pending when a later one left
   int delivered;
@@ -27,6 +36,7 @@ class bpsw_scoreboard;
     this.model = model;
     pending = new[num_ports];
     p_throttled = new[num_ports];
+    stall_clock = new[num_ports];
     delivered_port = new[num_ports];
   endfunction
 
@@ -57,6 +67,8 @@ class bpsw_scoreboard;
     item.ingress = ingress;
     item.serial = serial;
     item.in_cycle = now;
+    item.vc = model.vc_of(egress, tlp.tc);
+    item.stall_start = stall_clock[egress][item.vc][tlp.cls()];
     if (ingress >= 0) begin
       item.ro_honored = tlp.ro && model.port[ingress].ro_en();
       item.ido_honored = tlp.ido &&
@@ -86,7 +98,7 @@ class bpsw_scoreboard;
       endcase
       return "";
     end
-    if (x.is_cpl() && y.is_cpl() && x.req_id == y.req_id && x.tag == y.tag) return "D5b";
+    if (x.is_cpl() && y.is_cpl() && same_txn(x, y)) return "D5b";
     return "";
   endfunction
 
@@ -109,7 +121,7 @@ class bpsw_scoreboard;
     if (x.is_cpl()) begin
       if (y.cls() == CLS_P) return CV_A5_KEPT;
       if (y.cls() == CLS_NP) return y.has_data() ? CV_C5_KEPT : CV_B5_KEPT;
-      return x.req_id == y.req_id && x.tag == y.tag ? CV_D5B_KEPT : CV_D5A_KEPT;
+      return same_txn(x, y) ? CV_D5B_KEPT : CV_D5A_KEPT;
     end
     if (x.has_data()) begin
       if (y.cls() == CLS_P) return CV_A4_KEPT;
@@ -176,7 +188,7 @@ class bpsw_scoreboard;
         bpsw_tlp other;
         other = pending[egress][i].tlp;
         if (pending[egress][i].cfg_cpl && !pending[egress][i].optional &&
-            other.req_id == item.tlp.req_id && other.tag == item.tlp.tag)
+            same_txn(other, item.tlp))
           fail($sformatf("configuration completion %s left before %s of the same tag",
                          item.tlp.describe(), other.describe()));
       end
@@ -226,20 +238,48 @@ class bpsw_scoreboard;
     end
   endfunction
 
-  // Scan for posted TLPs held beyond the bound
+  // Completions of one transaction: requester ID and the whole 10-bit tag
+  static function bit same_txn(bpsw_tlp a, bpsw_tlp b);
+    return a.req_id == b.req_id && a.tag == b.tag && a.tag_hi == b.tag_hi;
+  endfunction
+
+  // Scan for posted TLPs and completions held beyond either bound
   function void check_bound();
-    if (posted_bound <= 0) return;
     for (int e = 0; e < num_ports; e++) begin
       if (p_throttled[e]) continue;
       foreach (pending[e][i]) begin
         bpsw_expect item;
+        longint stalled;
         item = pending[e][i];
         if (item.optional || item.bound_flagged || item.group != 0 || item.tlp.cls() == CLS_NP)
           continue;
-        if (now - item.in_cycle > posted_bound) begin
+        stalled = stall_clock[e][item.vc][item.tlp.cls()] - item.stall_start;
+        if (stalled > longest_stall) longest_stall = stalled;
+        if (stall_bound > 0 && stalled > stall_bound) begin
+          item.bound_flagged = 1;
+          fail($sformatf("posted TLP or completion held %0d idle cycles with partner credits behind stalled NP requests (bound %0d) at port %0d -> %0d: %s",
+                         stalled, stall_bound, item.ingress, e, item.tlp.describe()));
+        end else if (posted_bound > 0 && now - item.in_cycle > posted_bound) begin
           item.bound_flagged = 1;
           fail($sformatf("posted TLP or completion held %0d cycles (bound %0d) at port %0d -> %0d: %s",
                          now - item.in_cycle, posted_bound, item.ingress, e, item.tlp.describe()));
+        end
+      end
+    end
+  endfunction
+
+  // Which classes wait for partner credits: NP anywhere, and P or Cpl anywhere
+  function void credit_waits(bpsw_tx_bfm tx[], output bit np_stalled, output bit pc_stalled);
+    np_stalled = 0;
+    pc_stalled = 0;
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (pending[e][i]) begin
+        bpsw_expect item;
+        item = pending[e][i];
+        if (item.optional) continue;
+        if (!tx[e].has_credit(item.vc, item.tlp.cls())) begin
+          if (item.tlp.cls() == CLS_NP) np_stalled = 1;
+          else if (!p_throttled[e]) pc_stalled = 1;
         end
       end
     end

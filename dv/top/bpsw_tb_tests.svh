@@ -64,7 +64,7 @@ class bpsw_tests;
       tlp.fill();
     end
     tlp.req_id = env.requester(src);
-    tlp.tag = 8'($urandom);
+    {tlp.tag_hi, tlp.tag} = 10'($urandom);
     case (tlp.kind)
       TK_MRD, TK_MWR: tlp.addr = env.address_for(dst, tlp.addr64, 4 * tlp.length_dw());
       TK_FETCHADD, TK_SWAP, TK_CAS: tlp.addr = env.address_for(dst, tlp.addr64, 64) & ~64'h3f;
@@ -76,7 +76,7 @@ class bpsw_tests;
       end
       default: ;
     endcase
-    if (tlp.cls() == CLS_NP) tlp.tag = env.take_tag(tlp.req_id);
+    if (tlp.cls() == CLS_NP) env.take_tag10(tlp);
     return tlp;
   endfunction
 
@@ -151,6 +151,8 @@ class bpsw_tests;
     endcase
     if (env.quiet()) env.check_credits_restored();
     env.sb.final_check();
+    $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles (bound %0d)",
+             env.cycle, env.sb.longest_stall, env.sb.stall_bound);
   endtask
 
   // One write and one read across leaves
@@ -282,7 +284,7 @@ class bpsw_tests;
   // Reset in mid-traffic, then an access in the first cycle after it ends
   task reset_mid_traffic();
     bpsw_tlp probe;
-    bit [23:0] key;
+    bit [25:0] key;
     start();
     env.enumerate();
     for (int n = 0; n < 40 * num_ports; n++) begin
@@ -328,7 +330,7 @@ class bpsw_tests;
     probe.tgt_id = 16'h0000;
     probe.reg_num = 0;
     env.send(0, probe);
-    key = {probe.req_id, probe.tag};
+    key = env.txn_key(probe);
     env.rst_n = 1;
     env.wait_cycles(2);
     $display("[%0d] reset released, probe entered at cycle %0d", env.cycle, probe.in_cycle);
@@ -997,7 +999,8 @@ class bpsw_tests;
       read_a = read(dst, src_a, 64);
       hash_a = flow_hash(PORT_W'(src_a), PORT_W'(dst), 1'b0, read_a.req_id, read_a.tag);
       read_b = read(dst, src_b, 64);
-      env.busy_tag.delete({read_b.req_id, read_b.tag});
+      env.busy_tag.delete(env.txn_key(read_b));
+      read_b.tag_hi = 0;
 
       // Pick a tag whose completion flow shares the entry of the first read
       for (int t = 0; t < 256; t++) begin
@@ -1007,7 +1010,7 @@ class bpsw_tests;
           break;
         end
       end
-      env.busy_tag[{read_b.req_id, read_b.tag}] = 1;
+      env.busy_tag[env.txn_key(read_b)] = 1;
       env.send(dst, read_a);
       env.send(dst, read_b);
       throttle(dst, 2);
@@ -1452,7 +1455,7 @@ class bpsw_tests;
   // Reset alone, then traffic on every port in the first cycle after it
   task reset_first_cycle();
     bpsw_tlp probe;
-    bit [23:0] key;
+    bit [25:0] key;
     longint release_cycle;
     start();
     env.enumerate();
@@ -1474,7 +1477,7 @@ class bpsw_tests;
     probe.tgt_id = 16'h0000;
     probe.reg_num = 10'(CFG_DEVCTL / 4);
     env.send(0, probe);
-    key = {probe.req_id, probe.tag};
+    key = env.txn_key(probe);
 
     // Downstream writes find Bus Master Enable clear and are dropped
     for (int p = 1; p < num_ports; p++) env.send(p, write(p, 0, 4));

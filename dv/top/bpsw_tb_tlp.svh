@@ -403,8 +403,9 @@ class bpsw_tlp;
   function string describe();
     bit [31:0] dw[4];
     header(dw);
-    return $sformatf("#%0d %s tc%0d%s%s len%0d rid %04h tag %02h [%08h %08h %08h %08h]", serial,
-                     kind.name(), tc, ro ? " RO" : "", ido ? " IDO" : "", length_dw(), req_id, tag,
+    return $sformatf("#%0d %s tc%0d%s%s len%0d rid %04h tag %03h [%08h %08h %08h %08h]", serial,
+                     kind.name(), tc, ro ? " RO" : "", ido ? " IDO" : "", length_dw(), req_id,
+                     {tag_hi, tag},
                      dw[0], dw[1], dw[2], dw[3]);
   endfunction
 
