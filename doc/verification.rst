@@ -209,8 +209,8 @@ also set an age bound, and a posted TLP or completion that has not left
 2,000 cycles after it entered is then reported too, except at an egress
 port whose partner credits the test holds. The tests that set the age bound
 keep the egress below its link rate (``top_np_credit_zero``,
-``top_ord_local_np_zero``, ``top_bcast_vc1_held``, ``top_ord_b4_pass``).
-Note that the count stops while the egress link is
+``top_ord_local_np_zero``, ``top_bcast_vc1_held``, ``top_ord_b4_pass``,
+``top_ecr_np_zero``). Note that the count stops while the egress link is
 busy, so a stream held behind stalled requests while the egress carries
 other traffic is caught only by the age bound. Each test prints the
 longest count it saw. A test
@@ -451,6 +451,72 @@ meant to check.
      - Reset alone, then a configuration read and a write from every port
        in the first cycle after it.
      -
+   * - ``top_ord_atomic_mix_seed57``, ``top_ord_atomic_mix_seed57_full``
+     - ``top_ord_atomic_mix`` at seed 57, where the VC0 NP class of a port
+       once held two CAS and got no top-up.
+     -
+   * - ``top_p2p_redirect``, ``top_p2p_redirect_full``
+     - A peer-to-peer write and a one-DW read with P2P Request Redirect
+       Enable on the requester's port and P2P Completion Redirect Enable on
+       the completer's port in all four combinations. The test counts the
+       TLPs that reach port 0. Then a stream of 48 writes runs while
+       request redirect is switched on, and every write looked up after the
+       first redirected one must reach port 0.
+     -
+   * - ``top_src_valid``, ``top_src_valid_full``
+     - Source Validation Enable on one downstream port. A write and a read
+       whose requester bus lies just below the secondary and just above the
+       subordinate bus number are dropped and logged as kind 5, and the
+       read is completed with UR by that port, while other ports carry
+       traffic. Requests from inside the range still pass, other ports log
+       nothing, and with validation off the same requester is forwarded.
+     -
+   * - ``top_vc_weights``, ``top_vc_weights_full``
+     - Two sources per VC saturate one egress with 256-byte writes on TC0
+       and TC4. Over a 4,000-cycle window after 1,500 cycles of warm-up,
+       VC0 must carry 75% of the bytes with VC weights 3:1 and 50% with
+       1:1, within 5 points. With weights 1:3 and no VC1 traffic, VC1 must
+       send nothing and VC0 must reach at least 90% of the rate of both
+       VCs in the 3:1 window.
+     -
+   * - ``top_contained_np_injection``, ``top_contained_np_injection_full``
+     - Reads from every other port wait at a port with no NP header credit,
+       whose own ingress is full of writes and reads to a port whose
+       partner holds P and NP credits. The port's partner then holds every
+       class and the port is contained. Every held read must come back as
+       a UR completion from the contained port within 3,000 cycles, before
+       any of those credits return.
+     -
+   * - ``top_bcast_cfg_wait``, ``top_bcast_cfg_wait_full``
+     - Six rounds of broadcasts interleaved with configuration reads of
+       downstream functions while port 0's Cpl credits are held, so that
+       configuration requests wait for the configuration unit while a
+       broadcast is walked. Every round must drain after the release.
+     -
+   * - ``top_ecr_port0_hold``, ``top_ecr_port0_hold_full``
+     - Every downstream port writes 256 bytes on VC1 to a port of the next
+       leaf every 40 cycles. Then every downstream port also sends eight
+       512-byte writes to port 0 while port 0's partner holds P credits,
+       far fewer than the ingress storage holds. The traffic between the
+       other ports must keep 90% of its rate before the hold, both measured
+       over 2,000 cycles. All writes must drain after the release.
+     - E1
+   * - ``top_ecr_mixed_sizes``, ``top_ecr_mixed_sizes_full``
+     - One egress receives a one-DW write and then 512-byte or one-DW
+       writes from every other port, in six rounds, and all must drain.
+     - E1
+   * - ``top_ecr_cut_short``, ``top_ecr_cut_short_full``
+     - A link taken down three times inside a 512-byte write and 24
+       512-byte writes ended early by a length fault, all to one egress.
+       Then 120 512-byte writes from three ports to that egress must drain
+       at no less than half its link rate.
+     - E2
+   * - ``top_ecr_np_zero``, ``top_ecr_np_zero_full``
+     - NP header credits of one egress at zero on both VCs with reads from
+       every other port held there, while 512-byte writes and 512-byte
+       completions reach it on both VCs below its link rate. No NP may
+       leave and the age bound applies.
+     - E3
    * - ``top_perf_uniform``
      - Egress utilization with uniform random destinations and 256-byte
        writes, target at least 92%.

@@ -428,6 +428,7 @@ class bpsw_tx_bfm;
 
   // Statistics
   longint bytes;
+  longint bytes_vc[NUM_VCS];
   longint tlps;
   longint nullified;
   longint nullified_cls[NUM_CLASSES];
@@ -562,6 +563,7 @@ class bpsw_tx_bfm;
       env.fail($sformatf("port %0d: beat outside a TLP", port));
       return;
     end
+    bytes_vc[charge_vc] += 4 * dw_cnt;
     beats.push_back(data);
     if (beats.size() > MAX_TLP_CELLS) begin
       env.fail($sformatf("port %0d: TLP longer than %0d beats", port, MAX_TLP_CELLS));

@@ -26,6 +26,10 @@ class bpsw_env;
   bit credit_checks = 1;
   bit trace;
 
+  // Egress port that each TLP left by, kept while record_egress is set
+  bit record_egress;
+  int egress_of_serial[int];
+
   // Configuration before and after a routing write, while that write is in flight
   bit track_next_write;
   int tracked_serial = -1;
@@ -402,6 +406,7 @@ class bpsw_env;
     if (trace) $display("[%0d] out port %0d: %s", cycle, port, tlp.describe());
     item = sb.deliver(port, tlp);
     if (item != null) cover_delivery(port, item, tlp, beats);
+    if (item != null && record_egress) egress_of_serial[item.serial] = port;
 
     // Close the window when the completion of the tracked write leaves
     if (item != null && item.serial == tracked_serial && item.cfg_cpl) begin

@@ -147,6 +147,15 @@ class bpsw_tests;
       "top_ord_ro_atomic_pass": ro_atomic_pass();
       "top_ord_cpl_then_atomic": cpl_then_atomic();
       "top_ord_b4_pass": b4_pass();
+      "top_p2p_redirect": p2p_redirect();
+      "top_src_valid": source_validation();
+      "top_vc_weights": vc_weights();
+      "top_contained_np_injection": contained_np_injection();
+      "top_bcast_cfg_wait": bcast_cfg_wait();
+      "top_ecr_port0_hold": ecr_port0_hold();
+      "top_ecr_mixed_sizes": ecr_mixed_sizes();
+      "top_ecr_cut_short": ecr_cut_short();
+      "top_ecr_np_zero": ecr_np_zero();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -2301,5 +2310,558 @@ class bpsw_tests;
     env.check(cover_hits[CV_B4_PASSED] != passed_before, $sformatf(
               "no read left ahead of an earlier AtomicOp in %0d rounds (B4 passed not hit)",
               rounds));
+  endtask
+
+  // Write the routing register of a downstream port, tracking TLPs looked up around it
+  task set_route(int port, bit [2:0] bits);
+    env.track_next_write = 1;
+    env.cfg_write(port, CFG_VSEC_ROUTE, 32'(bits));
+  endtask
+
+  // Count the TLPs that reach port 0 while one step runs
+  task expect_at_port0(longint mark, int count, string what);
+    env.check(env.tx[0].tlps - mark == count, $sformatf(
+              "%s: %0d TLPs reached port 0, expected %0d", what, env.tx[0].tlps - mark, count));
+  endtask
+
+  // P2P request and completion redirect off and on, then a stream across the change
+  task p2p_redirect();
+    int src;
+    int dst;
+    int stream[$];
+    int first_redirected;
+    bit order_kept;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = 2 * ppl + 1;
+    for (int mode = 0; mode < 4; mode++) begin
+      longint mark;
+      int to_port0;
+
+      // Request redirect on the requester's port, completion redirect on the completer's
+      set_route(src, {2'b00, mode[0]});
+      set_route(dst, {1'b0, mode[1], 1'b0});
+      $display("[%0d] request redirect %0d at port %0d, completion redirect %0d at port %0d",
+               env.cycle, mode[0], src, mode[1], dst);
+      mark = env.tx[0].tlps;
+      env.send(src, write(src, dst, 16));
+      env.send(src, read(src, dst, 1));
+      env.drain(8000, $sformatf("peer-to-peer write and read, mode %0d", mode));
+
+      // A redirected request reaches port 0, and so does a redirected completion
+      to_port0 = mode[0] ? 2 : (mode[1] ? 1 : 0);
+      expect_at_port0(mark, to_port0, $sformatf("mode %0d", mode));
+    end
+    set_route(src, 3'b000);
+    set_route(dst, 3'b000);
+
+    // A stream of writes across the change of request redirect
+    env.record_egress = 1;
+    fork
+      for (int n = 0; n < 48; n++) begin
+        bpsw_tlp tlp;
+        tlp = write(src, dst, 1 + $urandom_range(31));
+        env.send(src, tlp);
+        stream.push_back(tlp.serial);
+        env.wait_cycles(12);
+      end
+      begin
+        env.wait_cycles(200);
+        $display("[%0d] request redirect on at port %0d with a stream in flight", env.cycle, src);
+        set_route(src, 3'b001);
+      end
+    join
+    env.drain(20000, "stream across the redirect change");
+
+    // Every write after the first redirected one is redirected too
+    first_redirected = -1;
+    order_kept = 1;
+    foreach (stream[i]) begin
+      if (!env.egress_of_serial.exists(stream[i])) begin
+        env.fail($sformatf("stream write %0d was not delivered", i));
+        continue;
+      end
+      if (env.egress_of_serial[stream[i]] == 0 && first_redirected < 0) first_redirected = i;
+      if (first_redirected >= 0 && env.egress_of_serial[stream[i]] != 0) order_kept = 0;
+    end
+    $display("[%0d] stream: writes 0 to %0d went to port %0d, the rest to port 0", env.cycle,
+             first_redirected - 1, dst);
+    env.check(first_redirected > 0, "the stream was not split by the redirect change");
+    env.check(order_kept, "a write looked up after a redirected one went to the peer port");
+    env.record_egress = 0;
+    set_route(src, 3'b000);
+    env.send(src, write(src, dst, 8));
+    env.drain(4000, "write after redirect off");
+  endtask
+
+  // Background traffic between other ports, sent in one batch
+  task batch_between(int avoid, int count);
+    for (int n = 0; n < count; n++) begin
+      int a;
+      int b;
+      do a = $urandom_range(num_ports - 1);
+      while (a == avoid);
+      do b = other_port(a);
+      while (b == avoid);
+      env.send(a, write(a, b, 1 + $urandom_range(63)));
+      env.send(a, read(a, b, 1 + $urandom_range(15)));
+    end
+  endtask
+
+  // Source validation: requests with a requester ID outside the port's bus range
+  task source_validation();
+    int port;
+    int dst;
+    bpsw_tlp tlp;
+    bit [7:0] outside[2];
+    bit [31:0] status;
+    start();
+    env.enumerate();
+    port = ppl + 1;
+    dst = 2 * ppl + 1;
+    outside[0] = env.sec_bus_of(port) - 1;
+    outside[1] = env.sub_bus_of(port) + 1;
+    env.cfg_write(port, CFG_VSEC_ROUTE, 32'h4);
+    $display("[%0d] source validation on at port %0d (buses %0d to %0d)", env.cycle, port,
+             env.sec_bus_of(port), env.sub_bus_of(port));
+    foreach (outside[i]) begin
+      batch_between(port, 8);
+      tlp = write(port, dst, 16);
+      tlp.req_id = {outside[i], 8'h08};
+      expect_event(port, tlp, 5, $sformatf("posted request from bus %0d", outside[i]));
+      batch_between(port, 8);
+      tlp = read(port, dst, 4);
+      env.release_tag(tlp);
+      tlp.req_id = {outside[i], 8'h10};
+      env.take_tag10(tlp);
+      expect_event(port, tlp, 5, $sformatf("read from bus %0d answered with UR", outside[i]));
+    end
+
+    // Requests from inside the range still go through
+    for (int n = 0; n < 8; n++) begin
+      env.send(port, write(port, dst, 1 + $urandom_range(63)));
+      env.send(port, read(port, dst, 4));
+    end
+    env.drain(8000, "requests from inside the bus range");
+
+    // Other ports saw no event
+    for (int p = 0; p < num_ports; p++) begin
+      if (p == port) continue;
+      env.cfg_read(p, CFG_VSEC_STATUS, status);
+      env.check(status[8:0] == 0, $sformatf("port %0d: Error Status %03h", p, status[8:0]));
+    end
+
+    // With validation off the same requester ID is forwarded
+    env.cfg_write(port, CFG_VSEC_ROUTE, 32'h0);
+    tlp = write(port, dst, 16);
+    tlp.req_id = {outside[0], 8'h08};
+    env.send(port, tlp);
+    env.drain(4000, "request from outside the range with validation off");
+  endtask
+
+  // Keep two sources per VC writing 256-byte TLPs to one egress
+  task vc_load(int dst, int sources[$], bit vc1_traffic);
+    while (!stop_load) begin
+      foreach (sources[i]) begin
+        int src;
+        src = sources[i];
+        if (i >= 2 && !vc1_traffic) continue;
+        while (env.rx[src].queued() < 6) begin
+          bpsw_tlp tlp;
+          tlp = write(src, dst, 64);
+          tlp.tc = i < 2 ? 3'd0 : 3'd4;
+          env.send(src, tlp);
+        end
+      end
+      env.wait_cycles(4);
+    end
+  endtask
+
+  // Share of each VC in the egress bytes over a window
+  task vc_window(int dst, int sources[$], bit vc1_traffic, output real share0,
+                 output real rate, output longint vc1_bytes);
+    longint mark[NUM_VCS];
+    longint total;
+    int window;
+    int least[NUM_VCS];
+    window = 4000;
+    stop_load = 0;
+    fork
+      vc_load(dst, sources, vc1_traffic);
+    join_none
+    env.wait_cycles(1500);
+    foreach (mark[v]) mark[v] = env.tx[dst].bytes_vc[v];
+    least = '{1000, 1000};
+
+    // Sample how many TLPs of each VC wait in the switch for the egress
+    for (int k = 0; k < window / 50; k++) begin
+      int count[NUM_VCS];
+      env.wait_cycles(50);
+      count = '{0, 0};
+      foreach (env.sb.pending[dst][i])
+        if (!env.sb.pending[dst][i].optional) count[env.sb.pending[dst][i].vc]++;
+      foreach (count[v]) if (count[v] < least[v]) least[v] = count[v];
+    end
+    $display("[%0d] fewest TLPs in the switch for port %0d over the window: VC0 %0d, VC1 %0d",
+             env.cycle, dst, least[0], least[1]);
+    total = 0;
+    foreach (mark[v]) total += env.tx[dst].bytes_vc[v] - mark[v];
+    vc1_bytes = env.tx[dst].bytes_vc[1] - mark[1];
+    share0 = total == 0 ? 0.0 : real'(env.tx[dst].bytes_vc[0] - mark[0]) / real'(total);
+    rate = real'(total) / (26.25 * real'(window));
+    stop_load = 1;
+    env.drain(40000, "VC weight window");
+  endtask
+
+  // Weighted VC arbitration at one egress with both VCs saturated
+  task vc_weights();
+    int dst;
+    int sources[$];
+    int weights[3][2];
+    real expected[3];
+    real share0;
+    real rate;
+    real both_rate;
+    longint vc1_bytes;
+    real tolerance;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate(1, 1, 2, 1);
+    foreach (env.rx[p]) env.rx[p].pace = 1;
+    dst = 2 * ppl + 1;
+    sources = '{1, ppl, ppl + 1, 3 * ppl};
+    tolerance = 0.05;
+
+    // VC0 sends weight + 1 TLPs a round, so fields 2 and 0 give 3:1
+    weights = '{'{2, 0}, '{1, 1}, '{0, 2}};
+    expected = '{0.75, 0.5, 1.0};
+    for (int k = 0; k < 3; k++) begin
+      bit vc1_traffic;
+      bit [31:0] value;
+      bit [31:0] data;
+      vc1_traffic = k < 2;
+      value = {20'h0, 4'(weights[k][1]), 4'h0, 4'(weights[k][0])};
+      env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
+      env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
+      env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
+                                         value));
+      vc_window(dst, sources, vc1_traffic, share0, rate, vc1_bytes);
+      $display("[%0d] weights VC0 %0d VC1 %0d, VC1 traffic %0d: VC0 share %0.3f (expected %0.3f +- %0.2f), egress at %0.1f%% of link rate",
+               env.cycle, weights[k][0] + 1, weights[k][1] + 1, vc1_traffic, share0, expected[k],
+               tolerance, 100.0 * rate);
+      env.check(share0 >= expected[k] - tolerance && share0 <= expected[k] + tolerance,
+                $sformatf("weights %0d:%0d: VC0 share %0.3f, expected %0.3f", weights[k][0] + 1,
+                          weights[k][1] + 1, share0, expected[k]));
+      if (k == 0) both_rate = rate;
+      if (!vc1_traffic) begin
+        env.check(vc1_bytes == 0, $sformatf("VC1 sent %0d bytes with no traffic", vc1_bytes));
+        env.check(rate >= 0.9 * both_rate, $sformatf(
+                  "VC0 alone reached %0.1f%% of link rate against %0.1f%% with both VCs",
+                  100.0 * rate, 100.0 * both_rate));
+      end
+    end
+  endtask
+
+  // Required UR completions for the reads routed to a port that is about to be contained
+  function void expect_drain_ur(int port, ref bpsw_expect urs[$]);
+    foreach (env.sb.pending[port][i]) begin
+      bpsw_expect item;
+      item = env.sb.pending[port][i];
+      if (item.optional || item.ingress < 0 || item.tlp.cls() != CLS_NP) continue;
+      urs.push_back(env.sb.expect_at(env.model.ur_completion(item.tlp, port), item.ingress, -1,
+                                     item.serial));
+      item.optional = 1;
+    end
+  endfunction
+
+  function bit still_pending(bpsw_expect item);
+    foreach (env.sb.pending[item.egress][i]) if (env.sb.pending[item.egress][i] == item) return 1;
+    return 0;
+  endfunction
+
+  // A contained port drains its reads with UR while its own ingress and partner are stuck
+  task contained_np_injection();
+    int port;
+    int stuck;
+    int waiting;
+    bpsw_expect urs[$];
+    port = 2 * ppl + 1;
+    stuck = ppl + 1;
+    env.tx[port].init_hdr[0][CLS_NP] = 0;
+    start();
+    env.enumerate();
+
+    // Fill the port's own ingress with writes and reads to a port whose partner holds P and NP
+    env.tx[stuck].set_mode(0, CLS_P, PC_HOLD);
+    env.tx[stuck].set_mode(0, CLS_NP, PC_HOLD);
+    for (int n = 0; n < 48; n++) begin
+      env.send(port, write(port, stuck, 128));
+      if (n % 4 == 0) env.send(port, read(port, stuck, 16));
+    end
+
+    // Reads to the port from every other port wait on its NP credits
+    for (int p = 0; p < num_ports; p++) begin
+      if (p == port || p == stuck) continue;
+      env.send(p, read(p, port, 1 + $urandom_range(15)));
+    end
+    env.wait_cycles(2000);
+    env.tx[port].set_all(PC_HOLD);
+    $display("[%0d] containing port %0d: %0d of its TLPs still queued at its partner", env.cycle,
+             port, env.rx[port].queued());
+
+    // Contain with the reads held: each must come back as UR from the port
+    expect_drain_ur(port, urs);
+    env.optional_ingress[port] = 1;
+    env.block_port(port);
+    env.cfg_write(port, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
+    env.block_port(port);
+    env.optional_ingress[port] = 0;
+    env.rx[port].flush();
+    $display("[%0d] %0d reads to answer with UR", env.cycle, urs.size());
+    env.check(urs.size() != 0, "no read waited at the port before containment");
+    env.wait_cycles(3000);
+    waiting = 0;
+    foreach (urs[i]) if (still_pending(urs[i])) waiting++;
+    env.check(waiting == 0, $sformatf(
+              "%0d of %0d UR completions of the contained port still held after 3000 cycles",
+              waiting, urs.size()));
+
+    // Release everything and check the port works again
+    env.tx[stuck].set_all(PC_FINITE);
+    env.tx[port].set_all(PC_FINITE);
+    env.tx[port].grant(0, CLS_NP, 16, 0);
+    env.drain(40000, "traffic to the stuck port");
+    release_port(port);
+    env.wait_cycles(50);
+    for (int n = 0; n < 8; n++) begin
+      env.send(port, read(port, 0, 4));
+      env.send(0, read(0, port, 4));
+    end
+    env.drain(20000, "reads after the release");
+  endtask
+
+  // Broadcasts from port 0 while configuration requests wait for the configuration unit
+  task bcast_cfg_wait();
+    env.tx[0].init_hdr[0][CLS_CPL] = 4;
+    start();
+    env.enumerate();
+    for (int round = 0; round < 6; round++) begin
+      env.tx[0].set_mode(0, CLS_CPL, PC_HOLD);
+      for (int n = 0; n < 12; n++) begin
+        bpsw_tlp cfg;
+        cfg = new();
+        cfg.kind = TK_CFGRD1;
+        cfg.len_dw = 1;
+        cfg.fill();
+        cfg.req_id = 16'h0000;
+        cfg.tag = env.take_tag(16'h0000);
+        cfg.tgt_id = env.function_id(1 + $urandom_range(num_ports - 2));
+        cfg.reg_num = 10'(CFG_BUS / 4);
+        env.send(0, cfg);
+        if (n % 3 == round % 3) begin
+          bpsw_tlp msg;
+          msg = new();
+          msg.kind = n % 2 ? TK_MSGD : TK_MSG;
+          msg.len_dw = n % 2 ? 11'(1 + $urandom_range(15)) : 0;
+          msg.fill();
+          msg.msg_route = MRT_BCAST;
+          msg.req_id = 16'h0000;
+          env.send(0, msg);
+        end
+      end
+      env.wait_cycles(800 + 200 * round);
+      $display("[%0d] round %0d: releasing Cpl credits of port 0", env.cycle, round);
+      env.tx[0].set_mode(0, CLS_CPL, PC_FINITE);
+      env.drain(20000, $sformatf("broadcasts and configuration reads, round %0d", round));
+      if (!env.quiet()) env.give_up($sformatf("port 0 stopped in round %0d", round));
+    end
+  endtask
+
+  // Partner of a downstream port other than port 0, on the next leaf
+  function int ring_partner(int p);
+    return 1 + (p - 1 + ppl) % (num_ports - 1);
+  endfunction
+
+  // Bytes that left the downstream ports on VC1
+  function longint ring_bytes();
+    longint total;
+    total = 0;
+    for (int p = 1; p < num_ports; p++) total += env.tx[p].bytes_vc[1];
+    return total;
+  endfunction
+
+  // Port 0's partner withholds P credits while every other port writes to it
+  task ecr_port0_hold();
+    int waiting;
+    int to_port0;
+    longint mark;
+    real baseline;
+    real held;
+    start();
+    env.enumerate(1, 1, 2, 1);
+    stop_load = 0;
+
+    // Traffic between the other ports on VC1, a 256-byte write every 40 cycles a port
+    fork
+      while (!stop_load) begin
+        for (int p = 1; p < num_ports; p++) begin
+          bpsw_tlp tlp;
+          tlp = write(p, ring_partner(p), 64);
+          tlp.tc = 4;
+          env.send(p, tlp);
+        end
+        env.wait_cycles(40);
+      end
+    join_none
+    env.wait_cycles(1000);
+    mark = ring_bytes();
+    env.wait_cycles(2000);
+    baseline = real'(ring_bytes() - mark) / 2000.0;
+
+    // Eight 512-byte writes to port 0 from every other port while its partner holds P. They
+    // stay far below the ingress storage, so that only cells parked in the fabric can slow
+    // the other traffic.
+    env.tx[0].set_mode(0, CLS_P, PC_HOLD);
+    for (int n = 0; n < 8; n++)
+      for (int p = 1; p < num_ports; p++) env.send(p, write(p, 0, 128));
+    $display("[%0d] port 0 P credits held, 8 writes to port 0 from each of %0d ports", env.cycle,
+             num_ports - 1);
+    env.wait_cycles(1000);
+    mark = ring_bytes();
+    env.wait_cycles(2000);
+    held = real'(ring_bytes() - mark) / 2000.0;
+    waiting = 0;
+    for (int p = 1; p < num_ports; p++) waiting += env.rx[p].queue[1][CLS_P].size();
+    to_port0 = 0;
+    for (int p = 1; p < num_ports; p++) to_port0 += env.rx[p].queue[0][CLS_P].size();
+    $display("[%0d] waiting at their partners: %0d VC1 writes between other ports, %0d writes to port 0",
+             env.cycle, waiting, to_port0);
+    $display("[%0d] traffic between other ports: %0.2f bytes a cycle before, %0.2f while port 0 is held (at least 90%% required)",
+             env.cycle, baseline, held);
+    env.check(held >= 0.9 * baseline, $sformatf(
+              "traffic between other ports fell to %0.2f bytes a cycle from %0.2f", held,
+              baseline));
+    stop_load = 1;
+    $display("[%0d] releasing P credits of port 0", env.cycle);
+    env.tx[0].set_mode(0, CLS_P, PC_FINITE);
+    env.drain(80000, "writes to port 0 after the release");
+  endtask
+
+  // One egress receiving 1-cell and 512-byte writes from every leaf
+  task ecr_mixed_sizes();
+    int dst;
+    start();
+    env.enumerate();
+    dst = ppl + 1;
+
+    // First a 1-cell write from each port, then 512-byte writes behind them
+    for (int round = 0; round < 6; round++) begin
+      for (int p = 0; p < num_ports; p++) begin
+        if (p == dst) continue;
+        env.send(p, write(p, dst, 1));
+        if (round % 2 == 0) env.send(p, write(p, dst, 128));
+        else env.send(p, write(p, dst, $urandom_range(1) ? 1 : 128));
+      end
+      $display("[%0d] round %0d of mixed writes to port %0d queued", env.cycle, round, dst);
+      env.wait_cycles(200);
+    end
+    env.drain(60000, "mixed 1-cell and 512-byte writes");
+  endtask
+
+  // Link-down and malformed TLPs cut short, then 512-byte writes to the same egress
+  task ecr_cut_short();
+    int src;
+    int dst;
+    longint mark;
+    longint start_cycle;
+    real rate;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = 2 * ppl + 1;
+    for (int round = 0; round < 3; round++) begin
+      bpsw_tlp big;
+      big = write(src, dst, 128);
+      env.send(src, big);
+      while (env.rx[src].current != big) env.wait_cycles(1);
+      env.wait_cycles(4 + 3 * round);
+      $display("[%0d] round %0d: link of port %0d down in a 512-byte write", env.cycle, round,
+               src);
+      env.set_link(src, 0);
+      env.wait_cycles(50);
+      env.set_link(src, 1);
+      env.wait_cycles(20);
+    end
+    for (int n = 0; n < 24; n++) begin
+      bpsw_tlp bad;
+      bad = write(ppl, dst, 128);
+      bad.body_dw = 24 + $urandom_range(100);
+      env.send(ppl, bad);
+    end
+    env.drain(20000, "TLPs cut short");
+
+    // The egress must still take full-size writes at its link rate
+    mark = env.tx[dst].bytes;
+    start_cycle = env.cycle;
+    for (int n = 0; n < 40; n++) begin
+      env.send(src, write(src, dst, 128));
+      env.send(ppl, write(ppl, dst, 128));
+      env.send(3 * ppl, write(3 * ppl, dst, 128));
+    end
+    env.drain(40000, "512-byte writes after the cut-short TLPs");
+    rate = real'(env.tx[dst].bytes - mark) / (26.25 * real'(env.cycle - start_cycle));
+    $display("[%0d] port %0d ran at %0.1f%% of link rate for the writes", env.cycle, dst,
+             100.0 * rate);
+    env.check(rate >= 0.5, $sformatf("port %0d ran at %0.1f%% of link rate", dst, 100.0 * rate));
+  endtask
+
+  // NP credits of one egress at zero while 512-byte completions and writes reach it on both VCs
+  task ecr_np_zero();
+    int dst;
+    int reads;
+    dst = ppl + 1;
+    env.tx[dst].init_hdr[0][CLS_NP] = 0;
+    env.tx[dst].init_hdr[1][CLS_NP] = 0;
+    start();
+    env.enumerate(1, 1, 2, 1);
+    env.sb.posted_bound = 2000;
+    foreach (env.completer[p]) env.completer[p].max_chunk = 512;
+
+    // Reads to the egress from every leaf stall on its NP credits
+    reads = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      bpsw_tlp tlp;
+      if (p == dst) continue;
+      tlp = read(p, dst, 4);
+      tlp.tc = p % 2 ? 3'd4 : 3'd0;
+      env.send(p, tlp);
+      reads++;
+    end
+    $display("[%0d] %0d reads held at port %0d with no NP credits", env.cycle, reads, dst);
+
+    // Below the link rate: a 512-byte write and a 512-byte read answered to the egress every 64 cycles
+    for (int n = 0; n < 80; n++) begin
+      bpsw_tlp tlp;
+      int src;
+      src = other_port(dst, n % 2);
+      tlp = write(src, dst, 128);
+      tlp.tc = n % 2 ? 3'd4 : 3'd0;
+      env.send(src, tlp);
+      tlp = read(dst, src, 128);
+      tlp.tc = n % 3 ? 3'd0 : 3'd4;
+      env.send(dst, tlp);
+      env.wait_cycles(64);
+      if (n % 20 == 19) $display("[%0d] %0d writes and reads sent", env.cycle, n + 1);
+    end
+    env.wait_cycles(2000);
+    env.check(env.tx[dst].tlps_cls[CLS_NP] == 0, "NP TLPs left a port with no NP header credits");
+    env.check(env.sb.outstanding_at(dst) <= reads, $sformatf(
+              "port %0d: %0d TLPs outstanding while only %0d reads should wait for NP credits",
+              dst, env.sb.outstanding_at(dst), reads));
+    $display("[%0d] releasing NP credits of port %0d", env.cycle, dst);
+    env.tx[dst].grant(0, CLS_NP, 32, 0);
+    env.tx[dst].grant(1, CLS_NP, 32, 0);
+    env.drain(40000, "NP credit release");
   endtask
 endclass
