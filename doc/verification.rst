@@ -890,11 +890,16 @@ Results
      - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 48 of 48 pass.
+     - 54 of 58 pass. ``top_ord_ro_atomic_pass``, ``top_bcast_cfg_wait``,
+       ``top_vc_weights`` and ``top_ecr_port0_hold`` fail and are listed
+       as known issues.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
-     - 14 of 16 pass. ``top_perf_uniform`` and ``top_perf_perm`` miss
-       their targets.
+     - Of the 16 tests that ran before the posted bound was checked in
+       every test, 14 passed, and ``top_perf_uniform`` and
+       ``top_perf_perm`` missed their targets. Those 16 have not run with
+       the present testbench, and the 10 tests added since have not run at
+       full size.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
