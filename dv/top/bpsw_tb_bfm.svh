@@ -428,6 +428,7 @@ class bpsw_tx_bfm;
 
   // Statistics
   longint bytes;
+  longint bytes_vc[NUM_VCS];
   longint tlps;
   longint nullified;
   longint nullified_cls[NUM_CLASSES];
@@ -562,6 +563,7 @@ class bpsw_tx_bfm;
       env.fail($sformatf("port %0d: beat outside a TLP", port));
       return;
     end
+    bytes_vc[charge_vc] += 4 * dw_cnt;
     beats.push_back(data);
     if (beats.size() > MAX_TLP_CELLS) begin
       env.fail($sformatf("port %0d: TLP longer than %0d beats", port, MAX_TLP_CELLS));
@@ -647,6 +649,21 @@ class bpsw_tx_bfm;
 
   function int available_hdr(int v, int c);
     return (limit_hdr[v][c] - consumed_hdr[v][c] + (1 << FC_HDR_W)) % (1 << FC_HDR_W);
+  endfunction
+
+  function int available_data(int v, int c);
+    return (limit_data[v][c] - consumed_data[v][c] + (1 << FC_DATA_W)) % (1 << FC_DATA_W);
+  endfunction
+
+  // Credits for a TLP of the class with the largest payload (32 data credits)
+  function bit has_credit(int v, int c);
+    if (mode[v][c] == PC_INFINITE) return 1;
+    return available_hdr(v, c) >= 1 && available_data(v, c) >= (c == CLS_NP ? 1 : 32);
+  endfunction
+
+  // Link idle: ready for a beat and none in progress
+  function bit idle();
+    return vif.tx_ready[port] === 1'b1 && vif.tx_valid[port] !== 1'b1 && !in_tlp;
   endfunction
 endclass
 
