@@ -23,11 +23,10 @@ test:
 coverage:
 	python3 scripts/coverage.py --data $(BUILD)/sim/coverage
 
-# Units whose own tests pass; their mutants run on every change
-MUTANT_UNITS ?= buf fab leaf spine tx rx route cfg err ordq plsel
-
+# Runs every row of the table, also those noted equivalent or waived
 mutants:
-	python3 scripts/mutants.py run --out $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
+	python3 scripts/mutants.py check
+	python3 scripts/mutants.py run --out $(BUILD)/mutants
 
 model:
 	model/run.sh $(BUILD)/model

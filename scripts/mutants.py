@@ -134,9 +134,14 @@ def git_text(rev, path):
 
 
 def sync(base, to):
-    """Follow every row's line from revision base to revision to; drop the rows whose line is gone."""
-    kept = []
-    for r in read_table():
+    """Follow every row's line from revision base to revision to.
+
+    A row whose line is gone stays as it is and fails, because its fault must be
+    placed by hand on the line that now does the same job.
+    """
+    rows = read_table()
+    moved_count = gone = 0
+    for r in rows:
         old = git_text(base, r["file"])
         new = git_text(to, r["file"])
         num = int(r["line"]) - 1
@@ -149,14 +154,18 @@ def sync(base, to):
                 if tag == "equal" and a0 <= num < a1:
                     moved = b0 + num - a0
         if moved is None:
-            print(f"{r['id']} {r['file']}:{r['line']} is gone at {to}, so the row leaves the table")
+            gone += 1
+            print(f"{r['id']} FAIL: {r['file']}:{r['line']} is gone at {to}; put the same fault on the line"
+                  " that now does its job, and keep the row")
             continue
         if moved != num:
+            moved_count += 1
             print(f"{r['id']} {r['file']}:{r['line']} moved to line {moved + 1}")
             r["line"] = str(moved + 1)
-        kept.append(r)
-    write_table(kept)
-    print(f"table has {len(kept)} mutants")
+    write_table(rows)
+    print(f"table has {len(rows)} mutants, {moved_count} moved")
+    print(f"{len(rows) - gone} passed, {gone} failed")
+    sys.exit(1 if gone else 0)
 
 
 def apply_row(row, tree):
@@ -294,11 +303,13 @@ def equiv_eqy(ident, work, top, frontend, names, jobs):
 
 def equiv_yosys(ident, work, top, frontend, names):
     # Elaborate each side alone and fold its constants, then match the two by
-    # name. Every matched signal gets an equivalence point, and each point must
-    # be proved from its own cone over two cycles. equiv_induct is not used,
+    # name. Every matched signal gets an equivalence point, and each point is
+    # first tried from its own cone over two cycles. equiv_induct is not used,
     # because it only shows that copies which agree for some cycles stay equal.
     script = os.path.join(work, f"{ident}.ys")
     blacklist = os.path.join(work, "unmatched.txt")
+    merged = os.path.join(work, "equiv.il")
+    points = os.path.join(work, "points.il")
     open(blacklist, "w").write("".join(f"{name}\n" for name in names))
     # Tie undefined bits to zero on both sides before folding, as two-state
     # simulation reads them. Left as X, folding may resolve a read past the end
@@ -311,7 +322,7 @@ def equiv_yosys(ident, work, top, frontend, names):
                     f"design -stash {side}\n")
         f.write("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
                 f"equiv_make -blacklist {blacklist} gold gate equiv\nhierarchy -top equiv\n"
-                "equiv_simple -seq 2\nequiv_status -assert\n")
+                f"write_rtlil {points}\nequiv_simple -seq 2\nequiv_status\nwrite_rtlil {merged}\n")
     code, text = run_logged(["yosys", "-s", script], os.path.join(work, "yosys.log"), ident,
                             r"^\d+\. Executing|^ERROR|Proved \d+ previously", r"Trying to prove")
 
@@ -325,13 +336,82 @@ def equiv_yosys(ident, work, top, frontend, names):
         print(f"{ident}: cells of gate minus gold: {diff}")
     found = re.search(r"Found (\d+) \$equiv cells", text)
     status = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
-    if found and status:
-        print(f"{ident}: {found.group(1)} equivalence points, {status.group(1)} proved,"
-              f" {status.group(2)} unproved (yosys exit {code})")
-    else:
+    if not (code == 0 and found and status and int(found.group(1)) > 0):
         print(f"{ident}: no equivalence status in the Yosys log (yosys exit {code})")
-    return (code == 0 and found is not None and status is not None and int(found.group(1)) > 0
-            and status.group(2) == "0" and "Equivalence successfully proven!" in text)
+        return False
+    print(f"{ident}: {found.group(1)} equivalence points, {status.group(1)} proved,"
+          f" {status.group(2)} unproved (yosys exit {code})")
+    if status.group(2) == "0":
+        proved = "Equivalence successfully proven!" in text
+    else:
+        proved = equiv_induction(ident, work, merged)
+    return proved and equiv_base(ident, work, points)
+
+
+def miter_sat(ident, work, source, tag, sat_args, show):
+    """Build a miter of the unproved equivalence points in source and run sat on it.
+
+    The proved points are shared by both sides of the miter. Every register
+    that the two sides still hold apart is given one value on both sides in the
+    first step, so both copies start from one state. The inputs, the reset
+    among them, are free in every step.
+    """
+    miter = os.path.join(work, f"{tag}_miter.il")
+    flops = os.path.join(work, f"{tag}_flops.txt")
+    script = os.path.join(work, f"{ident}_{tag}_miter.ys")
+    with open(script, "w") as f:
+        f.write(f"read_rtlil {source}\nequiv_miter -trigger miter equiv\nhierarchy -top miter\n"
+                f"select -write {flops} miter/t:$*ff* %co:+[Q] miter/w:* %i\nwrite_rtlil -selected {miter}\n")
+    code, _ = run_logged(["yosys", "-s", script], os.path.join(work, f"yosys_{tag}_miter.log"), ident,
+                         r"^ERROR")
+    if code != 0 or not os.path.exists(miter) or not os.path.exists(flops):
+        print(f"{ident}: the {tag} miter was not built (yosys exit {code})")
+        return None
+
+    # A register held on one side only is shared, or is left free there, which can only fail the proof
+    wires = {line.strip().split("/", 1)[1] for line in open(flops) if "/" in line}
+    pairs = sorted(w[:-5] for w in wires if w.endswith("_gold") and w[:-5] + "_gate" in wires)
+    lone = [w for w in wires if w.endswith(("_gold", "_gate")) and w[:-5] not in pairs]
+    ties = "".join(f" -set-at 1 {rtlil_name(p + '_gate')} {rtlil_name(p + '_gold')}" for p in pairs)
+    print(f"{ident}: the {tag} miter holds {len(pairs)} registers on both sides"
+          f" and {len(lone)} on one side", flush=True)
+    script = os.path.join(work, f"{ident}_{tag}.ys")
+    with open(script, "w") as f:
+        f.write(f"read_rtlil {miter}\nhierarchy -top miter\nsat -prove trigger 0 {sat_args}{ties} miter\n")
+    code, text = run_logged(["yosys", "-s", script], os.path.join(work, f"yosys_{tag}.log"), ident, show)
+    return code, text
+
+
+def equiv_base(ident, work, source):
+    """Check the first cycles from one state, which the proofs of single points leave out."""
+    result = miter_sat(ident, work, source, "base", f"-seq {BASE_STEPS}",
+                       r"^ERROR|SAT proof finished|QED|FAIL")
+    proved = result is not None and result[0] == 0 and "SAT proof finished - no model found: SUCCESS!" in result[1]
+    print(f"{ident}: the first {BASE_STEPS} cycles from one state {'agree' if proved else 'were not shown to agree'}")
+    return proved
+
+
+def equiv_induction(ident, work, source):
+    """Prove the points left by equiv_simple by temporal induction from one state."""
+    result = miter_sat(ident, work, source, "induct", f"-tempinduct -seq 1 -maxsteps {INDUCT_STEPS}",
+                       r"^ERROR|Base case for induction length \d+ proven|Induction step proven"
+                       r"|model found|Reached maximum")
+    proved = (result is not None and result[0] == 0 and "Induction step proven: SUCCESS!" in result[1]
+              and "FAIL" not in result[1])
+    print(f"{ident}: temporal induction {'proved' if proved else 'did not prove'} the unproved points")
+    return proved
+
+
+# Cycles from one state that the base check covers, as many as equiv_simple looks back
+BASE_STEPS = 2
+
+# Longest induction that sat tries on the miter of unproved points
+INDUCT_STEPS = 8
+
+
+def rtlil_name(name):
+    """A wire name as a Yosys command takes it, with a backslash for public names."""
+    return name if name.startswith("$") else "\\" + name
 
 
 def copy_tree(work):
@@ -440,6 +520,17 @@ def bench_weight(r, builds, tests):
     return size if two_port else 2 * size
 
 
+MAX_WAIVED = 2
+
+
+def verdict_of(r):
+    """The result a row's note claims: equivalent, waived, or None for a plain row."""
+    for claim in ("equivalent", "waived"):
+        if r["note"].startswith(claim + ":"):
+            return claim
+    return None
+
+
 def run(out, only_units, only_ids, jobs):
     rows = read_table()
     if not rows:
@@ -447,36 +538,39 @@ def run(out, only_units, only_ids, jobs):
     missing = sorted(set(only_ids) - {r["id"] for r in rows})
     if missing:
         sys.exit(f"no such mutant in the table: {' '.join(missing)}")
-    todo = []
-    for r in rows:
-        if only_units and r["unit"] not in only_units:
-            continue
-        if only_ids and r["id"] not in only_ids:
-            continue
-        if r["note"].startswith("waived") or r["note"].startswith("equivalent"):
-            print(f"{r['id']} not run, {r['note']}")
-            continue
-        todo.append(r)
+
+    # Every selected row runs against its test, also those noted equivalent or waived
+    todo = [r for r in rows if (not only_units or r["unit"] in only_units) and (not only_ids or r["id"] in only_ids)]
     if not todo:
         sys.exit("no mutants selected")
     known = known_issues()
     builds, tests = parse_lists()
-
-    # Group the rows by bench; a row whose test is unknown fails at once
     by_test = {t[0]: t[1] for t in tests}
-    known_ids = set(known)
-    killed = failed = listed = 0
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "listed": 0, "failed": 0}
 
     def tally(r, outcome, msg):
-        nonlocal killed, failed, listed
         # A stale row, a missing test, a failing base or a build failure is never excused
-        if outcome == "killed":
-            killed += 1
-        elif outcome in ("survived", "timeout") and r["id"] in known_ids:
-            msg += f" (known issue: {known[r['id']]})"
-            listed += 1
+        claim = verdict_of(r)
+        if outcome == "killed" and claim:
+            msg += f", but its note says {claim}"
+            counts["failed"] += 1
+        elif outcome == "killed":
+            counts["killed"] += 1
+        elif outcome == "survived" and claim == "equivalent" and equiv_settings(r["id"]) is None:
+            msg += ", noted equivalent without a proof run in dv/formal/equiv/runs.txt"
+            counts["failed"] += 1
+        elif outcome == "survived" and claim:
+            msg += f" ({claim})"
+            counts[claim] += 1
+        elif outcome in ("survived", "timeout"):
+            counts["survived"] += 1
+            if r["id"] in known:
+                msg += f" (known issue: {known[r['id']]})"
+                counts["listed"] += 1
+            else:
+                counts["failed"] += 1
         else:
-            failed += 1
+            counts["failed"] += 1
         print(f"{r['id']} {r['unit']} {r['file']}:{r['line']} against {r['test']}: {msg}", flush=True)
 
     benches = {}
@@ -519,37 +613,62 @@ def run(out, only_units, only_ids, jobs):
                     tally(r, *result)
                     if not any(k == "row" and v[1] == bench for k, v in pending.values()):
                         shutil.rmtree(os.path.join(out, f"base_{bench}"), ignore_errors=True)
-    if listed:
-        print(f"{listed} mutants not killed are listed as known issues")
-    print(f"{killed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+
+    # Hold the whole table to the waiver limit, whatever was selected
+    waived = [r["id"] for r in rows if verdict_of(r) == "waived"]
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows are waived ({' '.join(waived)}), more than {MAX_WAIVED}")
+        counts["failed"] += 1
+    print(f"mutants: {len(todo)} run, {counts['killed']} killed, {counts['equivalent']} equivalent,"
+          f" {counts['waived']} waived, {counts['survived']} survived"
+          f" ({counts['listed']} of them listed as known issues)")
+    passed = counts["killed"] + counts["equivalent"] + counts["waived"]
+    print(f"{passed} passed, {counts['failed']} failed")
+    sys.exit(1 if counts["failed"] else 0)
 
 
 def check():
-    """Check every row against the tree without building: its line, its test and its fault."""
+    """Check every row against the tree without building: its line, its test, its fault and its note."""
     builds, tests = parse_lists()
     known = known_issues()
     by_test = {t[0]: t[1] for t in tests}
+    rows = read_table()
+    seen = set()
     good = bad = 0
-    for r in read_table():
+    for r in rows:
         path = os.path.join(ROOT, r["file"])
         lines = open(path).read().split("\n") if os.path.exists(path) else []
-        num = int(r["line"]) - 1
+        num = int(r["line"]) - 1 if r.get("line", "").isdigit() else -1
         problems = []
-        if num >= len(lines) or lines[num].strip() != r["old"]:
+        if len(r) != len(HEADER) or any(r[h] == "" for h in HEADER[:-1]):
+            problems.append("the row does not have all its fields")
+        if r["id"] in seen:
+            problems.append("its id is taken by an earlier row")
+        seen.add(r["id"])
+        if num < 0 or num >= len(lines) or lines[num].strip() != r["old"]:
             problems.append(f"{r['file']}:{r['line']} no longer holds its old text")
         if r["old"] == r["new"]:
             problems.append("old and new text are the same")
+        if r["kind"] not in ("control", "data"):
+            problems.append(f"kind {r['kind']} is neither control nor data")
         if by_test.get(r["test"]) not in builds:
             problems.append(f"test {r['test']} or its build is not defined")
         elif r["test"] in known:
             problems.append(f"test {r['test']} is a known failing test")
+        if r["note"] and verdict_of(r) is None:
+            problems.append("its note begins with neither equivalent: nor waived:")
+        if verdict_of(r) == "equivalent" and equiv_settings(r["id"]) is None:
+            problems.append("it is noted equivalent without a proof run in dv/formal/equiv/runs.txt")
         if problems:
             bad += 1
             print(f"{r['id']} FAIL: {'; '.join(problems)}")
         else:
             good += 1
             print(f"{r['id']} ok: {r['file']}:{r['line']} against {r['test']}")
+    waived = [r["id"] for r in rows if verdict_of(r) == "waived"]
+    if len(waived) > MAX_WAIVED:
+        bad += 1
+        print(f"FAIL: {len(waived)} rows are waived ({' '.join(waived)}), more than {MAX_WAIVED}")
     print(f"{good} passed, {bad} failed")
     sys.exit(1 if bad else 0)
 
