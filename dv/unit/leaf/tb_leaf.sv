@@ -125,6 +125,10 @@ module tb_leaf;
 
   // Tx model: lane credit granted as staging frees, lane 1 kept small like the tx port does
   localparam int STAGE_CELLS = STG_CELLS;
+
+  // Lane 0 credit of VC 0 in deep mode. It needs more bits than the exported credit, which
+  // must then saturate. The other classes stay at their reset credit to leave staging room.
+  localparam int DEEP_CAP = 40;
   int tx_out[NUM_LANES][NUM_IVCS];
   int tx_cap[NUM_LANES];
   int tx_staged[PPL];
@@ -144,6 +148,7 @@ module tb_leaf;
   bit share_mode = 0;
   int share_cells[2];
   bit fair_mode = 0;
+  bit deep_mode = 0;
   bit fair_both[3];
   int fair_both_cycles = 0;
   int fair_cells[2];
@@ -328,7 +333,8 @@ module tb_leaf;
       if (!drain && !directed && $urandom_range(99) < 20) continue;
       for (int o = p * TX_LANES; o < (p + 1) * TX_LANES; o++) begin
         for (int v = 0; v < NUM_IVCS; v++) begin
-          if (tx_out[o][v] < tx_cap[o]) cand.push_back(o * NUM_IVCS + v);
+          if (tx_out[o][v] < tx_cap[o] && (!deep_mode || v == 0 || tx_out[o][v] < TX_LANE_CRD_INIT))
+            cand.push_back(o * NUM_IVCS + v);
         end
       end
       if (cand.size() != 0) begin
@@ -716,6 +722,7 @@ module tb_leaf;
     contend_mode = $test$plusargs("contend");
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
+    deep_mode = $test$plusargs("deep");
     race_mode = $test$plusargs("race");
     fill_mode = $test$plusargs("fill");
     directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode;
@@ -727,7 +734,8 @@ module tb_leaf;
     void'($urandom(seed));
     $display("tb_leaf: leaf %0d, %0d ports, %0d planes, seed %0d, %s, %0d cycles", LEAF_ID, PPL,
              NPL, seed, rate_mode ? "rate" : race_mode ? "race" : contend_mode ? "contend" :
-             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" : "random", gen_cycles);
+             fill_mode ? "fill" : share_mode ? "share" : fair_mode ? "fair" :
+             deep_mode ? "deep" : "random", gen_cycles);
 
     // Pick loads and drain rates
     for (int i = 0; i < PPL; i++) rp_load[i] = directed ? 100 : 40 + $urandom_range(60);
@@ -736,6 +744,7 @@ module tb_leaf;
     for (int o = 0; o < NUM_LANES; o++) begin
       if (o % TX_LANES == 0) tx_cap[o] = TX_LANE_CRD_INIT + (directed ? 0 : $urandom_range(3));
       else tx_cap[o] = directed ? TX_LANE1_CRD_INIT : $urandom_range(3);
+      if (deep_mode) tx_cap[o] = (o % TX_LANES == 0) ? DEEP_CAP : 0;
     end
     tx_reset();
 
