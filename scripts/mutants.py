@@ -377,7 +377,11 @@ def miter_sat(ident, work, source, tag, sat_args, show):
           f" and {len(lone)} on one side", flush=True)
     script = os.path.join(work, f"{ident}_{tag}.ys")
     with open(script, "w") as f:
-        f.write(f"read_rtlil {miter}\nhierarchy -top miter\nsat -prove trigger 0 {sat_args}{ties} miter\n")
+        # Merge the logic that both sides compute alike from shared signals, which plain
+        # SAT on two copies of one circuit cannot handle at this size. Two registers merge
+        # only with one next value, so they stay equal from the first cycle on.
+        f.write(f"read_rtlil {miter}\nhierarchy -top miter\nopt_merge -share_all\nopt_clean\n"
+                f"sat -prove trigger 0 {sat_args}{ties} miter\n")
     code, text = run_logged(["yosys", "-s", script], os.path.join(work, f"yosys_{tag}.log"), ident, show)
     return code, text
 
