@@ -73,6 +73,11 @@ rules. All unit tests run in ``make test``.
      - ``leaf_share_p8``, ``leaf_share_p2``, ``leaf_fair_p8``,
        ``leaf_fair_p2``, ``spine_share_p8``, ``spine_share_p2``
      - passes
+   * - ``bpsw_leaf``
+     - Credit exported to plane selection while one VC's lane 0 holds 40
+       tx credits, more than the export width shows, so it must saturate
+     - ``leaf_deep_p8``, ``leaf_deep_p2``
+     - passes
    * - ``bpsw_tx``
      - Two lanes of one class, the guard cell, egress ordering across P, NP
        and Cpl, partner credit gating with the nullify refund, VC weights,
@@ -464,7 +469,11 @@ Mutants
 The rows below are deliberate test bugs: one-line RTL mutants, each applied
 to a copy of the RTL and never to the design. A script drew them over
 candidate lines of all units, and each row names the test that must catch
-it. ``make mutants`` runs the rows of the units whose own tests pass. A
+it. ``make mutants`` checks the table and then runs every row against its
+test, also the rows noted equivalent or waived. It prints the number of rows
+killed, equivalent, waived and surviving, and closes with
+``N passed, N failed``, in which killed, equivalent and waived rows pass
+and a survivor listed as a known issue counts as neither. A
 build error or a wall-clock time-out does not count as a kill, and the
 testbench's cycle watchdog does. Rows are only ever added, so the numbering
 has gaps. The table itself is ``dv/mutants.tsv``, with the old and new text
@@ -478,10 +487,14 @@ of every row.
      - Rows
    * - killed
      - M01, M05, M07, M09, M10, M18, M19, M20, M21, M24, M25, M26, M27,
-       M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43, M45
+       M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43
    * - equivalent, proved by ``scripts/mutants.py equiv``
-     - M14, M22, M32, M39, M44
-   * - left the table because a later rework removed their line
+     - M14, M22, M32, M39, M44, M47
+   * - waived, with the reason in the table
+     - M45
+   * - survived, listed as known issues
+     - M46
+   * - left the table because a rework removed their line
      - M03, M04, M06, M08, M12, M23, M30, M31, M34
    * - dropped because they do not build
      - M02, M11, M13, M15, M16, M17
@@ -490,9 +503,48 @@ Each testbench is first built from the unchanged RTL, and a row counts only
 if its test passes there. The mutant copies start from that build's objects.
 A row whose line no longer holds its old text, whose test is missing or
 fails without the mutant, or whose mutant does not build fails
-``make mutants`` and is never excused by the known-issues list. A survivor
-needs a new test or a proof of equivalence, and until then it is in the
-known-issues list, so it does not fail ``make mutants``.
+``make mutants`` and is never excused by the known-issues list. A row noted
+equivalent that its test kills, a row noted equivalent without a proof run
+in ``dv/formal/equiv/runs.txt``, and more than two waived rows also fail.
+A survivor needs a new test or a proof of equivalence, and until then it is
+in the known-issues list, so it does not fail ``make mutants``. The proofs
+are not run again by ``make mutants``, because the longest takes 90 minutes.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four rows left the table while they survived: M23, M30, M31 and M34. Two of
+them came back with their original fault as new rows. M46 puts the cast of
+M23 on the line that now adds lane 0's credit into the credit exported to
+plane selection, and M47 puts the reset value of M34 on the walker's
+first-cell flag, which took over from the start flag of M34. M30 and M31
+did not come back, because no line does their job any more. M30 changed the
+lane that the lane credit grant named when it granted nothing, which eqy
+had proved equivalent, and the grant is now one-hot with no such default. M31 ran the leaf's loop over read-port
+reservations one port too far, and the leaf no longer takes reservations.
+M03, M04, M06, M08 and M12 were killed by their tests before a rework
+removed their lines. The six rows that do not build wrote a comparison in
+place of a nonblocking assignment.
+
+No row was redrawn in place and no fault was rewritten. Rows followed their
+lines through reworks, and four rows were given another test: M07
+(``route_directed_ppl2``), M25 (``rx_directed``), M27 (``leaf_contend_p8``
+and later ``leaf_fair_p8``) and M45 (``rx_credit``). M46 survived M23's
+test ``leaf_random_p8_s1`` and survives ``leaf_deep_p8``, which takes one
+lane to 40 credits. The mutated cast keeps six bits, so it loses only a
+count of 64, which needs one lane of one class to hold the credit of all 64
+staging cells of its port. M47 survived ``ordq_random_p8_s1`` and is proved
+equivalent. Rows M31 to M45
+were drawn to bring the table back to 30 rows after rows that did not build
+or whose line was gone had left it.
+
+When the RTL moves, ``python3 scripts/mutants.py sync --base <rev>`` follows
+each row to its new line. A row whose line is gone stays in the table and
+fails sync and ``scripts/mutants.py check``, until its fault is put by hand
+on the line that now does the same job.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
 
 A survivor that changes nothing the design can observe is proved
 equivalent with ``python3 scripts/mutants.py equiv <id>``. The script
@@ -505,19 +557,30 @@ it. A row is equivalent only when the tool reports every point proved. A
 run that fails, is stopped or ends undecided proves nothing.
 
 Two engines are used. eqy splits the module at the signals whose names
-match in both copies and proves each partition. Where eqy makes more
-partitions than it can finish, the yosys engine elaborates each copy
-alone, maps memories to flip-flops, ties undefined bits to zero and folds
-constants. It then matches the copies by name with ``equiv_make`` and
-proves every matched signal with ``equiv_simple`` from its input cone over
-two cycles, taking the other matched signals as equal. ``equiv_induct`` is
-not used because it shows only that copies which agree for some cycles
-stay equal. Undefined bits are tied to zero because two-state simulation
-reads zero past the end of a vector.
-Left undefined, constant folding can resolve such a read whichever way
-hides the fault, and M01, which its test kills, is then proved equal. With
-the bits tied to zero, M01 fails at ``pop[2]`` as it should. Both engines
-start the two copies from one state and do not use the reset.
+match in both copies and proves each partition. It starts the copies from
+one state and does not use the reset. Where eqy makes more partitions than
+it can finish, the yosys engine elaborates each copy alone, maps memories
+to flip-flops, ties undefined bits to zero and folds constants. It then
+matches the copies by name with ``equiv_make`` and proves every matched
+signal with ``equiv_simple`` from its input cone over two cycles, taking the
+other matched signals as equal. Undefined bits are tied to zero because
+two-state simulation reads zero past the end of a vector. Left undefined,
+constant folding can resolve such a read whichever way hides the fault, and
+M01, which its test kills, is then proved equal. With the bits tied to zero,
+M01 fails at ``pop[2]`` as it should.
+
+The yosys engine then checks what the single points leave out. Yosys's
+``sat`` builds a miter of the two copies, gives every register that the
+copies hold apart one value on both in the first cycle, and proves that no
+matched signal differs in the first two cycles, with every input free. A
+point that ``equiv_simple`` cannot prove goes into a second miter, and
+``sat -tempinduct`` proves it by temporal induction, base case and
+induction step, from one state. The reset is an input like any other, so a
+reset in any cycle is covered. This is how a mutant of a reset value is
+proved: the two copies differ in one register after a reset, and the
+induction shows that no matched signal reads the difference. A killed row
+run through this path must fail. M21 and M25, which their tests kill, fail
+the base case of their induction.
 
 .. list-table:: Equivalence proofs (``scripts/mutants.py equiv``)
    :header-rows: 1
@@ -531,7 +594,8 @@ start the two copies from one state and do not use the reset.
    * - M14
      - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8
      - yosys
-     - 19,621 points proved in 90 minutes on a loaded machine
+     - 19,621 points proved in 90 minutes on a loaded machine, before the
+       first-cycle check was added
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
        does not take, so the pass adds nothing to the depth estimate.
@@ -543,7 +607,7 @@ start the two copies from one state and do not use the reset.
    * - M32
      - ``bpsw_tx``, PORT_ID=5
      - yosys
-     - 29,957 points proved in 6 minutes
+     - 29,957 points and the first two cycles proved in 6 minutes
      - ``contained_r`` is reloaded from the configuration one cycle after
        reset, and until then ``link_up_r`` is low, which sets the drain
        flag in both copies. No other logic reads ``contained_r``.
@@ -555,9 +619,17 @@ start the two copies from one state and do not use the reset.
    * - M44
      - ``bpsw_ordq_sched``, PORT_ID=5, PORTS_PER_LEAF=8
      - yosys
-     - 17,187 points proved in 7 minutes
+     - 17,187 points and the first two cycles proved in 5 minutes
      - The extra pass writes only past the end of ``p_stream_r``, and the
        frontend drops it.
+   * - M47
+     - ``bpsw_ordq_rdp``, PORT_ID=5, PORTS_PER_LEAF=8, NUM_PLANES=8
+     - yosys
+     - 3,266 points, one more by induction, and the first two cycles
+       proved in 1 minute
+     - The walker reads its first-cell flag only together with its
+       configuration flag. A reset clears the configuration flag, and the
+       next walk sets both, so the flag's reset value is never read.
 
 Ordering models
 ---------------
@@ -835,9 +907,10 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 24 killed by their tests; M14, M22, M32, M39 and M44 proved
-       equivalent; M45 waived, because it changes only which VC takes the
-       odd header of the NP room, which the Interface document leaves free
+     - 32 rows: 24 killed by their tests; M14, M22, M32, M39, M44 and M47
+       proved equivalent; M45 waived, because it changes only which VC takes
+       the odd header of the NP room, which the Interface document leaves
+       free; M46 survives (known issue)
      - ``make mutants``, ``scripts/mutants.py equiv``
    * - Formal proof
      - four tasks pass; pinning and waits bounded at depth 14

@@ -390,8 +390,10 @@ def equiv_base(ident, work, source):
     """Check the first cycles from one state, which the proofs of single points leave out."""
     result = miter_sat(ident, work, source, "base", f"-seq {BASE_STEPS}",
                        r"^ERROR|SAT proof finished|QED|FAIL")
-    proved = result is not None and result[0] == 0 and "SAT proof finished - no model found: SUCCESS!" in result[1]
-    print(f"{ident}: the first {BASE_STEPS} cycles from one state {'agree' if proved else 'were not shown to agree'}")
+    proved = (result is not None and result[0] == 0
+              and "SAT proof finished - no model found: SUCCESS!" in result[1])
+    print(f"{ident}: the first {BASE_STEPS} cycles from one state"
+          f" {'agree' if proved else 'were not shown to agree'}")
     return proved
 
 

@@ -53,7 +53,7 @@ target and feature that does not work yet, with its reason.
 | Total storage | at most 5,242,880 bits | at least 5,315,302 bits, missed | `make synth` (partly counted from the RTL) |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +414.2 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
-| Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent, 1 waived (M45) | `make mutants`, `scripts/mutants.py equiv` |
+| Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 32 rows: 24 killed, 6 proved equivalent, 1 waived (M45), 1 surviving (M46, known issue) | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
 
