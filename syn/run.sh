@@ -66,18 +66,9 @@ synth_unit() {
     echo "failed" >"$work/status"
     echo "synth: $unit FAILED, see $work/synth.log"
     tail -5 "$work/synth.log"
-    elaborated_storage "$unit"
     return 1
   fi
   report_unit "$unit"
-}
-
-# Count storage of a unit without a netlist
-elaborated_storage() {
-  local unit=$1 work=$out/$1
-  echo "synth: $unit storage from elaboration only"
-  python3 syn/storage.py unit --unit "$unit" --params "$(unit_params "$unit")" \
-    --work "$work" >"$work/storage.log" 2>&1 || echo "synth: $unit storage count FAILED, see $work/storage.log"
 }
 
 # Time and count storage of one synthesized unit
@@ -87,13 +78,12 @@ report_unit() {
     echo "synth: $unit has no netlist, counted as failed"
     mkdir -p "$work"
     echo "failed" >"$work/status"
-    [ -f "rtl/$unit.f" ] && elaborated_storage "$unit"
     return 1
   fi
   echo "synth: $unit timing"
   flow "$unit" synth.mk run "$work" RUN_SCRIPT="$root/syn/sta.tcl"
   mv "$work/run.log" "$work/timing.rpt"
-  if ! grep -q "^wns" "$work/timing.rpt"; then
+  if ! grep -q "^wns" "$work/timing.rpt" || ! grep -q "^boundary: done" "$work/timing.rpt"; then
     echo "failed" >"$work/status"
     echo "synth: $unit timing FAILED, see $work/timing.rpt"
     return 1

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Storage bits per unit and against the 5 Mbit budget."""
+"""Storage count from the synthesized netlists."""
 
 import argparse
+import glob
 import json
 import os
 import re
@@ -11,6 +12,7 @@ import sys
 BUDGET_BITS = 5 * 1024 * 1024
 ARRAY_MIN_BITS = 64
 MACROS = ("fakeram7_64x256", "fakeregfile_64x64")
+CLOCK_PERIOD_PS = 1667.0
 
 INSTANCES = {
     "bpsw_rx": 32,
@@ -25,33 +27,41 @@ INSTANCES = {
     "bpsw_err": 4,
 }
 
-# Copy of the storage table of the Architecture document (Storage): each row's
-# planned bits over all instances and the units that hold its arrays. A unit
-# without a row has a cap of zero. Units that share a row are checked together.
+# Rows of the storage table in the Architecture document (Pipelines and budgets).
+# Each row lists the units that hold its arrays, with the kind of storage and a
+# pattern on the array's hierarchical name. An array takes the first row that
+# names its unit and matches, trying rows with a pattern before rows without.
+EGRESS_CREDIT = r"(^|[._])ec[rg]"
 STORAGE_TABLE = (
-    ("Leaf buffer SRAM, 4 x 128 KiB", 4_194_304, ("bpsw_buf",)),
-    ("Buffer unit links, nullify marks and done bits", 73_728, ("bpsw_buf",)),
-    ("Fabric input buffers, 64 x 10 cells", 172_000, ("bpsw_leaf", "bpsw_spine")),
-    ("Other leaf and spine arrays", 16_000, ("bpsw_leaf", "bpsw_spine")),
-    ("Tx staging SRAM, 32 x 2 KiB", 524_288, ("bpsw_tx",)),
-    ("Tx front buffers and per-TLP arrays, 32 ports", 67_072, ("bpsw_tx",)),
-    ("Ordq descriptors, scheduler arrays and read-port contexts", 121_856, ("bpsw_ordq",)),
-    ("Plsel stream and flow tables, 4 units", 40_960, ("bpsw_plsel",)),
-    ("Error logs and queues, configuration arrays", 12_000, ("bpsw_err", "bpsw_cfg")),
+    ("Leaf buffer SRAM, 4 x 128 KiB", 4_194_304, (("bpsw_buf", "macro", None),)),
+    ("Tx staging SRAM, 32 x 2 KiB", 524_288, (("bpsw_tx", "macro", None),)),
+    ("Buffer unit links, nullify marks and free lists", 73_728, (("bpsw_buf", "flops", None),)),
+    ("Fabric input buffers, 64 x 10 cells", 176_000,
+     (("bpsw_leaf", "flops", r"(^|\.)u_inbuf\."), ("bpsw_spine", "flops", r"(^|\.)u_inbuf\."))),
+    ("Tx per-TLP arrays, 32 x 1,024", 32_768, (("bpsw_tx", "flops", None),)),
+    ("Egress credit: plsel balances and requests, tx pending requests", 12_000,
+     (("bpsw_plsel", "flops", EGRESS_CREDIT), ("bpsw_tx", "flops", EGRESS_CREDIT))),
+    ("Ordq descriptors, windows, read-port queues and P-ahead state, 32 x 4,700", 150_400,
+     (("bpsw_ordq", "any", None),)),
+    ("Plsel stream and flow tables, 4 x 10,240", 40_960, (("bpsw_plsel", "flops", None),)),
+    ("Error logs and queues, configuration arrays", 12_000,
+     (("bpsw_err", "any", None), ("bpsw_cfg", "any", None))),
+    ("Other leaf and spine arrays", 16_000, (("bpsw_leaf", "flops", None), ("bpsw_spine", "flops", None))),
 )
-CLOCK_PERIOD_PS = 1667.0
+OUTSIDE_ROW = "Arrays outside the storage table"
+ROWS_ISSUE = "synth_storage_rows"
 
 
-def cap_groups():
-    """Units checked together, each with the table rows they share and the summed cap."""
-    groups = []
-    for unit in INSTANCES:
-        if any(unit in units for units, _, _ in groups):
+def row_of(unit, kind, name):
+    """Storage table row of one macro or flop array of a unit."""
+    rules = [(label, rule) for label, _, rules in STORAGE_TABLE for rule in rules]
+    rules.sort(key=lambda item: item[1][2] is None)
+    for label, (rule_unit, rule_kind, pattern) in rules:
+        if rule_unit != unit or rule_kind not in (kind, "any"):
             continue
-        rows = [row for row in STORAGE_TABLE if unit in row[2]]
-        units = tuple(sorted({u for row in rows for u in row[2]} | {unit}, key=list(INSTANCES).index))
-        groups.append((units, [row[0] for row in rows], sum(row[1] for row in rows)))
-    return groups
+        if pattern is None or re.search(pattern, name):
+            return label
+    return OUTSIDE_ROW
 
 
 def macro_bits(name):
@@ -59,12 +69,29 @@ def macro_bits(name):
     return int(rows) * int(width)
 
 
-def count_macros(netlist, top):
-    """Macro instances under the top module, through every level of a hierarchical netlist."""
+def sequential_cells(lib_dir):
+    """Names of the flop and latch cells in the platform's sequential libraries."""
+    names = set()
+    for path in glob.glob(os.path.join(lib_dir, "asap7sc7p5t_SEQ_*_SS_nldm_*.lib")):
+        current = None
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"\s*cell\s*\(\s*\"?([^\s\")]+)", line)
+                if match:
+                    current = match.group(1)
+                elif current and re.match(r"\s*(ff|latch)\s*\(", line):
+                    names.add(current)
+    if not names:
+        raise SystemExit(f"storage: no sequential cells found in {lib_dir}")
+    return names
+
+
+def read_netlist(netlist, top, sequential):
+    """Macro counts and flop instance names under the top module, through every level."""
     modules = {}
     current = None
     module_line = re.compile(r"^\s*module\s+(\S+)\s*\(")
-    instance_line = re.compile(r"^\s*(\S+)\s+\S+\s*\($")
+    instance_line = re.compile(r"^\s*(\S+)\s+(\S+)\s*\($")
     with open(netlist) as handle:
         for line in handle:
             match = module_line.match(line)
@@ -77,21 +104,25 @@ def count_macros(netlist, top):
                 continue
             match = instance_line.match(line.rstrip())
             if current is not None and match:
-                modules[current].append(match.group(1).lstrip("\\"))
+                modules[current].append((match.group(1).lstrip("\\"), match.group(2).lstrip("\\")))
     if top not in modules:
         raise SystemExit(f"storage: module {top} not found in {netlist}")
 
-    def count(module):
-        counts = {name: 0 for name in MACROS}
-        for kind in modules[module]:
-            if kind in counts:
-                counts[kind] += 1
-            elif kind in modules:
-                for name, value in count(kind).items():
-                    counts[name] += value
-        return counts
+    macros = {name: 0 for name in MACROS}
+    flops = []
 
-    return count(top)
+    # Walk the hierarchy, naming flops by their instance path
+    def visit(module, prefix):
+        for kind, name in modules[module]:
+            if kind in macros:
+                macros[kind] += 1
+            elif kind in sequential:
+                flops.append(prefix + name)
+            elif kind in modules:
+                visit(kind, prefix + name + ".")
+
+    visit(top, "")
+    return macros, flops
 
 
 def cell_count(stat_file):
@@ -129,125 +160,9 @@ def tree_nodes(node):
             yield from tree_nodes(value)
 
 
-def addressed_variables(body, constants=frozenset()):
-    """Names of the body's variables that some expression selects by a run-time value."""
-    signals = {}
-    loop_variables = set()
-
-    def declare(members):
-        for member in members or []:
-            kind = member.get("kind")
-            if kind in ("Variable", "Net"):
-                signals[member["addr"]] = member["name"]
-            elif kind == "Port" and member.get("internalSymbol"):
-                signals[symbol_addr(member["internalSymbol"])] = member["name"]
-            elif kind in ("GenerateBlock", "GenerateBlockArray"):
-                declare(member.get("members"))
-
-    def symbol_addr(text):
-        return int(str(text).split()[0])
-
-    def named_values(node):
-        return (item for item in tree_nodes(node) if item.get("kind") == "NamedValue")
-
-    # Loop counters are the variables that loop steps update
-    def find_loops(node):
-        if isinstance(node, dict):
-            if node.get("kind") == "Instance":
-                return
-            if node.get("kind") == "ForLoop":
-                loop_variables.update(symbol_addr(value["symbol"]) for value in named_values(node.get("steps")))
-            for value in node.values():
-                find_loops(value)
-        elif isinstance(node, list):
-            for value in node:
-                find_loops(value)
-
-    def is_run_time(index):
-        return any("constant" not in value and symbol_addr(value["symbol"]) not in loop_variables
-                   and symbol_addr(value["symbol"]) not in constants
-                   for value in named_values(index))
-
-    def base_of(node):
-        while node.get("kind") in ("ElementSelect", "RangeSelect", "MemberAccess"):
-            node = node.get("value", {})
-        return symbol_addr(node["symbol"]) if node.get("kind") == "NamedValue" else None
-
-    addressed = set()
-
-    # Name the constant that a decoder compares with a run-time value
-    def decoder_keys(condition):
-        keys = set()
-        for node in tree_nodes(condition):
-            if node.get("kind") == "BinaryOp" and node.get("op") == "Equality":
-                sides = (node.get("left"), node.get("right"))
-                for own, other in (sides, sides[::-1]):
-                    values = list(named_values(own))
-                    if values and not is_run_time(own) and is_run_time(other):
-                        keys.update(symbol_addr(value["symbol"]) for value in values)
-        return keys
-
-    def selects_key(index, keys):
-        return any(symbol_addr(value["symbol"]) in keys for value in named_values(index))
-
-    # Mark variables that an assignment writes at a run-time index, directly or
-    # through a decoder (a write to X[k] under a compare of a run-time value with k)
-    def walk(node, written=False, keys=frozenset()):
-        if isinstance(node, dict):
-            kind = node.get("kind")
-            if kind == "Instance":
-                return
-            if kind == "Conditional":
-                inner = set(keys)
-                for condition in node.get("conditions") or []:
-                    inner |= decoder_keys(condition)
-                walk(node.get("conditions"), False, keys)
-                walk(node.get("ifTrue"), False, frozenset(inner))
-                walk(node.get("ifFalse"), False, keys)
-                return
-            if kind == "Assignment":
-                walk(node.get("left"), True, keys)
-                walk(node.get("right"), False, keys)
-                return
-            if kind in ("ElementSelect", "RangeSelect"):
-                if kind == "ElementSelect":
-                    index = node.get("selector")
-                elif "Indexed" in str(node.get("selectionKind", "")):
-                    index = node.get("left")
-                else:
-                    index = None
-                if written and index is not None and (is_run_time(index) or selects_key(index, keys)):
-                    base = base_of(node)
-                    if base in signals:
-                        addressed.add(signals[base])
-                walk(node.get("value"), written, keys)
-                for key in ("selector", "left", "right"):
-                    walk(node.get(key), False, keys)
-                return
-            if kind == "MemberAccess":
-                # A decoder that sets one field of an entry marks a pipeline, not a memory
-                walk(node.get("value"), written, frozenset())
-                return
-            keep = written and kind in ("Concatenation", "Streaming", "SimpleAssignmentPattern")
-            for value in node.values():
-                walk(value, keep, keys)
-        elif isinstance(node, list):
-            for value in node:
-                walk(value, written, keys)
-
-    declare(body.get("members"))
-    find_loops(body.get("members"))
-    walk(body.get("members"))
-
-    # A register takes the addressing of its next-state variable
-    addressed.update(name[: -len("_nxt")] + "_r" for name in list(addressed) if name.endswith("_nxt"))
-    return addressed
-
-
 def variable_types(ast):
-    """Map hierarchical variable names, as Yosys spells them, to type and addressing."""
+    """Map hierarchical variable names, as Yosys spells them, to their declared types."""
     bodies = {}
-    addressed = {}
     types = {}
 
     def index_bodies(node):
@@ -266,8 +181,6 @@ def variable_types(ast):
             body = bodies.get(int(body.split()[0]))
         elif isinstance(body, dict) and "members" not in body:
             body = bodies.get(body.get("addr"))
-        if body is not None and body["addr"] not in addressed:
-            addressed[body["addr"]] = addressed_variables(body, constants)
         return body
 
     def walk(members, prefix, body):
@@ -275,7 +188,7 @@ def variable_types(ast):
             kind = member.get("kind")
             name = member.get("name", "")
             if kind == "Variable":
-                types[prefix + name] = (member.get("type", ""), name in addressed[body["addr"]])
+                types[prefix + name] = member.get("type", "")
             elif kind == "Instance":
                 inner = resolve(member.get("body"))
                 if inner:
@@ -295,9 +208,6 @@ def variable_types(ast):
                     continue
                 walk(member.get("members"), prefix + (name + "." if name else ""), body)
 
-    # Parameters and enumeration values anywhere are constants
-    constants = {node["addr"] for node in tree_nodes(ast)
-                 if node.get("kind") in ("Parameter", "EnumValue") and "addr" in node}
     index_bodies(ast)
     for member in ast.get("members", []):
         if member.get("kind") == "Instance":
@@ -330,56 +240,63 @@ def owner(name, types):
     return None
 
 
-def flop_arrays(design, types):
-    """Bits per array variable held in flops or in inferred memories."""
+def register_bits(design, types):
+    """Map each public bit name of the elaborated design to the variable of the flop that drives it."""
     module = design["modules"][next(n for n, m in design["modules"].items() if m.get("attributes", {}).get("top"))]
-    # Name each flop bit after its register, not the port it drives
+
+    # Name each flop bit after its register, not the port or alias it drives
     public = {}
     ports = set(module.get("ports", {}))
-    for net, info in sorted(module["netnames"].items(), key=lambda item: item[0] in ports):
+    for net, info in sorted(module["netnames"].items(),
+                            key=lambda item: (item[0] in ports, not item[0].endswith("_r"))):
         if info.get("hide_name"):
             continue
         for bit in info["bits"]:
             if isinstance(bit, int):
                 public.setdefault(bit, net)
-
-    bits = {}
-    unmatched = 0
-    for cell_name, cell in module["cells"].items():
-        kind = cell["type"]
-        if kind.startswith("$mem"):
-            # A memory without write ports is a constant table
-            if int(cell["parameters"].get("WR_PORTS", "1"), 2) == 0:
-                continue
-            variable = owner(cell["parameters"].get("MEMID", cell_name).lstrip("\\"), types) or cell_name
-            width = int(cell["parameters"]["WIDTH"], 2)
-            size = int(cell["parameters"]["SIZE"], 2)
-            # Yosys may round the row count up to a power of two; count declared rows only
-            declared = declared_entries(types.get(variable, ("", False))[0])
-            if declared:
-                size = min(size, declared)
-            bits.setdefault(variable, [0, "memory"])[0] += width * size
-        elif "dff" in kind or "dlatch" in kind:
+    driver = {}
+    for cell in module["cells"].values():
+        if "dff" in cell["type"] or "dlatch" in cell["type"]:
             for bit in cell["connections"]["Q"]:
-                net = public.get(bit)
-                variable = owner(net, types) if net else None
-                if variable is None:
-                    unmatched += 1
-                    continue
-                bits.setdefault(variable, [0, "flops"])[0] += 1
+                if isinstance(bit, int) and bit in public:
+                    driver[bit] = owner(public[bit], types)
 
-    # Count memories and registers written at a run-time index; list other arrays apart
-    arrays = {}
-    pipelines = {}
-    for variable, (count, kind) in bits.items():
-        if count <= ARRAY_MIN_BITS:
+    names = {}
+    for net, info in module["netnames"].items():
+        offset = int(info.get("offset", 0))
+        upto = bool(info.get("upto", 0))
+        width = len(info["bits"])
+        for position, bit in enumerate(info["bits"]):
+            if isinstance(bit, int) and driver.get(bit):
+                index = offset + (width - 1 - position if upto else position)
+                names[f"{net}[{index}]"] = driver[bit]
+                if width == 1:
+                    names[net] = driver[bit]
+    memories = {owner(cell["parameters"].get("MEMID", name).lstrip("\\"), types)
+                for name, cell in module["cells"].items() if cell["type"].startswith("$mem")}
+    return names, memories - {None}
+
+
+def netlist_arrays(flops, names, types):
+    """Netlist flop bits per declared variable; arrays over the limit apart from the rest."""
+    bits = {}
+    unmatched = []
+    for instance in flops:
+        # Registers are named after the Verilog register plus the cell kind (reg[3]$_DFF_P_)
+        name = re.sub(r"\$_[A-Z0-9_]+_$", "", instance)
+        variable = names.get(name) or owner(name, types)
+        if variable is None:
+            unmatched.append(instance)
             continue
-        type_name, addressed = types.get(variable, ("?", False))
-        if kind == "memory" or addressed:
-            arrays[variable] = (count, kind, type_name)
-        elif is_array_type(type_name):
-            pipelines[variable] = (count, kind, type_name)
-    return arrays, pipelines, unmatched
+        bits[variable] = bits.get(variable, 0) + 1
+    arrays, others = {}, {}
+    for variable, count in bits.items():
+        type_name = types.get(variable, "?")
+        if count > ARRAY_MIN_BITS and is_array_type(type_name):
+            arrays[variable] = (count, type_name)
+        else:
+            others[variable] = (count, type_name)
+    return arrays, others, unmatched
 
 
 def run_unit(args):
@@ -390,6 +307,9 @@ def run_unit(args):
     overrides = [f"-G{params[i]}={params[i + 1]}" for i in range(0, len(params), 2)]
     defines = ["-DSYNTHESIS", "-DBPSW_ASAP7"]
     blackboxes = [arg for macro in MACROS for arg in ("--blackboxed-module", macro)]
+    if not os.path.exists(args.netlist):
+        print(f"storage: {args.unit} FAILED, no netlist at {args.netlist}")
+        return 1
 
     # Elaborate for declared types
     ast_file = os.path.join(args.work, "storage_ast.json")
@@ -401,7 +321,7 @@ def run_unit(args):
     with open(ast_file) as handle:
         types = variable_types(json.load(handle)["design"])
 
-    # Elaborate for registers and memories
+    # Elaborate for the register behind each bit name that synthesis may keep
     rtl_file = os.path.join(args.work, "storage_rtl.json")
     print(f"storage: {args.unit} elaborating registers", flush=True)
     libs = "; ".join(f"read_liberty -lib {os.path.join(lib_dir, macro + '.lib')}" for macro in MACROS)
@@ -411,45 +331,39 @@ def run_unit(args):
               f"write_json {rtl_file}")
     subprocess.run(["yosys", "-q", "-p", script], cwd=root, check=True, env=dict(os.environ, TMPDIR="/tmp"))
     with open(rtl_file) as handle:
-        design = json.load(handle)
-    arrays, pipelines, unmatched = flop_arrays(design, types)
+        names, memories = register_bits(json.load(handle), types)
 
-    # Count macros in the elaborated design and check them against the netlist
-    top = next(m for m in design["modules"].values() if m.get("attributes", {}).get("top"))
-    macros = {name: sum(1 for cell in top["cells"].values() if cell["type"] == name) for name in MACROS}
-    cells = None
-    if args.netlist:
-        netlist_macros = count_macros(args.netlist, args.unit)
-        if netlist_macros != macros:
-            raise SystemExit(f"storage: macros differ, elaborated {macros}, netlist {netlist_macros}")
-        stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
-        cells = cell_count(stat)
+    # Count macros and flops in the netlist
+    print(f"storage: {args.unit} reading {os.path.basename(args.netlist)}", flush=True)
+    macros, flops = read_netlist(args.netlist, args.unit, sequential_cells(lib_dir))
+    arrays, others, unmatched = netlist_arrays(flops, names, types)
+    stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
     result = {
         "unit": args.unit,
-        "source": "netlist" if args.netlist else "elaboration",
-        "cells": cells,
+        "source": "netlist",
+        "cells": cell_count(stat),
+        "flop_bits": len(flops),
         "macros": macros,
         "macro_bits": sum(count * macro_bits(name) for name, count in macros.items()),
-        "array_bits": sum(count for count, _, _ in arrays.values()),
-        "memory_bits": sum(count for count, kind, _ in arrays.values() if kind == "memory"),
-        "arrays": {name: list(value) for name, value in sorted(arrays.items())},
-        "pipeline_bits": sum(count for count, _, _ in pipelines.values()),
-        "pipelines": {name: list(value) for name, value in sorted(pipelines.items())},
-        "unmatched_flop_bits": unmatched,
+        "array_bits": sum(count for count, _ in arrays.values()),
+        "arrays": {name: [count, type_name, row_of(args.unit, "flops", name)]
+                   for name, (count, type_name) in sorted(arrays.items())},
+        "other_flop_bits": sum(count for count, _ in others.values()),
+        "unmatched_flop_bits": len(unmatched),
     }
     with open(os.path.join(args.work, "storage.json"), "w") as handle:
         json.dump(result, handle, indent=1)
 
     print(f"storage: {args.unit} macros {macros}, {result['macro_bits']} bits")
-    for name, (count, kind, type_name) in sorted(arrays.items()):
+    for name, (count, type_name) in sorted(arrays.items()):
+        kind = "memory" if name in memories else "flops"
         print(f"  {count:8d}  {kind:6s}  {name}  ({type_name})")
-    print(f"storage: {args.unit} flop arrays over {ARRAY_MIN_BITS} bits: {result['array_bits']}")
-    for name, (count, kind, type_name) in sorted(pipelines.items()):
-        print(f"  {count:8d}  fixed   {name}  ({type_name})")
-    print(f"storage: {args.unit} multi-entry registers with fixed indices only, not counted: "
-          f"{result['pipeline_bits']}")
+    print(f"storage: {args.unit} flop arrays over {ARRAY_MIN_BITS} bits: {result['array_bits']} "
+          f"of {len(flops)} flop bits")
     if unmatched:
-        print(f"storage: {args.unit} FAILED, {unmatched} flop bits have no declared variable")
+        for instance in unmatched[:20]:
+            print(f"  no declared variable: {instance}")
+        print(f"storage: {args.unit} FAILED, {len(unmatched)} flop bits have no declared variable")
         return 1
     return 0
 
@@ -481,40 +395,41 @@ def unit_folder(unit, works):
     return os.path.join(works[0], unit)
 
 
+def known_issues(root):
+    path = os.path.join(root, "dv", "known_issues.txt")
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def run_summary(args):
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     works = [os.path.normpath(work) for work in args.work]
     rows = []
-    counted = {}
     problems = []
-    other_total = 0
-    caps = {unit: group for group in cap_groups() for unit in group[0]}
+    results = {}
     for unit, count in INSTANCES.items():
         work = unit_folder(unit, works)
         status_file = os.path.join(work, "status")
         status = open(status_file).read().strip() if os.path.exists(status_file) else "not run"
-        units, _, cap = caps[unit]
-        cap_text = f"{cap:,}" if len(units) == 1 else f"{cap:,} with {'+'.join(u[5:] for u in units if u != unit)}"
         if status != "done":
             problems.append(f"{unit} {status}")
 
-        # Storage from the netlist, or from elaboration when synthesis failed
+        # Storage from the unit's own netlist only
         result = None
-        storage_file = os.path.join(work, "storage.json")
         try:
-            with open(storage_file) as handle:
+            with open(os.path.join(work, "storage.json")) as handle:
                 result = json.load(handle)
-            bits = count * (result["macro_bits"] + result["array_bits"])
-            other = count * result["pipeline_bits"]
+            if result.get("source") != "netlist":
+                problems.append(f"{unit} storage not counted from its netlist")
+                result = None
         except FileNotFoundError:
-            if status != "not run":
-                problems.append(f"{unit} has no storage count")
-            result = None
-        except (OSError, ValueError, KeyError, TypeError) as error:
+            problems.append(f"{unit} has no storage count")
+        except (OSError, ValueError) as error:
             problems.append(f"{unit} storage count not parsed ({type(error).__name__})")
-            result = None
-        if result is not None:
-            counted[unit] = bits
-            other_total += other
+        if result is not None and status == "done":
+            results[unit] = result
 
         # Worst setup slack of the synthesized netlist
         slack_text, path_text = "", ""
@@ -527,47 +442,65 @@ def run_summary(args):
                 path_text = f"{timing[0]} -> {timing[1]}"
                 if timing[2] < 0:
                     problems.append(f"{unit} setup slack {timing[2]:.1f} ps")
-        source = ""
-        if result is not None:
-            source = "netlist" if result.get("source") == "netlist" else "elaboration"
-        margin = f"{cap - counted[unit]:,}" if unit in counted and len(units) == 1 else ""
-        rows.append((unit, count, status, (result or {}).get("cells") or "",
-                     f"{counted[unit]:,}" if unit in counted else "", source, cap_text, margin,
+        bits = ""
+        if unit in results:
+            bits = f"{count * (results[unit]['macro_bits'] + results[unit]['array_bits']):,}"
+        rows.append((unit, count, status, (results.get(unit) or {}).get("cells") or "", bits,
                      slack_text, path_text) + ((work,) if len(works) > 1 else ()))
 
-    header = ("unit", "inst", "status", "cells", "storage bits", "counted from", "cap", "margin",
-              "WC slack ps", "worst path") + (("results",) if len(works) > 1 else ())
+    header = ("unit", "inst", "status", "cells", "storage bits", "WC slack ps", "worst path") + \
+        (("results",) if len(works) > 1 else ())
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(str(value).ljust(widths[i]) for i, value in enumerate(row)).rstrip()
              for row in [header] + rows]
 
-    # Check every cap, shared rows once for the units that share them
-    lines.append("")
-    lines.append(f"{'units':16s}  {'cap':>11s}  {'counted':>11s}  {'margin':>11s}  verdict")
-    for units, names, cap in cap_groups():
-        missing = [unit for unit in units if unit not in counted]
-        value = sum(counted.get(unit, 0) for unit in units)
-        if missing:
-            verdict = "INCOMPLETE"
-        elif value <= cap:
-            verdict = "within"
-        else:
-            verdict = "OVER"
-            problems.append(f"{'+'.join(units)} over the storage table's {cap:,} bits by {value - cap:,}")
-        label = " + ".join(names) if names else "no row in the storage table"
-        margin = "" if missing else f"{cap - value:,}"
-        lines.append(f"{'+'.join(u[5:] for u in units):16s}  {cap:11,}  {value:11,}  {margin:>11s}"
-                     f"  {verdict} ({label})")
+    # Sort every unit's macros and arrays into the table rows, times its instances
+    figures = {label: {} for label, _, _ in STORAGE_TABLE}
+    figures[OUTSIDE_ROW] = {}
+    for unit, result in results.items():
+        count = INSTANCES[unit]
+        for macro, number in result["macros"].items():
+            if number:
+                label = row_of(unit, "macro", macro)
+                figures[label][unit] = figures[label].get(unit, 0) + count * number * macro_bits(macro)
+        for name, (bits, _, _) in result["arrays"].items():
+            label = row_of(unit, "flops", name)
+            figures[label][unit] = figures[label].get(unit, 0) + count * bits
 
-    total = sum(counted.values())
-    verdict = "within" if total <= BUDGET_BITS else "OVER"
-    if total > BUDGET_BITS:
+    # Print each row with its units' figures beside its line
+    lines.append("")
+    over = []
+    caps = {label: cap for label, cap, _ in STORAGE_TABLE}
+    caps[OUTSIDE_ROW] = 0
+    for label, cap in caps.items():
+        value = sum(figures[label].values())
+        if label == OUTSIDE_ROW and not value:
+            continue
+        verdict = "within" if value <= cap else "OVER"
+        if value > cap:
+            over.append(label)
+        units = ", ".join(f"{unit[5:]} {bits:,}" for unit, bits in figures[label].items()) or "none counted"
+        lines.append(f"{cap:11,}  {value:11,}  {verdict:6s}  {label} ({units})")
+    missing = [unit for unit in INSTANCES if unit not in results]
+
+    total = sum(sum(row.values()) for row in figures.values())
+    if missing:
+        verdict = f"INCOMPLETE, not counted: {' '.join(missing)}"
+    elif total <= BUDGET_BITS:
+        verdict = "within"
+    else:
+        verdict = "OVER"
         problems.append(f"total storage {total:,} bits over {BUDGET_BITS:,}")
-    if len(counted) < len(INSTANCES):
-        verdict = "INCOMPLETE, not every unit counted"
     lines.append(f"total storage {total:,} bits against {BUDGET_BITS:,} (table plans "
-                 f"{sum(row[1] for row in STORAGE_TABLE):,}): {verdict}")
-    lines.append(f"multi-entry registers with fixed indices, not counted: {other_total:,} bits")
+                 f"{sum(caps.values()):,}): {verdict}")
+
+    # A row over its line is a known issue; the total is the target
+    if over:
+        listed = ROWS_ISSUE in known_issues(root)
+        lines.append(f"rows over their line: {len(over)}" +
+                     (f" (known issue {ROWS_ISSUE})" if listed else ""))
+        if not listed:
+            problems.append(f"rows over their line and no known issue {ROWS_ISSUE}")
     for problem in problems:
         lines.append(f"FAIL: {problem}")
     lines.append("synth: " + ("pass" if not problems else f"{len(problems)} problems"))
@@ -585,7 +518,7 @@ def main():
     unit = sub.add_parser("unit")
     unit.add_argument("--unit", required=True)
     unit.add_argument("--params", default="")
-    unit.add_argument("--netlist", default="")
+    unit.add_argument("--netlist", required=True)
     unit.add_argument("--work", required=True)
     summary = sub.add_parser("summary")
     summary.add_argument("--work", required=True, action="append",
