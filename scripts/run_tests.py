@@ -121,12 +121,13 @@ def build(name, spec, outdir, coverage=False, side=False):
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
     cover = ["--coverage-line", "--coverage-user"] if coverage else []
-    # Compile the top-level builds on every core, one object per output file.
-    # Grouping the output into as many files as build jobs, Verilator's default,
-    # leaves a few huge files that take far longer than the rest together.
+    # Verilate and compile the top-level builds on every core, one object per
+    # output file. Grouping the output into as many files as build jobs,
+    # Verilator's default, leaves a few huge files that take far longer than
+    # the rest together.
     jobs = int(os.environ.get("BPSW_BUILD_JOBS", 0)) or (os.cpu_count() or 2)
     jobs = jobs if name.startswith("top_") else 2
-    options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", "2",
+    options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", str(jobs),
                "--output-groups", "0", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
 
