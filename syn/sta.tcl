@@ -29,8 +29,8 @@ proc port_buses { ports } {
 # arrival runs from the edge to the port.
 set period [get_property [get_clocks core_clock] period]
 set uncertainty 20
-set_input_delay 0 -clock core_clock [all_inputs -no_clocks]
-set_output_delay 0 -clock core_clock [all_outputs]
+set_input_delay 0 -clock io_clock [all_inputs -no_clocks]
+set_output_delay 0 -clock io_clock [all_outputs]
 dict for {bus bits} [port_buses [all_inputs -no_clocks]] {
   if { $bus == "i_rst_n" } {
     continue
