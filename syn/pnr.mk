@@ -3,7 +3,12 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 
 # Floorplan and placement
-export CORE_UTILIZATION = 35
+# The error unit has about 10,600 pins and few cells. At the usual
+# utilization its die edge holds fewer than half of them, so it gets a larger
+# die, and pins sit one track apart instead of two.
+PIN_LIMITED_UNITS = bpsw_err
+export CORE_UTILIZATION = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),20,35)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY = 0.55
 
 # Timing repair
