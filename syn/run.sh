@@ -12,18 +12,33 @@ export TMPDIR=/tmp
 cores=${NUM_CORES:-$(nproc)}
 run_limit=${RUN_LIMIT:-3600}
 
+# Lay out the units past 40,000 cells at two ports per leaf and two planes
+reduced_units=" bpsw_route bpsw_spine bpsw_leaf bpsw_buf "
+unit_size() {
+  if [[ "$mode" == pnr || "$mode" == floorplan ]] && [[ "$reduced_units" == *" $1 "* ]]; then
+    echo 2
+  else
+    echo "${PORTS_PER_LEAF:-8}"
+  fi
+}
+
 # Pick the parameters that the unit declares
 unit_params() {
-  local unit=$1 params=""
-  local header
+  local unit=$1 params="" size header
+  size=$(unit_size "$unit")
   header=$(sed -n '/^module/,/^)/p' "rtl/$unit.sv")
   if grep -q "parameter int PORTS_PER_LEAF" <<<"$header"; then
-    params+="PORTS_PER_LEAF ${PORTS_PER_LEAF:-8} "
+    params+="PORTS_PER_LEAF $size "
   fi
   if grep -q "parameter int NUM_PLANES" <<<"$header"; then
-    params+="NUM_PLANES 8 "
+    params+="NUM_PLANES $size "
   fi
   echo "$params"
+}
+
+# Name a layout folder after the unit and its size
+layout_folder() {
+  echo "$out/$1_p$(unit_size "$1")"
 }
 
 # Keep the leaf's hierarchy through synthesis. Flat, it reaches ABC as one
@@ -104,14 +119,16 @@ report_unit() {
 
 # Check one laid-out unit against the sign-off rules
 signoff_unit() {
-  local unit=$1 work=$out/$1
+  local unit=$1 work
+  work=$(layout_folder "$unit")
   flow "$unit" pnr.mk run "$work" RUN_SCRIPT="$root/syn/signoff.tcl"
   mv "$work/run.log" "$work/signoff.rpt"
   grep -q "^signoff: pass" "$work/signoff.rpt"
 }
 
 synth_units=(bpsw_rx bpsw_route bpsw_buf bpsw_ordq bpsw_plsel bpsw_leaf bpsw_spine bpsw_tx bpsw_cfg bpsw_err)
-pnr_units=(bpsw_rx bpsw_route bpsw_buf bpsw_ordq bpsw_plsel bpsw_leaf bpsw_spine bpsw_tx)
+# Units that the throughput work does not change come first
+pnr_units=(bpsw_rx bpsw_route bpsw_cfg bpsw_err bpsw_spine bpsw_buf bpsw_ordq bpsw_plsel bpsw_leaf bpsw_tx)
 
 case $mode in
   synth)
@@ -145,10 +162,10 @@ case $mode in
     fails=0
     for unit in "${pnr_units[@]}"; do
       echo "floorplan: $unit started $(date +%T)"
-      if flow "$unit" pnr.mk floorplan "$out/$unit"; then
+      if flow "$unit" pnr.mk floorplan "$(layout_folder "$unit")"; then
         echo "floorplan: $unit done $(date +%T)"
       else
-        echo "floorplan: $unit FAILED, see $out/$unit/floorplan.log"
+        echo "floorplan: $unit FAILED, see $(layout_folder "$unit")/floorplan.log"
         fails=$((fails + 1))
       fi
     done
@@ -164,15 +181,25 @@ case $mode in
         fails=$((fails + 1))
         continue
       fi
-      echo "pnr: $unit started $(date +%T)"
-      if ! flow "$unit" pnr.mk finish "$out/$unit"; then
-        echo "pnr: $unit FAILED in the flow, see $out/$unit/finish.log"
+      echo "pnr: $unit ($(unit_params "$unit")) started $(date +%T)"
+      if ! flow "$unit" pnr.mk finish "$(layout_folder "$unit")"; then
+        echo "pnr: $unit FAILED in the flow, see $(layout_folder "$unit")/finish.log"
         fails=$((fails + 1))
       elif ! signoff_unit "$unit"; then
-        echo "pnr: $unit FAILED sign-off, see $out/$unit/signoff.rpt"
+        echo "pnr: $unit FAILED sign-off, see $(layout_folder "$unit")/signoff.rpt"
         fails=$((fails + 1))
       else
         echo "pnr: $unit passed $(date +%T)"
+      fi
+    done
+
+    # Print the sign-off figures of every unit
+    for unit in "${pnr_units[@]}"; do
+      report=$(layout_folder "$unit")/signoff.rpt
+      if [ -f "$report" ]; then
+        grep "^signoff: " "$report" | sed "s/^signoff:/pnr: $unit ($(unit_params "$unit"))/"
+      else
+        echo "pnr: $unit ($(unit_params "$unit")) has no sign-off report"
       fi
     done
     echo "pnr: $((${#pnr_units[@]} - fails)) passed, $fails failed"
