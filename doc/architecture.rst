@@ -783,54 +783,63 @@ Storage
 -------
 
 Storage counts SRAM macro bits and flop arrays over 64 bits against the
-5 Mbit (5,242,880 bits) target. Each planned figure is a cap that the unit
-is sized from. A counted figure marked (synth) comes from ``make synth``;
-the others are counted from the RTL declarations, because synthesis of
-that unit has not yet finished on the current RTL.
+5 Mbit (5,242,880 bits) target. Every flop array over 64 bits counts,
+whatever its write pattern, so an array of per-stream counters written at
+fixed indices counts like a RAM. Each row below is a cap that its arrays are
+sized from. ``make synth`` counts every unit from its own synthesized netlist
+at full size, multiplies the count by the unit's instances and prints the
+figure beside its row. A unit without a netlist count fails the target, and
+a row over its line is entered in the known-issues list even when the total
+passes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 60 20 20
 
    * - Array
      - Planned (bits)
-     - Counted (bits)
+     - Units
    * - Leaf buffer SRAM, 4 x 128 KiB
      - 4,194,304
-     - 4,194,304 (synth)
-   * - Buffer unit links and done bits
-     - 73,728
-     - 73,440 (synth)
-   * - Fabric input buffers, 64 x 10 cells
-     - 172,000
-     - 183,040
-   * - Other leaf and spine arrays
-     - 16,000
-     - 2,880
+     - buf
    * - Tx staging SRAM, 32 x 2 KiB
      - 524,288
-     - 524,288 (synth)
-   * - Tx front buffers and per-TLP arrays, 32 ports
-     - 67,072
-     - 52,128 (synth)
-   * - Ordq descriptors, scheduler arrays and read-port contexts
-     - 121,856
-     - 240,384 (synth)
-   * - Plsel stream and flow tables, 4 units
+     - tx
+   * - Buffer unit links, nullify marks and free lists, 4 x 2,048 units x 9 bits
+     - 73,728
+     - buf
+   * - Fabric input buffers, 64 x 10 cells of data and per-cell control, with
+       the routing sideband once per packet
+     - 176,000
+     - leaf, spine
+   * - Tx per-TLP arrays, 32 x 1,024
+     - 32,768
+     - tx
+   * - Egress credit: plsel balances and requests, tx pending requests
+     - 12,000
+     - plsel, tx
+   * - Ordq descriptors, scheduling windows, read-port queues and P-ahead
+       state, 32 x 4,700
+     - 150,400
+     - ordq
+   * - Plsel stream and flow tables, 4 x 10,240
      - 40,960
-     - 34,112 (synth)
+     - plsel
    * - Error logs and queues, configuration arrays
      - 12,000
-     - 10,726 (error units synth, configuration from the RTL)
+     - err, cfg
+   * - Other leaf and spine arrays (credit and lane state)
+     - 16,000
+     - leaf, spine
    * - Total
-     - 5,222,208
-     - at least 5,315,302
+     - 5,232,448
+     -
 
-The total is at least 72,422 bits above the target, which is therefore
-missed. The ordering queue keeps its windows, queue links, per-entry P-ahead
-counts and a read-port queue of descriptor indices beside the 56-bit
-descriptors, and the fabric input buffers keep the routing sideband with
-every cell. The misses are entered in the known-issues list.
+The margin is 10,432 bits, so every array is sized from this table and not
+rounded up. The read ports hold no cell storage, because a refused cell is
+read again from the buffer. The arrays of a unit that no row names, such as
+the receive port's context pipeline, are printed as a row of their own with a
+cap of zero.
 
 Unit connections
 ----------------

@@ -757,12 +757,19 @@ Continuous integration
 closes with one ``N passed, N failed`` line over the six targets. On a
 machine with at least 8 cores and 20 GiB of memory the targets run in three
 chains side by side: test and then coverage, lint and then elab, and formal
-and then mutants. The full-size build and its tests decide when the run
-ends, so they run at normal priority and the rest at nice 10, which covers
-the other builds and tests of ``make test`` and the targets ``make lint``,
-``make elab`` and ``make mutants``. ``make formal`` keeps normal priority,
-because its proof tasks need little CPU time but have a wall-clock limit.
-On a smaller machine the targets run in two chains.
+and then mutants. ``make test`` runs the full-size build and its tests at
+normal priority and its other builds and tests at nice 10, so that the
+longest build starts its tests as early as possible. ``make lint`` and
+``make elab`` also keep normal priority, because at nice 10 they waited
+behind ``make test`` and set the length of the whole run. ``make mutants``
+runs at nice 10. ``make formal`` keeps normal priority, because its proof
+tasks need little processor time but have a wall-clock limit. On a smaller
+machine the targets run in two chains.
+
+Each target reports its wall-clock time and the processor time that it and
+every process under it used. The summary adds up the processor time, which
+divided by two is the shortest run that a 2-core machine can achieve, and
+compares that with the 120-minute limit of the run.
 
 The runner starts the builds and tests with the longest expected run first.
 It takes the expected times from an earlier run in its output folder, or
@@ -843,6 +850,7 @@ Results
      - four tasks pass; pinning and waits bounded at depth 14
      - ``make formal``
    * - Storage
-     - at least 5,315,302 bits against the 5,242,880-bit target, missed,
-       partly counted from the elaborated RTL
+     - not yet counted from every unit's netlist. The last total, partly
+       counted from the elaborated RTL, was at least 5,315,302 bits against
+       the 5,242,880-bit target, missed
      - ``make synth``

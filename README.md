@@ -50,7 +50,7 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 3.75% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | at least 5,315,302 bits, missed | `make synth` (partly counted from the RTL) |
+| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +414.2 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent, 1 waived (M45) | `make mutants`, `scripts/mutants.py equiv` |
@@ -63,13 +63,28 @@ target and feature that does not work yet, with its reason.
 |---|---|
 | `make lint test elab coverage formal mutants` | the checks run on every change (`.ci/run` runs the same and prints a summary) |
 | `make model` | Murphi models of the ordering protocol (installs `rumur`) |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 per unit (`syn/run.sh`; neither passes yet, and `make pnr` has not been run to completion) |
+| `make synth` | synthesizes and times every unit at full size on ASAP7 and counts its storage from its netlist (`syn/run.sh`) |
+| `make pnr` | lays out every unit of one leaf and one plane on ASAP7 and checks the routed result (`syn/run.sh`, outside CI) |
 | `make formal` | SymbiYosys proofs of plane selection |
 | `make coverage` | line, branch and cover-point coverage from the data that `make test` leaves |
 | `python3 scripts/gen_hdr_vectors.py` | regenerates `dv/tests/cases/hdr_vectors.txt` with cocotbext-pcie 0.2.16 in a virtual environment under `build/` |
 
 The check command for continuous integration is `.ci/run`. It runs the six targets of the first row in three
-chains side by side on a machine with at least 8 cores and 20 GiB, and in two chains on a smaller one.
+chains side by side on a machine with at least 8 cores and 20 GiB, and in two chains on a smaller one, and
+reports the wall-clock and processor time of each.
+
+Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
+(`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
+`make synth` builds each unit with 8 ports per leaf and 8 planes, and its summary prints each unit's storage
+beside its row of the storage table (Architecture document, Storage) and fails on a unit without a count,
+negative slack or a total over 5,242,880 bits. `make pnr` lays out the units below, the four past 40,000 cells
+at a reduced size, and `syn/signoff.tcl` fails a unit on a missing report, an unrouted net, a router DRC
+violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
+
+| Unit | Layout size |
+|---|---|
+| bpsw_rx, bpsw_cfg, bpsw_err, bpsw_ordq, bpsw_plsel, bpsw_tx | full (`PORTS_PER_LEAF` 8, `NUM_PLANES` 8 where declared) |
+| bpsw_route, bpsw_spine, bpsw_buf, bpsw_leaf | reduced (`PORTS_PER_LEAF` 2, `NUM_PLANES` 2 where declared) |
 
 ## Documents
 
