@@ -70,7 +70,8 @@ target and feature that does not work yet, with its reason.
 | `python3 scripts/gen_hdr_vectors.py` | regenerates `dv/tests/cases/hdr_vectors.txt` with cocotbext-pcie 0.2.16 in a virtual environment under `build/` |
 
 The check command for continuous integration is `.ci/run`. It runs the six targets of the first row in three
-chains side by side on a machine with at least 8 cores and 20 GiB, and in two chains on a smaller one, and
+chains side by side on a machine with at least 8 cores and 20 GiB of available memory, and in two chains
+otherwise, and
 reports the wall-clock and processor time of each.
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
