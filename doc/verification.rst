@@ -752,9 +752,9 @@ first.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make lint``, ``make test``, ``make elab``, ``make
-coverage``, ``make formal`` and ``make mutants`` on a clean clone and closes
-with one ``N passed, N failed`` line over the six targets. On a machine with
+``.ci/run`` runs ``make lint``, ``make test``, ``make elab``,
+``make coverage``, ``make formal`` and ``make mutants`` on a clean clone and
+closes with one ``N passed, N failed`` line over the six targets. On a machine with
 at least 8 cores and 20 GiB of available memory the targets run in three
 chains side by side: test and then coverage, lint and then elab, and formal
 and then mutants. ``make test`` runs the full-size build and its tests at
