@@ -51,6 +51,7 @@ target and feature that does not work yet, with its reason.
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 3.75% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet run to completion on any unit | `make pnr` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +414.2 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent, 1 waived (M45) | `make mutants`, `scripts/mutants.py equiv` |
