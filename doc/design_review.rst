@@ -7,7 +7,10 @@ state, full queues, and errors or resets in mid-operation, together with a
 recount of the budgets. The plan was then fixed. A second review of the
 design as refined for the RTL found rows S1 to S6. A third review, of the
 change that lets read ports read before taking credit and replay refused
-cells and that stores TLPs in two-cell units, found rows C1 to C5.
+cells and that stores TLPs in two-cell units, found rows C1 to C5. A fourth
+review, of egress credit lent by each tx to the leaves, two staging writes a
+cycle with no front buffer, read-port lookahead and one buffer bank per
+macro, found rows E1 to E5.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
 hangs the switch or misses a stated target, and major for one that would
@@ -236,3 +239,53 @@ passing entries go.
        stranded by out-of-order frees kept out of the advertised room.
      - ``rx_credit`` (passes), ``rxbuf_fill_ppl2`` (passes), ``buf_fill_ppl8`` (passes), ``buf_shared_ppl8`` (passes),
        ``top_fill_credits`` (passes)
+   * - E1
+     - Each of four leaves sends egress E one single-cell write, asks for
+       nine cells, spends one and keeps eight. Each leaf's next TLP to E is a
+       9-cell write, short by one, and asks for nine. The free credit is at
+       most eight, so the oldest request is never granted whole, and no leaf
+       releases because each holds an eligible TLP. E's class hangs.
+     - critical
+     - A leaf that asks gives its whole unspent balance back with the
+       request and asks for the TLP's full length (at least nine cells, two
+       for NP). The grant serves the asking TLP first and only the rest joins
+       the balance, so a waiting leaf holds nothing.
+     - @E1@
+   * - E2
+     - A 512-byte write is granted 17 cells and forwarded by cut-through, and
+       its ingress link goes down after 11 beats. Rx closes it at 12 cells,
+       tx frees 12 and the leaf spent 17, so five cells are lost for good
+       and 17-cell TLPs are never granted again.
+     - critical
+     - At the end cell of a TLP cut short, tx returns the granted count less
+       the cells staged, with the granted count computed from the header's
+       Length by the rule that plane selection spends by.
+     - @E2@
+   * - E3
+     - With VC1 enabled, reads from all leaves are granted NP credit out of
+       the shared remainder, and the partner then holds NP credits at zero.
+       Lent credit cannot be taken back, so a 17-cell VC1 completion waits
+       behind the stalled NP.
+     - critical
+     - NP is lent only from its own fixed allotment of eight cells, never
+       from the shared remainder, and NP requests ask for at least two
+       cells.
+     - @E3@
+   * - E4
+     - At 92 percent each port writes and reads 0.80 cells a cycle in its own
+       group of four banks. A read meets the writer in up to one cycle in
+       four and retries, which alone uses the read port's 20 percent margin.
+     - critical
+     - Each ``fakeram7_64x256`` macro is its own bank, eight per port, still
+       256 two-cell units per port.
+     - @E4@
+   * - E5
+     - A lane names read port R1 next owner after refusing its head start,
+       and R1 then opens a later 17-cell packet to another port under the
+       lookahead rule. The named uplink waits idle for R1 while it refuses
+       every other read port, or, if the naming lapses, R1's head is passed
+       over without limit.
+     - major
+     - A read port named next owner for its head packet's lane opens no later
+       packet of that internal VC until the head has started.
+     - @E5@

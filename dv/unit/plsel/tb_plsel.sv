@@ -29,6 +29,9 @@ module tb_plsel;
   localparam int ACK_DEPTH_MODEL = 7;
   // Wait slots of one ingress port
   localparam int WAIT_SLOTS_MODEL = 4;
+  // A read that holds a wait slot needs at most ACK_DEPTH_MODEL acks, which
+  // the bench returns within about 60 cycles, and one egress credit ask
+  localparam int WAIT_SLOT_BOUND = 200;
 
   // One TLP offered by a port
   class Tlp;
@@ -1419,11 +1422,11 @@ module tb_plsel;
         queue[0].push_back(fifth);
       end
       step();
-      if (fifth != null && fifth.granted) break;
+      if (fifth != null && (fifth.granted || (fifth.first_req >= 0 && now - fifth.first_req > WAIT_SLOT_BOUND))) break;
     end
     foreach (reads[k]) check(!reads[k].granted, $sformatf("wait_slots: %s granted without NP credit", kind(reads[k])));
     check(fifth != null && fifth.granted, $sformatf("wait_slots: %s not granted within %0d cycles with four slots held",
-                                                    kind(fifth), length - 200));
+                                                    kind(fifth), WAIT_SLOT_BOUND));
     if (fifth != null && fifth.granted)
       $display("[%0d] wait_slots: %s granted %0d cycles after it was first asked, %0d refusals", now, kind(fifth),
                fifth.granted_at - fifth.first_req, fifth.denies);

@@ -84,7 +84,7 @@ module tb_rdp;
   logic [NPL-1:0][NUM_IVCS-1:0] dn_crd;
   logic [PPL-1:0][TX_LANES-1:0] tx_valid;
   cell_t [PPL-1:0][TX_LANES-1:0] tx_cell;
-  logic [PPL-1:0][TX_LANES-1:0][NUM_IVCS-1:0] tx_crd;
+  logic [PPL-1:0][TX_LANES-1:0] tx_crd;
 
   for (genvar i = 0; i < PPL; i++) begin : g_rdp
     bpsw_ordq_rdp #(
@@ -349,7 +349,7 @@ module tb_rdp;
   int rx_q_v[NUM_OUT][$];
   int rx_q_t[NUM_OUT][$];
   bit crd_pulse[NUM_OUT][NUM_IVCS][RING];
-  int tx_out[NUM_LANES][NUM_IVCS];
+  int tx_out[NUM_LANES];
   bit frozen_ivc[NUM_OUT][NUM_IVCS];
   int rx_hold[NUM_OUT];
   int rx_rate[NUM_OUT];
@@ -813,8 +813,8 @@ module tb_rdp;
     v = int'(ivc_index(c.ivc));
     rx_occ[o][v]++;
     if (o < NUM_LANES) begin
-      if (tx_out[o][v] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
-      tx_out[o][v]--;
+      if (tx_out[o] == 0) fail($sformatf("tx lane %0d VC %0d cell without credit", o, v));
+      tx_out[o]--;
     end else begin
       if (!(rx_occ[o][v] <= FAB_VC_MAX)) fail($sformatf("uplink %0d VC %0d over its cells", o, v));
       if (shared_used(rx_occ[o]) > FAB_BUF_CELLS - NUM_IVCS) fail($sformatf("uplink %0d shared overrun", o));
@@ -855,14 +855,16 @@ module tb_rdp;
 
   // Drive credit returns of this cycle
   task automatic drive_credit();
+    tx_crd = '0;
     for (int o = 0; o < NUM_OUT; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         bit p;
         p = crd_pulse[o][v][cycle%RING];
         crd_pulse[o][v][cycle%RING] = 1'b0;
         if (o < NUM_LANES) begin
-          tx_crd[o/TX_LANES][o%TX_LANES][v] = p;
-          if (p) tx_out[o][v]++;
+          // Tx lane credit is one count for every VC
+          if (p) tx_crd[o/TX_LANES][o%TX_LANES] = 1'b1;
+          if (p) tx_out[o]++;
         end else begin
           up_crd[o-NUM_LANES][v] = p;
         end
@@ -1154,12 +1156,7 @@ module tb_rdp;
         for (int r = 0; r < RING; r++) crd_pulse[o][v][r] = 1'b0;
       end
     end
-    for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
-        for (int k = 0; k < 2; k++) crd_pulse[o][v][(cycle+2+k)%RING] = 1'b1;
-      end
-    end
+    for (int o = 0; o < NUM_LANES; o++) tx_out[o] = TX_LANE_CRD_INIT;
   endtask
 
   function automatic bit all_idle();
@@ -1264,13 +1261,7 @@ module tb_rdp;
       rx_rate[o] = (mode == "random") ? 40 + $urandom_range(60) : 100;
       for (int v = 0; v < NUM_IVCS; v++) frozen_ivc[o][v] = 1'b0;
     end
-    for (int o = 0; o < NUM_LANES; o++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        tx_out[o][v] = (o % TX_LANES == 0) ? TX_LANE_CRD_INIT : TX_LANE1_CRD_INIT;
-        // Tx gives lane 1 a few credits after reset, and lane 0 enough to cover its loop
-        for (int k = 0; k < 2; k++) crd_pulse[o][v][2+k] = 1'b1;
-      end
-    end
+    for (int o = 0; o < NUM_LANES; o++) tx_out[o] = TX_LANE_CRD_INIT;
     if (mode == "rate") begin
       win_start = 500;
       win_end = 500 + 4000;
