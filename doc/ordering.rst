@@ -214,7 +214,10 @@ and Cpl behind it, no P passes it, it passes no older P, and it leaves the
 queue when plsel grants its last copy. Each copy is requested as a P
 without RO or IDO of the stream to one egress port. The copies go out one
 at a time, each to the lowest port still to serve whose internal VC has
-room at the read port. Every copy is handed to the read port with ``bcast`` set, and the
+room at the read port. A refused copy's port waits three cycles before it is
+asked again, because plane selection refuses a P asked within
+``CHAIN_CYCLES`` (3) cycles of a refusal of its stream and counts that
+refusal as a new one. Every copy is handed to the read port with ``bcast`` set, and the
 last one with ``bcast_last`` as well. The read port counts the copies still
 outstanding and frees the units when that count reaches zero after the last
 copy, because an earlier copy can still be refused and read again after a

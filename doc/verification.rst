@@ -98,7 +98,18 @@ rules. All unit tests run in ``make test``.
      - A broadcast from port 0 freed while two configuration requests wait
        for a configuration unit that takes nothing
      - ``rdp_cfg_bcast_p8``
-     - fails (known issue)
+     - passes
+   * - ``bpsw_ordq_rdp``
+     - Broadcasts queued behind one another, each started in the cycle the
+       read port reports the previous one freed
+     - ``rdp_bcast_queue_p8``, ``rdp_bcast_queue_p2``
+     - ``rdp_bcast_queue_p8`` passes
+   * - ``bpsw_ordq_rdp``
+     - A head packet whose lane other inputs hold, passed by the packet
+       behind it to another egress port, and a head whose lane names the
+       read port next owner, which no later packet passes
+     - ``rdp_pass_p8``, ``rdp_named_p8``
+     - passes
    * - ``bpsw_plsel``
      - Path rules, bound-plane dispatch and ack counts, off-bound counts,
        flow-table binds that collide, IDO bounds, rebinding with a write
