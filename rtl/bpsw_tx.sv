@@ -167,6 +167,11 @@ module bpsw_tx
 
   // Arbitration
   logic [NUM_IVCS-1:0] head_valid;
+  logic [NUM_IVCS-1:0] head_next;
+  logic [NUM_IVCS-1:0] head_ready;
+  logic [ADDR_W-1:0] head_addr[NUM_IVCS];
+  logic [NUM_IVCS-1:0][NEED_W-1:0] head_need;
+  logic next_group;
   logic [NUM_IVCS-1:0] head_bad;
   logic [NUM_IVCS-1:0] fc_ok;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
@@ -175,6 +180,7 @@ module bpsw_tx
   logic [NUM_IVCS-1:0] send_ok;
   logic [NUM_IVCS-1:0] send_whole;
   logic [NUM_IVCS-1:0] send_pick;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] vc_whole;
   logic [NUM_VCS-1:0] vc_ok;
   logic vc_r;
   logic vc_nxt;
@@ -299,15 +305,15 @@ module bpsw_tx
       contained_r <= 1'b0;
       vc1_en_r    <= 1'b0;
       mps_r       <= MPS_128;
-      weight_r[0] <= WEIGHT_W'(1);
-      weight_r[1] <= WEIGHT_W'(1);
+      weight_r[0] <= '0;
+      weight_r[1] <= '0;
     end else begin
       link_up_r   <= i_link_up;
       contained_r <= i_cfg.contained;
       vc1_en_r    <= i_cfg.vc1_en;
       mps_r       <= i_cfg.mps;
-      weight_r[0] <= i_cfg.vc0_weight == '0 ? WEIGHT_W'(1) : i_cfg.vc0_weight;
-      weight_r[1] <= i_cfg.vc1_weight == '0 ? WEIGHT_W'(1) : i_cfg.vc1_weight;
+      weight_r[0] <= i_cfg.vc0_weight;
+      weight_r[1] <= i_cfg.vc1_weight;
     end
   end
 
@@ -441,6 +447,21 @@ module bpsw_tx
     for (int c = 0; c < NUM_IVCS; c++) head_valid[c] = count_r[c] != '0 && head_known_r[c];
   end
 
+  // Offer the next TLP of the class the reader is ending, ahead of its head load, so that a class
+  // can send back to back without a gap that would hand the round to the other VC. An NP or Cpl
+  // that starts an ordering group keeps the gap, because its blocked flag is known only once
+  // loaded.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      head_next[c] = count_r[c] != '0 && !head_known_r[c] && !pick_valid_r && rd_busy_r &&
+          rd_known_r && !rd_drop_r && cur_eop && cur_link && rd_ivc_r == IVC_W'(c) &&
+          (c % NUM_CLASSES == int'(CLS_P) || !next_group);
+      head_ready[c] = head_valid[c] || head_next[c];
+      head_addr[c] = head_next[c] ? cur_next : head_addr_r[c];
+      head_need[c] = head_next[c] ? cur_next_need : head_need_r[c];
+    end
+  end
+
   // Find departures and the classes left with queued TLPs
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
@@ -450,7 +471,7 @@ module bpsw_tx
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       p_left[v] = remaining[v*NUM_CLASSES];
-      p_head[v] = head_addr_r[v*NUM_CLASSES];
+      p_head[v] = head_addr[v*NUM_CLASSES];
     end
   end
 
@@ -589,10 +610,10 @@ module bpsw_tx
     p_tail_r <= p_tail_nxt;
   end
 
-  // Find new heads
+  // Find new heads. A TLP offered before its load and sent at once is not loaded.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && cell_link;
+      load_link[c] = rd_end && rd_ivc_nxt == IVC_W'(c) && cell_link && !(depart[c] && head_next[c]);
       load[c] = load_arrive[c] || load_link[c];
       load_addr[c] = load_link[c] ? cell_next : wr_addr[load_lane[c]];
       load_need[c] = load_link[c] ? cell_next_need : wr_need[load_lane[c]];
@@ -649,6 +670,8 @@ module bpsw_tx
       .i_load_pick  (pick_take),
       .i_pick_next  (pick_next),
       .i_cur_next   (cur_next),
+      .i_head_next  (head_next),
+      .o_next_group (next_group),
       .o_blocked    (blocked)
   );
 
@@ -760,7 +783,7 @@ module bpsw_tx
 
   // Link credits
   always_comb begin
-    for (int c = 0; c < NUM_IVCS; c++) need_data[c] = FC_DATA_W'(head_need_r[c]);
+    for (int c = 0; c < NUM_IVCS; c++) need_data[c] = FC_DATA_W'(head_need[c]);
   end
 
   bpsw_tx_fc u_fc (
@@ -786,17 +809,23 @@ module bpsw_tx
   // cell does not carry the ingress port's RO enable.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      head_bad[c] = head_need_r[c] == NEED_BAD;
+      head_bad[c] = head_need[c] == NEED_BAD;
       drop_ok[c]  = head_valid[c] && !blocked[c] && (drain || head_bad[c]);
       if (drain && c % NUM_CLASSES == int'(CLS_NP)) drop_ok[c] = drop_ok[c] && np_room;
-      send_ok[c] = head_valid[c] && !drain && !head_bad[c] && !blocked[c] && fc_ok[c];
+      send_ok[c] = head_ready[c] && !drain && !head_bad[c] && (head_next[c] || !blocked[c]) &&
+          fc_ok[c];
       send_whole[c] = send_ok[c] && open_r[0][c] == 1'b0 && open_r[1][c] == 1'b0;
       drop_whole[c] = drop_ok[c] && open_r[0][c] == 1'b0 && open_r[1][c] == 1'b0;
     end
     // Prefer classes with nothing still arriving, so a TLP whose cells trickle in does not hold
-    // the link or the reader
-    send_pick = |send_whole ? send_whole : send_ok;
-    for (int v = 0; v < NUM_VCS; v++) vc_ok[v] = |send_pick[v*NUM_CLASSES+:NUM_CLASSES];
+    // the link or the reader. The preference stays inside a VC to keep it from overriding the
+    // VC weights.
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_whole[v] = send_whole[v*NUM_CLASSES+:NUM_CLASSES];
+      send_pick[v*NUM_CLASSES+:NUM_CLASSES] = |vc_whole[v] ? vc_whole[v] :
+          send_ok[v*NUM_CLASSES+:NUM_CLASSES];
+      vc_ok[v] = |send_ok[v*NUM_CLASSES+:NUM_CLASSES];
+    end
   end
 
   // Pick the first wanted entry at or after the pointer, wrapping round, as a one-hot vector
@@ -859,14 +888,14 @@ module bpsw_tx
       cls_rr_nxt[pick_vc] = cls == 2'(NUM_CLASSES - 1) ? '0 : cls + 2'd1;
       if (pick_vc != vc_r || turn_r >= weight_r[vc_r]) begin
         vc_nxt   = pick_vc;
-        turn_nxt = WEIGHT_W'(1);
+        turn_nxt = '0;
       end else begin
         turn_nxt = turn_r + WEIGHT_W'(1);
       end
     end
   end
 
-  assign sel_addr  = head_addr_r[sel_ivc];
+  assign sel_addr  = head_addr[sel_ivc];
 
   // Register the choice. The reader starts the TLP in the next cycle, once the output has room for
   // a send.
@@ -907,7 +936,7 @@ module bpsw_tx
       pick_drop_r  <= sel_drop;
       pick_ivc_r   <= sel_ivc;
       pick_addr_r  <= sel_addr;
-      pick_need_r  <= head_need_r[sel_ivc];
+      pick_need_r  <= head_need[sel_ivc];
       pick_src_r   <= sel_ivc >= IVC_W'(NUM_CLASSES) ? np_src[1] : np_src[0];
       pick_event_r <= sel_event;
     end else if (pick_take) begin
@@ -917,8 +946,8 @@ module bpsw_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vc_r      <= 1'b0;
-      turn_r    <= '0;
+      vc_r      <= 1'b1;
+      turn_r    <= '1;
       cls_rr_r  <= '{default: '0};
       drop_rr_r <= '0;
     end else begin

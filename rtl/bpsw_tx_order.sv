@@ -19,6 +19,8 @@ module bpsw_tx_order
     input  logic                                  i_load_pick,
     input  logic [STG_ADDR_W-1:0]                 i_pick_next,
     input  logic [STG_ADDR_W-1:0]                 i_cur_next,
+    input  logic [  NUM_IVCS-1:0]                 i_head_next,
+    output logic                                  o_next_group,
     output logic [  NUM_IVCS-1:0]                 o_blocked
 );
 
@@ -91,7 +93,8 @@ module bpsw_tx_order
         c = IVC_W'(v * NUM_CLASSES + k + 1);
         if (i_depart[v*NUM_CLASSES] && head_mark[v][k])
           marks_nxt[v][k] = marks_nxt[v][k] - MG_W'(1);
-        if (i_depart[c] && head_group_r[c]) groups_nxt[v][k] = groups_nxt[v][k] - MG_W'(1);
+        if (i_depart[c] && head_group_r[c] && !i_head_next[c])
+          groups_nxt[v][k] = groups_nxt[v][k] - MG_W'(1);
       end
     end
   end
@@ -100,6 +103,8 @@ module bpsw_tx_order
   always_comb begin
     group_link = i_load_pick ? group_r[i_pick_next] : group_r[i_cur_next];
   end
+
+  assign o_next_group = group_r[i_cur_next];
 
   // Track whether each head starts a group, and whether it waits. An arrival adds to both counts
   // alike, so only the departures decide whether they end up equal, and the three possible
@@ -119,7 +124,7 @@ module bpsw_tx_order
         if (i_load[c])
           head_group_nxt[c] = i_load_arrive[c] ? arrive_group[i_load_lane[c]] : group_link;
         mark_left  = i_depart[v*NUM_CLASSES] && head_mark[v][k];
-        group_left = i_depart[c] && head_group_r[c];
+        group_left = i_depart[c] && head_group_r[c] && !i_head_next[c];
         if (mark_left == group_left) same = marks_r[v][k] == groups_r[v][k];
         else if (mark_left) same = marks_r[v][k] == groups_r[v][k] + MG_W'(1);
         else same = marks_r[v][k] + MG_W'(1) == groups_r[v][k];
@@ -173,9 +178,14 @@ module bpsw_tx_order
       // Every queued mark belongs to a group still queued
       a_marks_bound :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) marks_r[v][k] <= groups_r[v][k]);
-      // An NP or Cpl leaves only when no older P of its VC is queued
+      // An NP or Cpl leaves only when no older P of its VC is queued. One offered before its
+      // load never starts a group, so it cannot wait.
       a_depart_clear :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_depart[C] |-> !o_blocked[C]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_depart[C] && !i_head_next[C] |-> !o_blocked[C]);
+      a_depart_next :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_depart[C] && i_head_next[C] |-> !o_next_group);
     end
   end
 `endif
