@@ -45,7 +45,8 @@ module bpsw_tx_ecr
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
-  logic [NUM_IVCS-1:0] fits_r;
+  logic [NUM_IVCS-1:0] least_r;
+  logic [NUM_IVCS-1:0] least;
   logic granted_r;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] head_ask;
   logic [NUM_IVCS-1:0][LEAF_W-1:0] head_leaf;
@@ -111,15 +112,27 @@ module bpsw_tx_ecr
     end
   end
 
+  // Keep the fitting heads whose class holds the fewest cells. A class that sends slowly, for
+  // example the VC with the smaller weight, would otherwise fill the shared remainder with staged
+  // TLPs and leave the faster class one TLP at a time, with a gap after each.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      least[c] = fits[c];
+      for (int d = 0; d < NUM_IVCS; d++) begin
+        if (d != c && fits[d] && held_r[d] < held_r[c]) least[c] = 1'b0;
+      end
+    end
+  end
+
   // Register the fit of each head. A grant is made from the fits of the cycle before, and never
   // in the cycle after another grant, so every fit it uses counts all earlier grants. Credit that
   // came back meanwhile only makes the check stricter than needed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fits_r    <= '0;
+      least_r   <= '0;
       granted_r <= 1'b0;
     end else begin
-      fits_r    <= fits;
+      least_r   <= least;
       granted_r <= |grant;
     end
   end
@@ -128,7 +141,7 @@ module bpsw_tx_ecr
   always_comb begin
     logic [NUM_IVCS-1:0] want;
     logic [NUM_IVCS-1:0] upper;
-    want   = granted_r ? '0 : fits_r;
+    want   = granted_r ? '0 : least_r;
     upper  = want & ~((NUM_IVCS'(1) << rr_r) - NUM_IVCS'(1));
     grant  = upper != '0 ? upper & (~upper + NUM_IVCS'(1)) : want & (~want + NUM_IVCS'(1));
     rr_nxt = rr_r;
