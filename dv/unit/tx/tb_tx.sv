@@ -164,6 +164,8 @@ module tb_tx;
   int cut_count;
   longint ready_cycles;
   longint beats;
+  longint vc_dws[NUM_VCS];
+  longint vc_tlps[NUM_VCS];
 
   // Partner model
   typedef enum {
@@ -632,6 +634,8 @@ module tb_tx;
       return;
     end
     staged[ivc_of(rx_tlp.vc, rx_tlp.cls)]--;
+    vc_dws[rx_tlp.vc] += tx_eop ? int'(tx_dw_cnt) : CELL_DWS;
+    if (tx_sop) vc_tlps[rx_tlp.vc]++;
     check(rx_pos < rx_tlp.expect_cells.size() && tx_data == rx_tlp.expect_cells[rx_pos], $sformatf(
           "TLP %0d beat %0d data", rx_tlp.id, rx_pos));
     check(tx_eop == (rx_pos == rx_tlp.expect_cells.size() - 1), $sformatf(
@@ -1751,6 +1755,77 @@ module tb_tx;
     check(two_starts > 100 && two_starts_one_class > 10, "two start cells in one cycle, also of one class");
   endtask
 
+  // Share of the link each VC takes from a saturated egress, against the VC weights. Every TLP is
+  // a 256-byte write, so the byte share equals the TLP share, which the weights fix at
+  // (weight + 1) / (both weights + 2) while both VCs have TLPs ready.
+  task automatic run_weights();
+    int weight[NUM_VCS];
+    int loaded[NUM_VCS];
+    int window;
+    real expect_share;
+    real share;
+    real link_share;
+    real tolerance;
+    if (!$value$plusargs("w0=%d", weight[0])) weight[0] = 0;
+    if (!$value$plusargs("w1=%d", weight[1])) weight[1] = 0;
+    if (!$value$plusargs("window=%d", window)) window = 8000;
+    loaded[0] = 1;
+    loaded[1] = !$test$plusargs("vc1_idle");
+    tolerance = 0.02;
+    cfg.vc0_weight = 4'(weight[0]);
+    cfg.vc1_weight = 4'(weight[1]);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ready_force = 1;
+    idle_pct = 0;
+    fixed_len = 64;
+    $display("VC weight fields %0d and %0d, VC1 %s", weight[0], weight[1],
+             loaded[1] ? "loaded" : "idle");
+
+    // Queue both VCs deep enough to stay loaded through the window
+    for (int k = 0; k < 1600; k++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (loaded[v]) queue_tlp(make_tlp(v, CLS_P, 64));
+      end
+    end
+
+    // Measure after the staging has filled
+    for (int n = 0; n < 2000; n++) step();
+    ready_cycles = 0;
+    beats = 0;
+    vc_dws = '{default: 0};
+    vc_tlps = '{default: 0};
+    for (int n = 0; n < window; n++) begin
+      step();
+      if (n % 2000 == 1999)
+        $display(
+            "[%0d] window %0d cycles: VC0 %0d TLPs, VC1 %0d TLPs",
+            cycle,
+            n + 1,
+            vc_tlps[0],
+            vc_tlps[1]
+        );
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (loaded[v])
+        check(undelivered(ivc_of(v, CLS_P)) > 20, $sformatf("VC%0d still loaded at window end", v));
+    end
+
+    // Compare with the weighted share
+    if (loaded[1]) expect_share = real'(weight[0] + 1) / real'(weight[0] + weight[1] + 2);
+    else expect_share = 1.0;
+    share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
+    link_share = real'(beats) / real'(ready_cycles);
+    $display("VC0 %0d DWs in %0d TLPs, VC1 %0d DWs in %0d TLPs: VC0 share %0.4f, expected %0.4f",
+             vc_dws[0], vc_tlps[0], vc_dws[1], vc_tlps[1], share, expect_share);
+    $display("%0d beats in %0d cycles, %0.4f of the link", beats, ready_cycles, link_share);
+    check(share >= expect_share - tolerance && share <= expect_share + tolerance, $sformatf(
+          "VC0 byte share %0.4f within %0.2f of %0.4f", share, tolerance, expect_share));
+    if (!loaded[1]) check(vc_tlps[1] == 0, "idle VC1 sends nothing");
+    check(link_share >= 0.98, "the VCs together keep the link busy");
+    wait_done(MAX_CYCLES);
+  endtask
+
   // Zero-load latency, lane input to the first beat on the link
   task automatic run_latency();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
@@ -1835,6 +1910,7 @@ module tb_tx;
     else if (test_name == "np_stall") run_np_stall();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
+    else if (test_name == "weights") run_weights();
     else check(1'b0, $sformatf("unknown test %s", test_name));
     for (int n = 0; n < 200; n++) step();
     finish_checks();
