@@ -691,8 +691,12 @@ one per leaf, and requests of one internal VC that arrive in the same
 cycle are ordered by leaf number. Only the oldest pending request of an
 internal VC can be granted, whole, and only when its class can take all the
 cells: an NP class within its allotment, a P or Cpl class from its reserve
-and then the shared remainder. A smaller later request never passes it. The
-internal VCs whose oldest request fits are granted in round-robin order.
+and then the shared remainder. A smaller later request never passes it.
+Among the internal VCs whose oldest request fits, the one whose class holds
+the fewest cells is granted, and ties go in round-robin order. Plain round
+robin would let the VC with the smaller weight fill the shared remainder with
+TLPs that wait for their turn, and the other VC would then have one TLP
+staged at a time and lose its turn in the gap after each.
 Whether a request fits is registered, and a grant is never made in the
 cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles
@@ -752,9 +756,16 @@ A TLP is started only when the partner's header and data credits for its
 class cover it, and it is sent by cut-through once its start cell is
 staged. When a TLP ends with ``nullify``, tx gives back the link credits it
 counted for it. A weighted round robin with the port's weights chooses
-between the VCs, and every leaf and spine output arbitrates round robin
-among inputs. Tx drops and logs a TLP above the egress port's Max Payload
-Size, and it handles TLPs for a contained or down port (P and Cpl dropped,
+between the VCs. A round gives the current VC up to its weight field plus
+one TLPs and ends early when that VC has no TLP ready while the other has
+one. The next TLP of a class is offered in the cycle in which the reader
+passes the end of the TLP before it, before its head is loaded, so a class
+can send back to back. An NP or Cpl that starts an ordering group is not
+offered early, because its blocked flag is known only once it is loaded,
+and it starts a cycle later. Within a VC a class whose TLP is wholly staged
+is preferred over one still arriving. Every leaf and spine output
+arbitrates round robin among inputs. Tx drops and logs a TLP above the
+egress port's Max Payload Size, and it handles TLPs for a contained or down port (P and Cpl dropped,
 NP reported to ``bpsw_err`` for a UR completion). An NP or Cpl is dropped
 only once no older P of its VC is queued, like a send. The ingress port in
 an error event of tx is meaningful for ``EV_CONTAIN_NP`` only. Tx registers

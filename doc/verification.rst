@@ -76,7 +76,9 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_tx``
      - Two lanes of one class each at one cell a cycle, two start cells in
        one cycle, egress ordering across P, NP and Cpl, partner credit gating
-       with the nullify refund, VC weights, Max Payload Size drops, the
+       with the nullify refund, VC weights (each VC's share of a saturated
+       link at fields 2 and 0 and at 0 and 0, within 2 points of the
+       weighted share, and an idle VC1 taking none), Max Payload Size drops, the
        containment drain, latency, rate, and reset with requests and grants
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
@@ -87,7 +89,8 @@ rules. All unit tests run in ``make test``.
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
-       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``
+       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``,
+       ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``, ``tx_vc_weights_idle``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
