@@ -566,8 +566,10 @@ class bpsw_env;
     return c == CLS_NP ? 2 : 32;
   endfunction
 
+  // A VC's NP class may hold all eight NP headers while the other VC holds none. The sum
+  // over both VCs is checked against eight on its own.
   static function int ceiling_hdr(int c);
-    return c == CLS_NP ? 7 : 48;
+    return c == CLS_NP ? 8 : 48;
   endfunction
 
   static function int ceiling_data(int c);
