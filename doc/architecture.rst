@@ -709,11 +709,11 @@ its link never holds any of the remainder.
 Credit comes back to the pool when a staged cell leaves staging (sent,
 dropped or nullified), a cycle after it is freed. For every TLP tx counts
 the cells granted for it by ``tlp_cells`` of its start cell's header, the
-rule the leaf spends by, and at the end cell it returns the granted count
-less the cells staged. A TLP that rx closed early with a synthetic end cell
-therefore loses no credit. A port that is contained or whose link is down
-drops what is staged and so keeps returning credit, while the leaves keep
-what they were lent until they spend or release it.
+rule the leaf spends by, and a cycle after the end cell it returns the
+granted count less the cells staged. A TLP that rx closed early with a
+synthetic end cell therefore loses no credit. A port that is contained or
+whose link is down drops what is staged and so keeps returning credit, while
+the leaves keep what they were lent until they spend or release it.
 
 The two banks limit what can be lent. With ``u0`` and ``u1`` cells in use
 in the two banks, tx lends only while the cells held by all classes, plus

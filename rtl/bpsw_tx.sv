@@ -154,6 +154,9 @@ module bpsw_tx
   logic [TX_LANES-1:0] cut_valid;
   logic [TX_LANES-1:0][IVC_W-1:0] cut_ivc;
   logic [TX_LANES-1:0][CELL_CNT_W-1:0] cut_cells;
+  logic [TX_LANES-1:0] cut_valid_r;
+  logic [TX_LANES-1:0][IVC_W-1:0] cut_ivc_r;
+  logic [TX_LANES-1:0][CELL_CNT_W-1:0] cut_cells_r;
 
   // Lane credit returns and acks
   logic [TX_LANES-1:0][OWED_W-1:0] owed_r;
@@ -172,6 +175,8 @@ module bpsw_tx
   logic [ADDR_W-1:0] head_addr[NUM_IVCS];
   logic [NUM_IVCS-1:0][NEED_W-1:0] head_need;
   logic next_group;
+  logic next_link_r;
+  logic [NEED_W-1:0] next_need_r;
   logic [NUM_IVCS-1:0] head_bad;
   logic [NUM_IVCS-1:0] fc_ok;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
@@ -454,12 +459,24 @@ module bpsw_tx
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       head_next[c] = count_r[c] != '0 && !head_known_r[c] && !pick_valid_r && rd_busy_r &&
-          rd_known_r && !rd_drop_r && cur_eop && cur_link && rd_ivc_r == IVC_W'(c) &&
+          rd_known_r && !rd_drop_r && cur_eop && next_link_r && rd_ivc_r == IVC_W'(c) &&
           (c % NUM_CLASSES == int'(CLS_P) || !next_group);
       head_ready[c] = head_valid[c] || head_next[c];
-      head_addr[c] = head_next[c] ? cur_next : head_addr_r[c];
-      head_need[c] = head_next[c] ? cur_next_need : head_need_r[c];
+      head_addr[c] = head_known_r[c] ? head_addr_r[c] : cur_next;
+      head_need[c] = head_known_r[c] ? head_need_r[c] : next_need_r;
     end
+  end
+
+  // Copy the link and its data credits of the cell the reader points to next, so the link
+  // credit check of an early offer starts from flops. A link written in the same cycle is seen a
+  // cycle later, which only delays the offer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) next_link_r <= 1'b0;
+    else next_link_r <= link_r[rd_addr_nxt];
+  end
+
+  always_ff @(posedge i_clk) begin
+    next_need_r <= need_r[rd_addr_nxt];
   end
 
   // Find departures and the classes left with queued TLPs
@@ -718,6 +735,18 @@ module bpsw_tx
     end
   end
 
+  // Register the cells a short TLP returns. The count comes from the lane input through the
+  // header decode, too late to add into the lender's balance in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cut_valid_r <= '0;
+    else cut_valid_r <= cut_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_ivc_r   <= cut_ivc;
+    cut_cells_r <= cut_cells;
+  end
+
   // Lend staging cells to the leaves
   bpsw_tx_ecr #(
       .PORT_ID       (PORT_ID),
@@ -729,9 +758,9 @@ module bpsw_tx
       .i_ecr       (i_ecr),
       .i_free_valid(free_valid_r),
       .i_free_ivc  (free_ivc_r),
-      .i_cut_valid (cut_valid),
-      .i_cut_ivc   (cut_ivc),
-      .i_cut_cells (cut_cells),
+      .i_cut_valid (cut_valid_r),
+      .i_cut_ivc   (cut_ivc_r),
+      .i_cut_cells (cut_cells_r),
       .i_bank_used (used_r),
       .o_ecg_valid (o_ecg_valid),
       .o_ecg       (o_ecg)
@@ -1229,6 +1258,11 @@ module bpsw_tx
   )) + (CNT_W + 1)'(free_valid_r));
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (CNT_W + 3)'(used_cells) == class_cells);
+
+  // The copied link of the reader's cell matches the link itself
+  a_next_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_busy_r && rd_known_r && next_link_r |-> cur_link && next_need_r == cur_next_need);
 
   // Queue links
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_queue_chk
