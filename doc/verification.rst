@@ -898,8 +898,11 @@ Results
      - Of the 16 tests that ran before the posted bound was checked in
        every test, 14 passed, and ``top_perf_uniform`` and
        ``top_perf_perm`` missed their targets. Those 16 have not run with
-       the present testbench, and the 10 tests added since have not run at
-       full size.
+       the present testbench. Of the 10 tests added since,
+       ``top_src_valid_full``, ``top_ecr_port0_hold_full`` and
+       ``top_p2p_redirect_full`` pass, ``top_bcast_cfg_wait_full`` and
+       ``top_ecr_np_zero_full`` fail and are listed as known issues, and the
+       other five have not run.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
