@@ -899,10 +899,11 @@ Results
        every test, 14 passed, and ``top_perf_uniform`` and
        ``top_perf_perm`` missed their targets. Those 16 have not run with
        the present testbench. Of the 10 tests added since,
-       ``top_src_valid_full``, ``top_ecr_port0_hold_full`` and
-       ``top_p2p_redirect_full`` pass, ``top_bcast_cfg_wait_full`` and
-       ``top_ecr_np_zero_full`` fail and are listed as known issues, and the
-       other five have not run.
+       ``top_src_valid_full``, ``top_ecr_port0_hold_full``,
+       ``top_p2p_redirect_full`` and ``top_contained_np_injection_full``
+       pass, ``top_bcast_cfg_wait_full``, ``top_ecr_np_zero_full`` and
+       ``top_vc_weights_full`` fail and are listed as known issues, and the
+       other three have not run.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
