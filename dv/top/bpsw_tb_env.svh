@@ -252,12 +252,23 @@ class bpsw_env;
       OUT_LOCAL_CFG: begin
         bpsw_tlp cpl;
         bit [31:0] mask;
+        bit contained_before;
         if (!main) return;
+        contained_before = m.port[egress].contained;
         cpl = m.local_cfg(tlp, egress, mask);
         item = sb.make_expect(cpl, 0, -1, tlp.serial);
         item.data_mask = mask;
         item.cfg_cpl = 1;
         items.push_back(item);
+
+        // Containment lets the port's INTx wires fall, as a link-down does
+        if (!contained_before && m.port[egress].contained) begin
+          int codes[$];
+          m.intx_link_down(egress, codes);
+          foreach (codes[i])
+            items.push_back(sb.make_expect(m.upstream_message(8'(codes[i]), MRT_LOCAL), 0, -1,
+                                           tlp.serial));
+        end
       end
       OUT_UR: begin
         if (tlp.cls() == CLS_NP) begin
@@ -397,6 +408,12 @@ class bpsw_env;
              cycle, port);
     relax_ingress(port);
     block_port(port);
+    if (!model.port[port].contained && port != 0) begin
+      int codes[$];
+      model.intx_link_down(port, codes);
+      foreach (codes[i])
+        void'(sb.expect_at(model.upstream_message(8'(codes[i]), MRT_LOCAL), 0, -1, 0));
+    end
     model.port[port].contained = 1;
   endfunction
 

@@ -2006,9 +2006,11 @@ class bpsw_tests;
     env.send(port, pm_message(port, 8'(8'h20 + pin), MRT_LOCAL));
     expect_intx_count(count_before, 1, "Assert_INTx before containment");
     $display("[%0d] containing port %0d with INT%c asserted", env.cycle, port, 8'(8'h41 + pin));
+    count_before = env.tx[0].intx_seen();
     env.cfg_write(port, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
     env.cfg_read(port, CFG_VSEC_CONTAINED, data);
     env.check(data[0], $sformatf("port %0d: Contained reads 0 after Contain", port));
+    expect_intx_count(count_before, 1, "containment with the wire asserted");
     count_before = env.tx[0].intx_seen();
     env.send(port, pm_message(port, 8'(8'h24 + pin), MRT_LOCAL));
     expect_intx_count(count_before, 0, "Deassert_INTx of a contained port");
@@ -2020,7 +2022,7 @@ class bpsw_tests;
     env.cfg_write(port, CFG_VSEC_CONTAINED, 32'h1);
   endtask
 
-  // A contained port discards Deassert_INTx, so its wire holds the upstream line
+  // Containment lets a port's INTx wires fall, and a contained port's INTx messages are discarded
   task intx_contained();
     int port;
     int other;
@@ -2032,25 +2034,25 @@ class bpsw_tests;
     for (int pin = 0; pin < 4; pin++) begin
       contain_with_wire(port, pin);
 
-      // Another port's pin on the same line changes nothing while the line is held
+      // Another port's pin on the same line now drives it alone
       count_before = env.tx[0].intx_seen();
       env.send(other, pm_message(other, 8'(8'h20 + pin), MRT_LOCAL));
       env.wait_cycles(200);
       env.send(other, pm_message(other, 8'(8'h24 + pin), MRT_LOCAL));
-      expect_intx_count(count_before, 0, "INTx of another port on a held line");
+      expect_intx_count(count_before, 2, "INTx of another port on a line freed by containment");
 
-      // Let the wire fall through a release and a new Deassert, or through a link-down
+      // Neither a release and a new Deassert nor a link-down sends anything more
       count_before = env.tx[0].intx_seen();
       if (pin % 2 == 0) begin
         $display("[%0d] releasing port %0d, then Deassert_INTx", env.cycle, port);
         release_port(port);
-        expect_intx_count(count_before, 0, "release with the wire asserted");
+        expect_intx_count(count_before, 0, "release after the wire fell");
         env.send(port, pm_message(port, 8'(8'h24 + pin), MRT_LOCAL));
-        expect_intx_count(count_before, 1, "Deassert_INTx after the release");
+        expect_intx_count(count_before, 0, "Deassert_INTx after the release");
       end else begin
         $display("[%0d] link of port %0d down while contained", env.cycle, port);
         env.set_link(port, 0);
-        expect_intx_count(count_before, 1, "link-down of a contained port");
+        expect_intx_count(count_before, 0, "link-down of a contained port");
         env.set_link(port, 1);
         env.wait_cycles(100);
         release_port(port);
@@ -2098,10 +2100,27 @@ class bpsw_tests;
               "port %0d: VC0 NP advertisement holds %0d headers after reads, expected its ceiling of %0d",
               port, np_outstanding(port, 0), bpsw_env::ceiling_hdr(CLS_NP)));
 
-    // Enable VC1 and check that it steps to its minimum while the partner sends nothing
+    // Enable VC1 and check that it stays at zero while VC0 holds all eight NP headers
     write_cycle = env.cycle;
     env.cfg_write(port, CFG_VC1_CTRL, 32'h8000_00f0);
     $display("[%0d] VC1 enabled on port %0d", env.cycle, port);
+    start_cycle = env.cycle;
+    while (env.cycle - start_cycle < 500) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        env.check(env.vif.fc_hdr[port][1][c] == 0 && env.vif.fc_data[port][1][c] == 0, $sformatf(
+                  "port %0d: VC1 class %0d at %0d/%0d while VC0 NP holds %0d headers", port, c,
+                  env.vif.fc_hdr[port][1][c], env.vif.fc_data[port][1][c],
+                  np_outstanding(port, 0)));
+      end
+      env.wait_cycles(1);
+    end
+
+    // Send one VC0 read; VC1 must step within 48 cycles of its first beat. The cycle
+    // taken is the one in which the link model has taken the read, at or after its
+    // first beat, for a single-beat TLP at most one cycle late.
+    env.send(port, read(port, dst, 1));
+    start_cycle = env.cycle;
+    while (env.rx[port].queued() != 0 && env.cycle - start_cycle < 4000) env.wait_cycles(1);
     start_cycle = env.cycle;
     stepped = 0;
     while (!stepped && env.cycle - start_cycle < 1000) begin
@@ -2112,11 +2131,13 @@ class bpsw_tests;
       end
       if (!stepped) env.wait_cycles(1);
     end
-    env.check(stepped && env.cycle - start_cycle <= 32, $sformatf(
-              "port %0d: VC1 limits at %0d/%0d NP %0d cycles after VC1 Enable was written, beside VC0 NP at %0d",
+    env.check(stepped && env.cycle - start_cycle <= 48, $sformatf(
+              "port %0d: VC1 limits at %0d/%0d NP %0d cycles after a VC0 read was sent, beside VC0 NP at %0d",
               port, env.vif.fc_hdr[port][1][CLS_NP], env.vif.fc_data[port][1][CLS_NP],
               env.cycle - start_cycle, np_outstanding(port, 0)));
-    $display("[%0d] VC1 of port %0d at its minimum at most %0d cycles after the configuration write began",
+    env.check(np_outstanding(port, 0) <= bpsw_env::ceiling_hdr(CLS_NP) - 1, $sformatf(
+              "port %0d: VC0 NP holds %0d headers after VC1 stepped", port, np_outstanding(port, 0)));
+    $display("[%0d] VC1 of port %0d at its minimum %0d cycles after the configuration write began",
              env.cycle, port, env.cycle - write_cycle);
 
     // Both VCs carry traffic afterwards
