@@ -22,9 +22,12 @@ to a local egress port or up one of the planes to the egress port's leaf.
 ## Status
 
 `bpsw_top` is on the main line at both sizes (`PORTS_PER_LEAF` and `NUM_PLANES` of 8, and of 2),
-with every unit instantiated. Read ports read before they take fabric credit and read a refused cell
-again, the buffer stores TLPs in two-cell units shared between consecutive TLPs, and local streams
-wait for the leaf's grant of older posted start cells. `dv/known_issues.txt` lists every test,
+with every unit instantiated. Each tx lends its staging to the leaves as egress credit, which plane
+selection asks for and spends before a TLP enters the fabric, and writes two cells a cycle into two
+staging banks. Read ports read before they take fabric credit, read a refused cell again and pass a
+held head packet with the packet behind it. The buffer stores TLPs in two-cell units shared between
+consecutive TLPs, one bank per macro, and local streams wait for the leaf's grant of older posted
+start cells. `dv/known_issues.txt` lists every test,
 target and feature that does not work yet, with its reason.
 
 | Unit | Instances | Own tests (`make test`) |
@@ -33,9 +36,9 @@ target and feature that does not work yet, with its reason.
 | bpsw_route | 4 | `route_*`: every response against a reference model, Command register gating |
 | bpsw_buf | 4 | `buf_*`, `rxbuf_*`: data integrity, unit leaks, frees in both orders, read stall rate |
 | bpsw_ordq | 32 | `ordq_*` (scheduler), `rdp_*` (read port): ordering table, replay, cut-through, broadcast |
-| bpsw_plsel | 4 | `plsel_*`, `formal_sva_*`: waits, pinning, local acks, hash collisions |
+| bpsw_plsel | 4 | `plsel_*`, `formal_sva_*`: waits, pinning, local acks, hash collisions, egress credit |
 | bpsw_leaf, bpsw_spine | 4, 8 | `leaf_*`, `spine_*`: loss, interleaving, fairness, one-VC rate |
-| bpsw_tx | 32 | `tx_*`: egress ordering, credit gating, partial TLPs of every class, drain |
+| bpsw_tx | 32 | `tx_*`: egress ordering, credit gating, egress credit lending, two staging writes a cycle, VC weights, drain |
 | bpsw_cfg, bpsw_err | 1, 4 | `cfg_*`: registers, UR and drain completions, containment, MSI, INTx, PME_TO_Ack |
 | bpsw_top | 1 | `top_*`: class-based testbench in `dv/top` with a reference model and ordering checker |
 
@@ -43,16 +46,16 @@ target and feature that does not work yet, with its reason.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Zero-load cut-through latency across leaves | at most 36 cycles | 26 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 47.5%, missed | `make test` (`top_perf_uniform`) |
-| Egress utilization, next-leaf permutation | at least 85% | 79.2%, missed | `make test` (`top_perf_perm`) |
+| Zero-load cut-through latency across leaves | at most 36 cycles | 33 cycles (26 before egress credit) | `make test` (`top_perf_latency`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 56.3%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, next-leaf permutation | at least 85% | 65.0%, missed (79.2% before egress credit) | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet run to completion on any unit | `make pnr` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +278.3 ps, bpsw_route +271.1 ps, bpsw_cfg +554.6 ps, bpsw_rx +414.2 ps, bpsw_err +99.4 ps, bpsw_plsel +66.6 ps, bpsw_buf +157.4 ps, bpsw_spine +299.5 ps, bpsw_ordq -71.5 ps, bpsw_leaf -697.4 ps | `make synth` |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps, bpsw_spine +252.4 ps, bpsw_leaf -501.0 ps, each on the current RTL; bpsw_route +271.1 ps and bpsw_cfg +554.6 ps on unchanged RTL; bpsw_plsel and bpsw_ordq not synthesized to completion on the current RTL (+66.6 ps and -71.5 ps before it changed) | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 32 rows: 24 killed, 6 proved equivalent, 1 waived (M45), 1 surviving (M46, known issue) | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
