@@ -250,7 +250,8 @@ passing entries go.
        request and asks for the TLP's full length (at least nine cells, two
        for NP). The grant serves the asking TLP first and only the rest joins
        the balance, so a waiting leaf holds nothing.
-     - @E1@
+     - ``plsel_ecr_e1_p8`` (passes), ``plsel_ecr_e1_p2`` (passes), ``tx_ecr_four_leaves`` (passes),
+       ``tx_ecr_order`` (passes), ``top_ecr_mixed_sizes`` (passes), ``top_ecr_mixed_sizes_full`` (passes)
    * - E2
      - A 512-byte write is granted 17 cells and forwarded by cut-through, and
        its ingress link goes down after 11 beats. Rx closes it at 12 cells,
@@ -260,7 +261,7 @@ passing entries go.
      - At the end cell of a TLP cut short, tx returns the granted count less
        the cells staged, with the granted count computed from the header's
        Length by the rule that plane selection spends by.
-     - @E2@
+     - ``tx_ecr_cut`` (passes), ``top_ecr_cut_short`` (passes), ``top_ecr_cut_short_full`` (passes)
    * - E3
      - With VC1 enabled, reads from all leaves are granted NP credit out of
        the shared remainder, and the partner then holds NP credits at zero.
@@ -270,7 +271,8 @@ passing entries go.
      - NP is lent only from its own fixed allotment of eight cells, never
        from the shared remainder, and NP requests ask for at least two
        cells.
-     - @E3@
+     - ``tx_ecr_np_stall`` (passes), ``plsel_ecr_np_stall_p8`` (passes), ``top_ecr_np_zero`` (passes),
+       ``top_ecr_np_zero_full`` (passes)
    * - E4
      - At 92 percent each port writes and reads 0.80 cells a cycle in its own
        group of four banks. A read meets the writer in up to one cycle in
@@ -278,7 +280,9 @@ passing entries go.
      - critical
      - Each ``fakeram7_64x256`` macro is its own bank, eight per port, still
        256 two-cell units per port.
-     - @E4@
+     - ``buf_linerate_ppl8`` (passes; read stall rate 2.87%, 3.75% with two macros a bank), bank
+       retries of 0.017 and 0.018 a cycle per read port in ``top_perf_uniform`` and ``top_perf_perm``
+       (both fail their utilization targets)
    * - E5
      - A lane names read port R1 next owner after refusing its head start,
        and R1 then opens a later 17-cell packet to another port under the
@@ -288,4 +292,5 @@ passing entries go.
      - major
      - A read port named next owner for its head packet's lane opens no later
        packet of that internal VC until the head has started.
-     - @E5@
+     - ``rdp_named_p8`` (passes), ``rdp_pass_p8`` (passes), ``leaf_named_p8`` (passes),
+       ``leaf_named_p2`` (passes)
