@@ -766,10 +766,10 @@ The credit loop of every hop, from the allocator taking a credit to seeing
 it returned, is at most five cycles, so one internal VC can run at one cell
 a cycle.
 
-Each tx publishes per internal VC whether its staging queue is above its
-threshold. The 192 congestion bits reach every ordq within a few cycles,
-and an ordq holds back TLPs for a congested tx class. NP stalled at one
-egress therefore cannot fill the NP buffers of the planes.
+No TLP enters the fabric without egress credit for all of its cells (see
+Egress credit), so a cell in a leaf or spine buffer always has a staging
+cell waiting at its tx, and NP stalled at one egress cannot fill the NP
+buffers of the planes.
 
 Egress
 ------

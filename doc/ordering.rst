@@ -575,7 +575,7 @@ What the models leave out:
   leaves ordq only after the older P it may not pass have left. The ordq
   and plsel testbenches check the chain against the ordering table.
 * P with both RO and IDO, IDO on NP and Cpl (not used), broadcast, discard,
-  nullify, containment and congestion hold-back.
+  nullify, containment and egress credit.
 * In the pipeline model, IDO P and the off-bound IDO count, and bypassing
   within a port (one head per port), so the rule that no P leaves the bound
   plane while an entry waits is checked only by the message model.
