@@ -3,21 +3,20 @@
 module bpsw_fab_alloc #(
     parameter  int NUM_IN  = 4,
     parameter  int NUM_OUT = 4,
-    localparam int IN_W    = $clog2(NUM_IN),
-    localparam int OUT_W   = $clog2(NUM_OUT)
+    localparam int IN_W    = $clog2(NUM_IN)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic [ NUM_IN-1:0]             i_req,
-    input  logic [ NUM_IN-1:0][ OUT_W-1:0] i_req_out,
+    input  logic [NUM_OUT-1:0][NUM_IN-1:0] i_out_req,
     output logic [ NUM_IN-1:0]             o_in_gnt,
     output logic [NUM_OUT-1:0]             o_out_gnt,
     output logic [NUM_OUT-1:0][NUM_IN-1:0] o_out_sel,
     output logic [NUM_OUT-1:0][  IN_W-1:0] o_out_in
 );
 
-  logic [NUM_OUT-1:0][NUM_IN-1:0] out_req;
   logic [NUM_OUT-1:0][NUM_IN-1:0] upper_req;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] upper_pre;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] any_pre;
   logic [NUM_OUT-1:0][NUM_IN-1:0] mask_r;
   logic [NUM_OUT-1:0][NUM_IN-1:0] mask_nxt;
 
@@ -31,28 +30,22 @@ module bpsw_fab_alloc #(
     return acc;
   endfunction
 
-  // Lowest set bit
-  function automatic logic [NUM_IN-1:0] first_of(logic [NUM_IN-1:0] bits);
-    return bits & ~(prefix_or(bits) << 1);
-  endfunction
-
-  // Decode requests per output
-  always_comb begin
-    for (int o = 0; o < NUM_OUT; o++) begin
-      for (int i = 0; i < NUM_IN; i++) begin
-        out_req[o][i] = i_req[i] && (i_req_out[i] == OUT_W'(o));
-      end
-    end
-  end
-
   // Pick round robin per output. The mask marks the inputs after the last winner, and an
-  // empty mask after the top input wins acts as a pointer at input 0.
+  // empty mask after the top input wins acts as a pointer at input 0. The prefix of a
+  // winner equals the prefix of its request vector, so the next mask reuses it.
   always_comb begin
     for (int o = 0; o < NUM_OUT; o++) begin
-      upper_req[o] = out_req[o] & mask_r[o];
-      o_out_sel[o] = (upper_req[o] != '0) ? first_of(upper_req[o]) : first_of(out_req[o]);
-      o_out_gnt[o] = out_req[o] != '0;
-      mask_nxt[o]  = o_out_gnt[o] ? prefix_or(o_out_sel[o]) << 1 : mask_r[o];
+      upper_req[o] = i_out_req[o] & mask_r[o];
+      upper_pre[o] = prefix_or(upper_req[o]);
+      any_pre[o]   = prefix_or(i_out_req[o]);
+      o_out_gnt[o] = any_pre[o][NUM_IN-1];
+      if (upper_pre[o][NUM_IN-1]) begin
+        o_out_sel[o] = upper_req[o] & ~(upper_pre[o] << 1);
+        mask_nxt[o]  = upper_pre[o] << 1;
+      end else begin
+        o_out_sel[o] = i_out_req[o] & ~(any_pre[o] << 1);
+        mask_nxt[o]  = o_out_gnt[o] ? any_pre[o] << 1 : mask_r[o];
+      end
     end
   end
 
@@ -79,16 +72,11 @@ module bpsw_fab_alloc #(
   end
 
 `ifndef SYNTHESIS
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_in_check
-    a_request_output_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[i] |-> int'(i_req_out[i]) < NUM_OUT);
-  end
-
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
     a_one_winner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_out_sel[o]));
     a_winner_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_out_sel[o] & ~out_req[o]) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_out_sel[o] & ~i_out_req[o]) == '0);
     a_grant_when_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_gnt[o] == (o_out_sel[o] != '0));
   end

@@ -59,119 +59,126 @@ module bpsw_leaf
   localparam int CRD_MAX = 2 ** FAB_CRD_W - 1;
   localparam int VC_CODES_W = $bits(ivc_t);
   localparam int VC_CODES = 2 ** VC_CODES_W;
+  localparam int TGT_W = $clog2(NUM_TGT);
 
   // Downlink buffers
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_valid;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_sop;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_head_eop;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   PORT_W-1:0] dn_head_dst;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][   SLOT_W-1:0] dn_head_slot;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_valid;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_next_sop;
-  cell_t [NUM_PLANES-1:0]                                dn_rd_cell;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_head_valid;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_head_sop;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_head_eop;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    PORT_W-1:0] dn_head_dst;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    SLOT_W-1:0] dn_head_slot;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_next_valid;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_next_sop;
+  cell_t [NUM_PLANES-1:0]                                 dn_rd_cell;
 
   // Open packets per input and VC
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                open_r;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                open_nxt;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] lane_r;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] lane_nxt;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_nxt;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] lane_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] lane_nxt;
 
   // Output lanes held by a packet, and the next owner named per target
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                held_r;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                held_nxt;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                named_r;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                named_nxt;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] next_r;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] next_nxt;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 held_r;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 held_nxt;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 named_r;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 named_nxt;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][      IN_W-1:0] next_r;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][      IN_W-1:0] next_nxt;
 
   // Credit state
-  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                lane_crd_r;
-  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                lane_crd_nxt;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_can;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_ret;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] out_pub;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_can;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_can_start;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                up_start_pub;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                out_can_start;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][FAB_CRD_W-1:0] up_avail;
-  logic                                                  toggle_r;
+  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                 lane_crd_r;
+  logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                 lane_crd_nxt;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 out_can;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 out_ret;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][ FAB_CRD_W-1:0] out_pub;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 up_can;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 up_can_start;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 up_start_pub;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 out_can_start;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][ FAB_CRD_W-1:0] up_avail;
+  logic                                                   toggle_r;
 
   // Start lanes per target
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                tgt_free;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] tgt_lane;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 tgt_free;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] tgt_lane;
 
-  // Read-port requests, one internal VC each
-  logic  [       PPL-1:0][     IVC_W-1:0]                rp_ivc;
-  logic  [       PPL-1:0]                                rp_req;
-  logic  [       PPL-1:0][     OUT_W-1:0]                rp_out;
+  // Read-port requests, one internal VC each, and per output
+  logic  [       PPL-1:0][     IVC_W-1:0]                 rp_ivc;
+  logic  [       PPL-1:0]                                 rp_req;
+  logic  [       PPL-1:0][     OUT_W-1:0]                 rp_out;
+  logic  [       PPL-1:0][   NUM_OUT-1:0]                 rp_req_out;
 
   // Downlink requests per VC, and the VC chosen a cycle ahead
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_req;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] dn_req_out;
-  logic  [NUM_PLANES-1:0]                                dn_vc_valid_r;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_vc_r;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_ptr_r;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_past_r;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_req;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] dn_req_out;
+  logic  [NUM_PLANES-1:0]                                 dn_vc_valid_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_vc_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_ptr_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_past_r;
 
   // Requests expected in the next cycle, when the chosen VC is or is not served now
-  logic  [   NUM_OUT-1:0]                                lane_crd_one;
-  logic  [   NUM_OUT-1:0]                                lane_crd_two;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_kept;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                dn_ahead_served;
-  logic  [NUM_PLANES-1:0]                                dn_pick_kept_valid;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_kept;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_kept_past;
-  logic  [NUM_PLANES-1:0]                                dn_pick_served_valid;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_served;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_pick_served_past;
+  logic  [   NUM_OUT-1:0]                                 lane_crd_one;
+  logic  [   NUM_OUT-1:0]                                 lane_crd_two;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_ahead_kept;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_ahead_served;
+  logic  [NUM_PLANES-1:0]                                 dn_pick_kept_valid;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_pick_kept;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_pick_kept_past;
+  logic  [NUM_PLANES-1:0]                                 dn_pick_served_valid;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_pick_served;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_pick_served_past;
 
   // Readiness from registered state, per read port and VC code
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                start_ok;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                cont_ok;
-  logic  [       PPL-1:0][  VC_CODES-1:0]                code_open;
-  logic  [       PPL-1:0][  VC_CODES-1:0]                code_cont;
-  logic  [       PPL-1:0][  VC_CODES-1:0][    OUT_W-1:0] code_lane;
-  logic  [       PPL-1:0][       PPL-1:0][ VC_CODES-1:0] local_ready;
-  logic  [       PPL-1:0][MAX_PLANES-1:0][ VC_CODES-1:0] remote_ready;
-  logic  [       PPL-1:0][  VC_CODES-1:0][    OUT_W-1:0] local_lane;
-  logic  [MAX_PLANES-1:0][  VC_CODES-1:0][    OUT_W-1:0] remote_lane;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 start_ok;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 cont_ok;
+  logic  [       PPL-1:0][  VC_CODES-1:0]                 code_open;
+  logic  [       PPL-1:0][  VC_CODES-1:0]                 code_cont;
+  logic  [       PPL-1:0][  VC_CODES-1:0][     OUT_W-1:0] code_lane;
+  logic  [       PPL-1:0][       PPL-1:0][  VC_CODES-1:0] local_ready;
+  logic  [       PPL-1:0][MAX_PLANES-1:0][  VC_CODES-1:0] remote_ready;
+  logic  [       PPL-1:0][  VC_CODES-1:0][     OUT_W-1:0] local_lane;
+  logic  [MAX_PLANES-1:0][  VC_CODES-1:0][     OUT_W-1:0] remote_lane;
+  logic  [       PPL-1:0][   NUM_OUT-1:0][  VC_CODES-1:0] start_hit;
+  logic  [       PPL-1:0][   NUM_OUT-1:0][  VC_CODES-1:0] cont_hit;
 
   // Start refusals and next-owner candidates
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                pick_found;
-  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][     IN_W-1:0] pick;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                start_ask;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] start_tgt;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                refused_r;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][    OUT_W-1:0] refused_tgt_r;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 pick_found;
+  logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][      IN_W-1:0] pick;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 start_ask;
+  logic  [       PPL-1:0][     TGT_W-1:0]                 rp_start_tgt;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][LOCAL_BITS-1:0] dn_start_port;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 refused_r;
+  logic  [       PPL-1:0][     TGT_W-1:0]                 rp_refused_tgt_r;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][LOCAL_BITS-1:0] dn_refused_port_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     TGT_W-1:0] refused_tgt;
 
   // Allocation
-  logic  [    NUM_IN-1:0]                                in_valid;
-  logic  [    NUM_IN-1:0][     IVC_W-1:0]                in_ivc;
-  logic  [    NUM_IN-1:0][     OUT_W-1:0]                in_out;
-  logic  [    NUM_IN-1:0]                                in_gnt;
-  logic  [   NUM_OUT-1:0]                                out_gnt;
-  logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                out_sel;
-  logic  [   NUM_OUT-1:0][      IN_W-1:0]                out_in;
-  logic  [   NUM_OUT-1:0][     IVC_W-1:0]                out_ivc;
-  logic  [   NUM_OUT-1:0]                                out_sop;
-  logic  [   NUM_OUT-1:0]                                out_eop;
-  logic  [    NUM_IN-1:0]                                gnt_sop;
-  logic  [    NUM_IN-1:0]                                gnt_eop;
-  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                take;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                started;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                started_r;
+  logic  [    NUM_IN-1:0]                                 in_valid;
+  logic  [    NUM_IN-1:0][     IVC_W-1:0]                 in_ivc;
+  logic  [    NUM_IN-1:0][     OUT_W-1:0]                 in_out;
+  logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                 out_req;
+  logic  [  NUM_IVCS-1:0][    NUM_IN-1:0]                 in_on_vc;
+  logic  [    NUM_IN-1:0]                                 in_gnt;
+  logic  [   NUM_OUT-1:0]                                 out_gnt;
+  logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                 out_sel;
+  logic  [   NUM_OUT-1:0][      IN_W-1:0]                 out_in;
+  logic  [   NUM_OUT-1:0][     IVC_W-1:0]                 out_ivc;
+  logic  [   NUM_OUT-1:0]                                 out_sop;
+  logic  [   NUM_OUT-1:0]                                 out_eop;
+  logic  [    NUM_IN-1:0]                                 gnt_sop;
+  logic  [    NUM_IN-1:0]                                 gnt_eop;
+  logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 take;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started_r;
 
   // Data path
-  cell_t [       PPL-1:0]                                rp_cell_r;
-  logic  [NUM_PLANES-1:0][    SLOT_W-1:0]                dn_slot_r;
-  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                dn_ivc_r;
-  cell_t [    NUM_IN-1:0]                                in_cell;
-  cell_t [   NUM_OUT-1:0]                                xbar_cell;
-  logic  [   NUM_OUT-1:0]                                xbar_valid_r;
-  logic  [   NUM_OUT-1:0][      IN_W-1:0]                xbar_sel_r;
-  logic  [   NUM_OUT-1:0]                                out_valid_r;
-  cell_t [   NUM_OUT-1:0]                                out_cell_r;
+  cell_t [       PPL-1:0]                                 rp_cell_r;
+  logic  [NUM_PLANES-1:0][    SLOT_W-1:0]                 dn_slot_r;
+  logic  [NUM_PLANES-1:0][     IVC_W-1:0]                 dn_ivc_r;
+  cell_t [    NUM_IN-1:0]                                 in_cell;
+  cell_t [   NUM_OUT-1:0]                                 xbar_cell;
+  logic  [   NUM_OUT-1:0]                                 xbar_valid_r;
+  logic  [   NUM_OUT-1:0][      IN_W-1:0]                 xbar_sel_r;
 
   // Output lane of a target: lane 0 of a tx port, or an uplink
   function automatic logic [OUT_W-1:0] first_lane(int t);
@@ -312,6 +319,28 @@ module bpsw_leaf
     end
   end
 
+  // Tabulate per output whether a start or a continuation of each VC code would request
+  // it, so a read-port cell meets only a code select and a target compare before the
+  // allocator
+  always_comb begin
+    start_hit = '0;
+    cont_hit  = '0;
+    for (int i = 0; i < PPL; i++) begin
+      for (int c = 0; c < VC_CODES; c++) begin
+        for (int o = 0; o < NUM_OUT; o++) begin
+          cont_hit[i][o][c] = code_open[i][c] && code_cont[i][c] && (code_lane[i][c] == OUT_W'(o));
+        end
+        for (int o = 0; o < NUM_LANES; o++) begin
+          start_hit[i][o][c] = !code_open[i][c] && local_ready[i][o/TX_LANES][c]
+              && (local_lane[o/TX_LANES][c] == OUT_W'(o));
+        end
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          start_hit[i][NUM_LANES+k][c] = !code_open[i][c] && remote_ready[i][k][c];
+        end
+      end
+    end
+  end
+
   // Route read-port cells: a start takes its target's published lane, an open packet
   // keeps its lane
   always_comb begin
@@ -340,14 +369,26 @@ module bpsw_leaf
         rp_req[i] = i_rp_valid[i] && i_rp_cell[i].sop && start_ready;
       end
 
+      // Request each output from the tables
+      for (int o = 0; o < NUM_OUT; o++) begin
+        logic aimed;
+        if (o < NUM_LANES) begin
+          aimed = is_local && (int'(port) == o / TX_LANES);
+        end else begin
+          aimed = !is_local && (int'(plane) == o - NUM_LANES);
+        end
+        rp_req_out[i][o] = i_rp_valid[i]
+            && (i_rp_cell[i].sop ? aimed && start_hit[i][o][code] : cont_hit[i][o][code]);
+      end
+
       // Record a refused start for naming, away from the grant path
       t = is_local ? int'(port) : PPL + int'(plane);
       if (t >= NUM_TGT) t = 0;
       for (int v = 0; v < NUM_IVCS; v++) begin
         start_ask[i][v] = i_rp_valid[i] && i_rp_cell[i].sop && (is_local || (int'(plane) < NUM_PLANES))
             && (rp_ivc[i] == IVC_W'(v));
-        start_tgt[i][v] = OUT_W'(t);
       end
+      rp_start_tgt[i] = TGT_W'(t);
     end
 
     // Route downlink heads to their tx port, alternating lanes to spread starts
@@ -378,7 +419,7 @@ module bpsw_leaf
         end
 
         start_ask[PPL+d][v] = dn_head_valid[d][v] && dn_head_sop[d][v];
-        start_tgt[PPL+d][v] = OUT_W'(port);
+        dn_start_port[d][v] = port;
       end
     end
   end
@@ -527,6 +568,19 @@ module bpsw_leaf
     assign gnt_eop[i]  = i_rp_cell[i].eop;
   end
 
+  // Gather requests per output. Downlinks decode their registered choice, and read ports
+  // take the requests from the tables.
+  always_comb begin
+    for (int o = 0; o < NUM_OUT; o++) begin
+      for (int i = 0; i < PPL; i++) begin
+        out_req[o][i] = rp_req_out[i][o];
+      end
+      for (int d = 0; d < NUM_PLANES; d++) begin
+        out_req[o][PPL+d] = in_valid[PPL+d] && (in_out[PPL+d] == OUT_W'(o));
+      end
+    end
+  end
+
   // Allocate in the cycle a head is seen. A later stage here would stretch every credit
   // loop past five cycles and cap one VC below a cell a cycle.
   bpsw_fab_alloc #(
@@ -535,8 +589,7 @@ module bpsw_leaf
   ) u_alloc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (in_valid),
-      .i_req_out(in_out),
+      .i_out_req(out_req),
       .o_in_gnt (in_gnt),
       .o_out_gnt(out_gnt),
       .o_out_sel(out_sel),
@@ -576,13 +629,23 @@ module bpsw_leaf
     end
   end
 
+  // Decode each input's VC beside the allocator, so a credit take needs only the grant
+  always_comb begin
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      for (int i = 0; i < NUM_IN; i++) begin
+        in_on_vc[v][i] = in_ivc[i] == IVC_W'(v);
+      end
+    end
+  end
+
   // Hold and release lanes
   always_comb begin
     held_nxt = held_r;
-    take     = '0;
     for (int o = 0; o < NUM_OUT; o++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        take[o][v] = (out_sel[o] & in_on_vc[v]) != '0;
+      end
       if (out_gnt[o]) begin
-        take[o][out_ivc[o]] = 1'b1;
         if (out_sop[o] && !out_eop[o]) begin
           held_nxt[o][out_ivc[o]] = 1'b1;
         end
@@ -604,6 +667,19 @@ module bpsw_leaf
     end
   end
 
+  // Target of each registered refusal or start. A read port asks for one VC a cycle, so
+  // it keeps one target, and a downlink reaches tx ports only.
+  always_comb begin
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      for (int i = 0; i < PPL; i++) begin
+        refused_tgt[i][v] = rp_refused_tgt_r[i];
+      end
+      for (int d = 0; d < NUM_PLANES; d++) begin
+        refused_tgt[PPL+d][v] = TGT_W'(dn_refused_port_r[d][v]);
+      end
+    end
+  end
+
   // Pick a candidate per target from the registered refusals only
   always_comb begin
     for (int t = 0; t < NUM_TGT; t++) begin
@@ -619,7 +695,7 @@ module bpsw_leaf
         pick_after = '0;
         pick_any = '0;
         for (int i = NUM_IN - 1; i >= 0; i--) begin
-          asked[i] = refused_r[i][v] && (refused_tgt_r[i][v] == OUT_W'(t));
+          asked[i] = refused_r[i][v] && (refused_tgt[i][v] == TGT_W'(t));
           if (asked[i]) begin
             pick_found[t][v] = 1'b1;
             pick_any = IN_W'(i);
@@ -648,7 +724,7 @@ module bpsw_leaf
 
         for (int i = 0; i < NUM_IN; i++) begin
           named_mask[i] = next_r[t][v] == IN_W'(i);
-          started_vc[i] = started_r[i][v] && (refused_tgt_r[i][v] == OUT_W'(t));
+          started_vc[i] = started_r[i][v] && (refused_tgt[i][v] == TGT_W'(t));
         end
 
         if (named_r[t][v] && ((started_vc & named_mask) != '0)) named_nxt[t][v] = 1'b0;
@@ -675,7 +751,8 @@ module bpsw_leaf
       open_r <= '0;
       lane_r <= '0;
       held_r <= '0;
-      refused_tgt_r <= '0;
+      rp_refused_tgt_r <= '0;
+      dn_refused_port_r <= '0;
       named_r <= '0;
       next_r <= '0;
       refused_r <= '0;
@@ -695,7 +772,8 @@ module bpsw_leaf
       end
       lane_crd_r <= lane_crd_nxt;
       started_r <= started;
-      refused_tgt_r <= start_tgt;
+      rp_refused_tgt_r <= rp_start_tgt;
+      dn_refused_port_r <= dn_start_port;
       toggle_r <= !toggle_r;
     end
   end
@@ -812,34 +890,26 @@ module bpsw_leaf
   end
 
   always_ff @(posedge i_clk) begin
-    for (int o = 0; o < NUM_OUT; o++) begin
-      if (xbar_valid_r[o]) begin
-        out_cell_r[o] <= xbar_cell[o];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xbar_valid_r <= '0;
-      out_valid_r  <= '0;
     end else begin
       xbar_valid_r <= out_gnt;
-      out_valid_r  <= xbar_valid_r;
     end
   end
 
-  // Drive outputs
+  // Drive outputs from the crossbar. Tx staging and the spine input buffers register
+  // every cell they take, so an output register here would add only a cycle and a
+  // cell of flops per output.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       for (int l = 0; l < TX_LANES; l++) begin
-        o_tx_valid[p][l] = out_valid_r[p*TX_LANES+l];
-        o_tx_cell[p][l]  = out_cell_r[p*TX_LANES+l];
+        o_tx_valid[p][l] = xbar_valid_r[p*TX_LANES+l];
+        o_tx_cell[p][l]  = xbar_cell[p*TX_LANES+l];
       end
     end
     for (int k = 0; k < NUM_PLANES; k++) begin
-      o_up_valid[k] = out_valid_r[NUM_LANES+k];
-      o_up_cell[k]  = out_cell_r[NUM_LANES+k];
+      o_up_valid[k] = xbar_valid_r[NUM_LANES+k];
+      o_up_cell[k]  = xbar_cell[NUM_LANES+k];
     end
   end
 
@@ -895,6 +965,9 @@ module bpsw_leaf
     )));
     a_grant_needs_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_gnt[i] |-> i_rp_valid[i]);
+    a_table_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rp_req_out[i] == (rp_req[i] ? NUM_OUT'(1) << rp_out[i] : '0));
   end
 
   for (genvar d = 0; d < NUM_PLANES; d++) begin : g_dn_check

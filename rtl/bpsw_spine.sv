@@ -56,6 +56,7 @@ module bpsw_spine
   logic  [NUM_LEAVES-1:0]                             gnt_sop;
   logic  [NUM_LEAVES-1:0]                             gnt_eop;
   logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             gnt_out;
+  logic  [NUM_LEAVES-1:0][NUM_LEAVES-1:0]             out_req;
   logic  [NUM_LEAVES-1:0][  NUM_IVCS-1:0]             take;
   logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_r;
   logic  [NUM_LEAVES-1:0][     IVC_W-1:0]             vc_ptr_past;
@@ -66,8 +67,6 @@ module bpsw_spine
   cell_t [NUM_LEAVES-1:0]                             in_cell;
   logic  [NUM_LEAVES-1:0]                             xbar_valid_r;
   logic  [NUM_LEAVES-1:0][    LEAF_W-1:0]             xbar_sel_r;
-  logic  [NUM_LEAVES-1:0]                             out_valid_r;
-  cell_t [NUM_LEAVES-1:0]                             out_cell_r;
 
   // The spine chooses its VCs in the cycle of the grant and needs no look-ahead
   /* verilator lint_off PINCONNECTEMPTY */
@@ -134,14 +133,22 @@ module bpsw_spine
     assign gnt_out[j] = req_out[j][in_ivc[j]];
   end
 
+  // Decode requests per output
+  always_comb begin
+    for (int o = 0; o < NUM_LEAVES; o++) begin
+      for (int j = 0; j < NUM_LEAVES; j++) begin
+        out_req[o][j] = in_valid[j] && (gnt_out[j] == LEAF_W'(o));
+      end
+    end
+  end
+
   bpsw_fab_alloc #(
       .NUM_IN (NUM_LEAVES),
       .NUM_OUT(NUM_LEAVES)
   ) u_alloc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (in_valid),
-      .i_req_out(gnt_out),
+      .i_out_req(out_req),
       .o_in_gnt (in_gnt),
       .o_out_gnt(out_gnt),
       .o_out_sel(out_sel),
@@ -220,7 +227,6 @@ module bpsw_spine
       held_r       <= '0;
       vc_ptr_r     <= '0;
       xbar_valid_r <= '0;
-      out_valid_r  <= '0;
     end else begin
       open_r <= open_nxt;
       lane_r <= lane_nxt;
@@ -229,7 +235,6 @@ module bpsw_spine
         if (in_gnt[j]) vc_ptr_r[j] <= vc_ptr_past[j];
       end
       xbar_valid_r <= out_gnt;
-      out_valid_r  <= xbar_valid_r;
     end
   end
 
@@ -242,7 +247,7 @@ module bpsw_spine
     end
   end
 
-  // Switch cells to outputs
+  // Read granted cells in the next cycle
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < NUM_LEAVES; j++) begin
       if (in_gnt[j]) begin
@@ -251,15 +256,16 @@ module bpsw_spine
       end
     end
     xbar_sel_r <= out_in;
-    for (int o = 0; o < NUM_LEAVES; o++) begin
-      if (xbar_valid_r[o]) begin
-        out_cell_r[o] <= in_cell[xbar_sel_r[o]];
-      end
-    end
   end
 
-  assign o_valid = out_valid_r;
-  assign o_cell  = out_cell_r;
+  // Switch cells to outputs. The receiving leaf writes them into its downlink buffers
+  // without an output register here, which saves a cell of flops per output.
+  always_comb begin
+    for (int o = 0; o < NUM_LEAVES; o++) begin
+      o_valid[o] = xbar_valid_r[o];
+      o_cell[o]  = in_cell[xbar_sel_r[o]];
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [NUM_LEAVES-1:0][NUM_IVCS-1:0][LEAF_W-1:0] owner_r;
