@@ -95,7 +95,9 @@ report_unit() {
     echo "failed" >"$work/status"
     return 1
   fi
+  # Time against the constraints as they stand, which may be newer than the netlist
   echo "synth: $unit timing"
+  cp syn/bpsw.sdc "$(results_of "$work" "$unit")/1_2_yosys.sdc"
   flow "$unit" synth.mk run "$work" RUN_SCRIPT="$root/syn/sta.tcl"
   mv "$work/run.log" "$work/timing.rpt"
   if ! grep -q "^wns" "$work/timing.rpt" || ! grep -q "^boundary: done" "$work/timing.rpt"; then
