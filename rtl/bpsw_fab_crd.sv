@@ -16,69 +16,81 @@ module bpsw_fab_crd
 
   localparam int SHARED_CELLS = FAB_BUF_CELLS - NUM_IVCS;
 
+  // Sends and returns are registered before they are counted, so a grant reaches only a
+  // flop here. The counts of this cycle are the registered counts stepped by them.
+  logic [ NUM_IVCS-1:0]                send_r;
+  logic                                send_sop_r;
+  logic [ NUM_IVCS-1:0]                ret_r;
+
   // Cells held at the receiver per VC, and cells beyond each VC's reserved one
   logic [ NUM_IVCS-1:0][FAB_CRD_W-1:0] taken_r;
+  logic [ NUM_IVCS-1:0][FAB_CRD_W-1:0] taken;
   logic [ NUM_IVCS-1:0]                shared_up;
   logic [ NUM_IVCS-1:0]                shared_down;
   logic [FAB_CRD_W-1:0]                shared_r;
-  logic [FAB_CRD_W-1:0]                shared_nxt;
+  logic [FAB_CRD_W-1:0]                shared;
 
   // Returns still due per VC before its last start has left the receiver, which keeps
   // one sideband entry per VC. The receiver frees cells of a VC in order, so the count
   // falls with every return of that VC.
   logic [ NUM_IVCS-1:0][FAB_CRD_W-1:0] start_due_r;
+  logic [ NUM_IVCS-1:0][FAB_CRD_W-1:0] start_due;
 
-  // Count shared cells as they change rather than summing every VC
+  // Step the counts by the registered send and return
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
-      shared_up[v]   = i_send[v] && !i_ret[v] && (taken_r[v] != '0);
-      shared_down[v] = i_ret[v] && !i_send[v] && (taken_r[v] > FAB_CRD_W'(1));
+      logic [FAB_CRD_W-1:0] kept;
+      kept = taken_r[v] - FAB_CRD_W'(ret_r[v]);
+      taken[v] = kept + FAB_CRD_W'(send_r[v]);
+      start_due[v] = start_due_r[v];
+      if (send_r[v] && send_sop_r) begin
+        start_due[v] = kept + FAB_CRD_W'(1);
+      end else if (ret_r[v] && (start_due_r[v] != '0)) begin
+        start_due[v] = start_due_r[v] - FAB_CRD_W'(1);
+      end
+      shared_up[v]   = send_r[v] && !ret_r[v] && (taken_r[v] != '0);
+      shared_down[v] = ret_r[v] && !send_r[v] && (taken_r[v] > FAB_CRD_W'(1));
     end
-  end
 
-  // Step the pool by one at most. A link carries one cell and one return a cycle, so the
-  // late send selects a precomputed count instead of entering an adder chain.
-  always_comb begin
+    // Count shared cells as they change rather than summing every VC
     case ({
       shared_up != '0, shared_down != '0
     })
-      2'b10:   shared_nxt = shared_r + FAB_CRD_W'(1);
-      2'b01:   shared_nxt = shared_r - FAB_CRD_W'(1);
-      default: shared_nxt = shared_r;
+      2'b10:   shared = shared_r + FAB_CRD_W'(1);
+      2'b01:   shared = shared_r - FAB_CRD_W'(1);
+      default: shared = shared_r;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      send_r      <= '0;
+      send_sop_r  <= 1'b0;
+      ret_r       <= '0;
       taken_r     <= '0;
       shared_r    <= '0;
       start_due_r <= '0;
     end else begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        logic [FAB_CRD_W-1:0] kept;
-        kept = taken_r[v] - FAB_CRD_W'(i_ret[v]);
-        taken_r[v] <= kept + FAB_CRD_W'(i_send[v]);
-        if (i_send[v] && i_send_sop) begin
-          start_due_r[v] <= kept + FAB_CRD_W'(1);
-        end else if (i_ret[v] && (start_due_r[v] != '0)) begin
-          start_due_r[v] <= start_due_r[v] - FAB_CRD_W'(1);
-        end
-      end
-      shared_r <= shared_nxt;
+      send_r      <= i_send;
+      send_sop_r  <= i_send_sop;
+      ret_r       <= i_ret;
+      taken_r     <= taken;
+      shared_r    <= shared;
+      start_due_r <= start_due;
     end
   end
 
-  // Offer credit from registered state
+  // Offer credit from the counts of this cycle
   always_comb begin
     for (int v = 0; v < NUM_IVCS; v++) begin
       logic [FAB_CRD_W-1:0] vc_room;
       logic [FAB_CRD_W-1:0] pool_room;
-      vc_room = FAB_CRD_W'(FAB_VC_MAX) - taken_r[v];
-      pool_room = FAB_CRD_W'(SHARED_CELLS) - shared_r + FAB_CRD_W'(taken_r[v] == '0);
-      o_can_send[v] = (taken_r[v] < FAB_CRD_W'(FAB_VC_MAX))
-          && ((taken_r[v] == '0) || (shared_r < FAB_CRD_W'(SHARED_CELLS)));
-      o_can_start[v] = o_can_send[v] && (start_due_r[v] == '0);
-      o_start_pub[v] = (start_due_r[v] == '0) || ((start_due_r[v] == FAB_CRD_W'(1)) && i_ret[v]);
+      vc_room = FAB_CRD_W'(FAB_VC_MAX) - taken[v];
+      pool_room = FAB_CRD_W'(SHARED_CELLS) - shared + FAB_CRD_W'(taken[v] == '0);
+      o_can_send[v] = (taken[v] < FAB_CRD_W'(FAB_VC_MAX))
+          && ((taken[v] == '0) || (shared < FAB_CRD_W'(SHARED_CELLS)));
+      o_can_start[v] = o_can_send[v] && (start_due[v] == '0);
+      o_start_pub[v] = (start_due[v] == '0) || ((start_due[v] == FAB_CRD_W'(1)) && i_ret[v]);
       o_avail[v] = (vc_room < pool_room) ? vc_room : pool_room;
     end
   end
@@ -89,7 +101,7 @@ module bpsw_fab_crd
   always_comb begin
     shared_sum = 0;
     for (int v = 0; v < NUM_IVCS; v++) begin
-      if (taken_r[v] != '0) shared_sum += int'(taken_r[v]) - 1;
+      if (taken[v] != '0) shared_sum += int'(taken[v]) - 1;
     end
   end
 
@@ -98,9 +110,9 @@ module bpsw_fab_crd
   a_one_return_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_ret));
   a_shared_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_r <= FAB_CRD_W'(SHARED_CELLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared <= FAB_CRD_W'(SHARED_CELLS));
   a_shared_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(shared_r) == shared_sum);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(shared) == shared_sum);
   for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc_check
     a_send_has_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send[v] |-> o_can_send[v]);
@@ -108,11 +120,11 @@ module bpsw_fab_crd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_send[v] && i_send_sop |-> o_can_start[v]);
     a_taken_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret[v] |-> taken_r[v] != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret[v] |-> taken[v] != '0);
     a_taken_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r[v] <= FAB_CRD_W'(FAB_VC_MAX));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) taken[v] <= FAB_CRD_W'(FAB_VC_MAX));
     a_start_due_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) start_due_r[v] <= taken_r[v]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) start_due[v] <= taken[v]);
   end
 `endif
 
