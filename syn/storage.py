@@ -87,11 +87,14 @@ def sequential_cells(lib_dir):
 
 
 def read_netlist(netlist, top, sequential):
-    """Macro counts and flop instance names under the top module, through every level."""
+    """Macro counts and flop instances under the top module, through every level, each flop
+    with its instance path and the net on its D pin."""
     modules = {}
     current = None
+    instance = None
     module_line = re.compile(r"^\s*module\s+(\S+)\s*\(")
     instance_line = re.compile(r"^\s*(\S+)\s+(\S+)\s*\($")
+    d_pin = re.compile(r"^\s*\.D\((.*)\),?\s*$")
     with open(netlist) as handle:
         for line in handle:
             match = module_line.match(line)
@@ -104,7 +107,12 @@ def read_netlist(netlist, top, sequential):
                 continue
             match = instance_line.match(line.rstrip())
             if current is not None and match:
-                modules[current].append((match.group(1).lstrip("\\"), match.group(2).lstrip("\\")))
+                instance = [match.group(1).lstrip("\\"), match.group(2).lstrip("\\"), None]
+                modules[current].append(instance)
+                continue
+            match = d_pin.match(line)
+            if instance is not None and match:
+                instance[2] = match.group(1).strip()
     if top not in modules:
         raise SystemExit(f"storage: module {top} not found in {netlist}")
 
@@ -113,11 +121,11 @@ def read_netlist(netlist, top, sequential):
 
     # Walk the hierarchy, naming flops by their instance path
     def visit(module, prefix):
-        for kind, name in modules[module]:
+        for kind, name, d_net in modules[module]:
             if kind in macros:
                 macros[kind] += 1
             elif kind in sequential:
-                flops.append(prefix + name)
+                flops.append((prefix + name, prefix + (d_net or "")))
             elif kind in modules:
                 visit(kind, prefix + name + ".")
 
@@ -281,10 +289,22 @@ def netlist_arrays(flops, names, types):
     """Netlist flop bits per declared variable; arrays over the limit apart from the rest."""
     bits = {}
     unmatched = []
-    for instance in flops:
+    by_input = {}
+    unnamed = []
+    for instance, d_net in flops:
         # Registers are named after the Verilog register plus the cell kind (reg[3]$_DFF_P_)
         name = re.sub(r"\$_[A-Z0-9_]+_$", "", instance)
         variable = names.get(name) or owner(name, types)
+        if variable is None:
+            unnamed.append((instance, d_net))
+            continue
+        by_input.setdefault(d_net, variable)
+        bits[variable] = bits.get(variable, 0) + 1
+
+    # A flop that synthesis copied to split a load has the D net of its original, and
+    # counts with it
+    for instance, d_net in unnamed:
+        variable = by_input.get(d_net)
         if variable is None:
             unmatched.append(instance)
             continue
