@@ -714,7 +714,11 @@ separable allocator matches inputs to output lanes every cycle. A read port
 offers one cell a cycle, so only the downlinks choose an internal VC before
 each output picks an input in rotation. Lane credit, held lanes and named
 owners are combined from registers ahead of the cell, which then only
-selects among the results.
+selects among the results. They are tabulated per output lane and VC code,
+so a read-port cell reaches the allocator through a target compare and a
+VC code select. Each credit counter registers the sends and returns of a
+cycle and counts them in the next, when its offer is taken from the
+registered counts stepped by them, so a grant ends at a flop.
 
 A downlink chooses its VC one cycle ahead, so the choice is not on the
 allocator's path. It judges each VC for the next cycle from registered state,
@@ -968,7 +972,9 @@ At the slow ASAP7 corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 every wide compare, adder or priority encoder gets a register stage of its
 own. The budget for zero-load cut-through across leaves is below. The test
 ``top_perf_latency`` of ``make test`` measures the latency against the
-limit of 36 cycles. It measured 26 cycles at full size.
+limit of 36 cycles. It measured 33 cycles at full size before the leaf and
+spine dropped their output registers, which take three cycles off the path
+across leaves.
 
 .. list-table::
    :header-rows: 1
@@ -987,15 +993,15 @@ limit of 36 cycles. It measured 26 cycles at full size.
    * - Buffer read (bank request, SRAM, register)
      - 3
    * - Leaf allocation and crossbar
-     - 3
+     - 2
    * - Uplink and spine
-     - 4
+     - 3
    * - Downlink and leaf
-     - 4
+     - 3
    * - Tx staging, arbitration and output
      - 4
    * - Total
-     - 28
+     - 25
 
 Throughput rests on the fabric speedup of 32 to 26.25 bytes a cycle, which
 is 1.15 for 256-byte writes (nine cells for 272 bytes), on the eight-entry
@@ -1004,6 +1010,61 @@ destinations each uplink and downlink carries about 0.62 cells a cycle at
 the 92 percent target. With every port sending to the next leaf, each
 uplink carries 0.74 cells a cycle at the 85 percent target, provided the
 eight flows of a leaf hold eight different planes.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+``make synth`` times every unit on its own, against a virtual clock that
+stands for the flops of the neighbouring units (``syn/bpsw.sdc``). A port
+that the table below does not name gets 30 percent of the cycle (500 ps) as
+its input or output delay. A crossing in the table is split at one time
+after the clock edge. The driving unit must present its outputs by the
+split and the receiving unit has the rest of the cycle, so the two budgets
+add up to the period. The split comes from the boundary figures that
+``make synth`` prints for each unit with its port delays at zero: the
+arrival of an output, and the need of an input, which includes the 20 ps
+clock uncertainty. The split is set from the measured side and rounded to
+10 ps in its favour. A need leaves the driver the rest of the cycle, and an
+arrival, with the uncertainty, leaves the receiver the rest. The other
+unit's own ``make synth`` then checks its share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Crossing
+     - Arrival (ps)
+     - Need (ps)
+     - Split (ps)
+   * - Leaf status to read port (``o_start``, ``o_rp_crd``, ``o_rp_open``)
+     - not measured
+     - 316.9
+     - 1,350
+   * - Leaf answer to read port (``o_rp_rsp_valid``, ``o_rp_rsp_grant``)
+     - not measured
+     - 643.3
+     - 1,020
+   * - Read port to buffer read request (``o_rd_valid``, ``o_rd_ptr``, ``o_rd_skip``)
+     - 1,052.1
+     - not measured
+     - 1,080
+   * - Plane decision to the ordering queue (``o_rsp_valid``, ``o_rsp``)
+     - not measured
+     - 969.0
+     - 690
+   * - Leaf uplink to spine input (``o_up_valid``, ``o_up_cell``)
+     - not measured
+     - 890.3
+     - 770
+   * - Spine output to leaf downlink (``o_valid``, ``o_cell``)
+     - 572.6
+     - not measured
+     - 600
+
+The measured figures are from ``make synth`` of ``bpsw_ordq`` and
+``bpsw_spine`` on the current RTL. The tx lanes from the leaf crossbar
+(``o_tx_valid``, ``o_tx_cell``) and the read-port cells into the leaf
+(``i_rp_valid``, ``i_rp_cell``) keep the 500 ps budgets.
 
 Storage
 -------
@@ -1065,7 +1126,17 @@ The margin is 10,432 bits, so every array is sized from this table and not
 rounded up. The read ports hold no cell storage, because a refused cell is
 read again from the buffer. The arrays of a unit that no row names, such as
 the receive port's context pipeline, are printed as a row of their own with a
-cap of zero.
+cap of zero. A flop that synthesis copies to share out a heavy load counts
+with the register whose input it shares.
+
+The leaf and the spine keep no output register. A granted cell is read from
+its input register or downlink buffer in the next cycle and leaves through
+the crossbar multiplexer, and the spine input buffer or tx staging that
+takes it registers it on arrival. The leaf's other arrays are then its
+read-port input registers (8 x 292 bits) and its lane, owner and refusal
+state. A read port asks for one internal VC a cycle, so it keeps one
+refusal target, while a downlink keeps one per internal VC because all six
+of its heads can be refused in one cycle.
 
 Unit connections
 ----------------
