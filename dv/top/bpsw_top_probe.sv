@@ -35,6 +35,13 @@ module bpsw_top_probe
   logic [NUM_PORTS-1:0][PLANE_W-1:0] first_plane;
   logic [NUM_PORTS-1:0][LEAF_W+IVC_W-1:0] row_tap;
   logic [NUM_PORTS-1:0] first_recent_tap;
+  logic [NUM_PORTS-1:0] empty_tap;
+  logic [NUM_PORTS-1:0][bpsw_tx_pkg::BANK_CNT_W:0] stage_tap;
+  logic [NUM_LEAVES-1:0][NUM_PORTS-1:0] ecr_out_tap;
+  logic [NUM_LEAVES-1:0][PPL-1:0] ecr_short_tap;
+  logic [NUM_LEAVES-1:0][PPL-1:0][PORT_W-1:0] ecr_short_port;
+  logic [NUM_LEAVES-1:0][PPL-1:0] spend_tap;
+  logic [NUM_LEAVES-1:0][PPL-1:0][CELL_CNT_W-1:0] spend_cells;
 
   // Counts over the window
   longint unsigned issued[NUM_PORTS];
@@ -45,6 +52,22 @@ module bpsw_top_probe
   longint unsigned up_cells[NUM_LEAVES][NUM_PLANES];
   longint unsigned dn_cells[NUM_LEAVES][NUM_PLANES];
   longint unsigned dn_hol[NUM_LEAVES][NUM_PLANES];
+  longint unsigned empty[NUM_PORTS];
+
+  // Egress credit counts over the window, by egress port
+  longint unsigned stage_sum[NUM_PORTS];
+  longint unsigned ecr_wait[NUM_PORTS];
+  longint unsigned ecr_short[NUM_PORTS];
+  longint unsigned asks[NUM_PORTS];
+  longint unsigned ask_cells[NUM_PORTS];
+  longint unsigned ecr_grants[NUM_PORTS];
+  longint unsigned grant_delay[NUM_PORTS];
+  longint unsigned ask_cycle[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  longint unsigned tlp_grants[NUM_PORTS];
+  longint unsigned tlp_cells[NUM_PORTS];
+
+  // Cycles in which two active ports of a leaf hold one plane
+  longint unsigned leaf_shared[NUM_LEAVES];
 
   // Plane selection counts over the window
   longint unsigned rebinds[NUM_PORTS];
@@ -92,6 +115,18 @@ module bpsw_top_probe
             && !(turn && (previous_same || status.free));
       end
       assign tx_in_tap[P] = bpsw_top.lane_valid[P];
+      assign empty_tap[P] = bpsw_top.g_leaf[l].g_port[i].u_ordq.u_rdp.iss_has == '0;
+      assign stage_tap[P] = {1'b0, bpsw_top.g_leaf[l].g_port[i].u_tx.used_r[0]}
+          + {1'b0, bpsw_top.g_leaf[l].g_port[i].u_tx.used_r[1]};
+
+      // Requests that only egress credit holds back, and egress ports with an ask outstanding
+      assign ecr_short_tap[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
+          && bpsw_top.g_leaf[l].u_plsel.ready[i] && !bpsw_top.g_leaf[l].u_plsel.s2_own_full[i]
+          && !bpsw_top.g_leaf[l].u_plsel.crd_ok[i];
+      assign ecr_short_port[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].dst_port;
+      assign spend_tap[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
+          && bpsw_top.g_leaf[l].u_plsel.grant[i];
+      assign spend_cells[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].cells;
 
       // Tap the remote grants and rebinds of plane selection
       assign bind_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
@@ -110,6 +145,14 @@ module bpsw_top_probe
           bpsw_top.g_leaf[l].u_plsel.s2_entry_r[i].plane][ivc_index(
           '{vc: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].dst_vc,
             cls: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].cls})];
+    end
+    for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ecr_tap
+      logic [NUM_IVCS-1:0] out;
+      for (genvar c = 0; c < NUM_IVCS; c++) begin : g_ivc
+        assign out[c] = bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_r[e*NUM_IVCS+c].state
+            == bpsw_plsel_pkg::ECR_OUT;
+      end
+      assign ecr_out_tap[l][e] = |out;
     end
     for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_tap
       assign up_tap[l][k] = bpsw_top.up_valid[l][k];
@@ -130,7 +173,19 @@ module bpsw_top_probe
       refusals[p] = 0;
       lane_waits[p] = 0;
       tx_in[p] = 0;
+      empty[p] = 0;
+      stage_sum[p] = 0;
+      ecr_wait[p] = 0;
+      ecr_short[p] = 0;
+      asks[p] = 0;
+      ask_cells[p] = 0;
+      ecr_grants[p] = 0;
+      grant_delay[p] = 0;
+      tlp_grants[p] = 0;
+      tlp_cells[p] = 0;
     end
+    foreach (ask_cycle[l, p, c]) ask_cycle[l][p][c] = 0;
+    foreach (leaf_shared[l]) leaf_shared[l] = 0;
     foreach (rebinds[p]) begin
       rebinds[p] = 0;
       same_cycle[p] = 0;
@@ -165,7 +220,10 @@ module bpsw_top_probe
         refusals[p] += longint'(refuse_tap[p]);
         lane_waits[p] += longint'(lane_wait_tap[p]);
         tx_in[p] += longint'(tx_in_tap[p][0]) + longint'(tx_in_tap[p][1]);
+        empty[p] += longint'(empty_tap[p]);
+        stage_sum[p] += longint'(stage_tap[p]);
       end
+      count_credit();
       for (int l = 0; l < NUM_LEAVES; l++) begin
         for (int k = 0; k < NUM_PLANES; k++) begin
           up_cells[l][k] += longint'(up_tap[l][k]);
@@ -177,6 +235,43 @@ module bpsw_top_probe
     if (enabled && cycle >= window_start && cycle < window_stop) count_planes();
     if (enabled && window_stop > window_start && cycle == window_stop) report();
   end
+
+  // Count the egress credit waits, asks and grants of the window. An ask's
+  // delay runs from the cycle it leaves plane selection to the cycle its
+  // grant is applied to the balance, one cycle after the grant arrives.
+  function automatic void count_credit();
+    bit [NUM_PORTS-1:0] waiting;
+    bit [NUM_PORTS-1:0] short;
+    waiting = '0;
+    short = '0;
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      for (int e = 0; e < NUM_PORTS; e++) waiting[e] |= ecr_out_tap[l][e];
+      for (int i = 0; i < PPL; i++) begin
+        if (ecr_short_tap[l][i]) short[ecr_short_port[l][i]] = 1'b1;
+        if (spend_tap[l][i]) begin
+          tlp_grants[ecr_short_port[l][i]]++;
+          tlp_cells[ecr_short_port[l][i]] += longint'(spend_cells[l][i]);
+        end
+      end
+      for (int d = 0; d < NUM_LEAVES; d++) begin
+        if (bpsw_top.ecr_valid[l][d] && bpsw_top.ecr[l][d].ask) begin
+          int e;
+          e = d * PPL + int'(bpsw_top.ecr[l][d].dst_local);
+          asks[e]++;
+          ask_cells[e] += longint'(bpsw_top.ecr[l][d].cells);
+          ask_cycle[l][e][bpsw_top.ecr[l][d].ivc] = cycle;
+        end
+      end
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      ecr_wait[e] += longint'(waiting[e]);
+      ecr_short[e] += longint'(short[e]);
+      if (bpsw_top.ecg_valid[e]) begin
+        ecr_grants[e]++;
+        grant_delay[e] += cycle + 1 - ask_cycle[bpsw_top.ecg[e].leaf][e][bpsw_top.ecg[e].ivc];
+      end
+    end
+  endfunction
 
   // Count rebinds that meet another port of the leaf on their new plane, and
   // the cycles in which an active port shares its plane. A port is active for
@@ -220,6 +315,18 @@ module bpsw_top_probe
           end
         end
       end
+    end
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      bit shared;
+      shared = 0;
+      for (int p = l * PPL; p < (l + 1) * PPL; p++) begin
+        for (int q = p + 1; q < (l + 1) * PPL; q++) begin
+          if (last_plane[p] >= 0 && cycle - last_grant[p] < 32 && last_plane[q] == last_plane[p]
+              && cycle - last_grant[q] < 32)
+            shared = 1;
+        end
+      end
+      leaf_shared[l] += longint'(shared);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (bind_tap[p]) begin
@@ -271,6 +378,10 @@ module bpsw_top_probe
     longint unsigned sum_refuse;
     longint unsigned sum_wait;
     longint unsigned sum_tx;
+    longint unsigned sum_empty;
+    longint unsigned sum_stage;
+    longint unsigned sum_ecr_wait;
+    longint unsigned sum_ecr_short;
     span = window_stop - window_start;
     $display("perf: window from cycle %0d, %0d cycles, rates in events a cycle", window_start,
              span);
@@ -293,6 +404,26 @@ module bpsw_top_probe
     end
     show_port("mean", sum_issue, sum_refuse, sum_wait, sum_retry, sum_tx, span * NUM_PORTS);
 
+    // Egress credit and staging per egress port
+    $display("perf: port  empty  staged  ecr_wait  ecr_short  asks  cells_ask  ask_delay  tlps  cells_tlp");
+    sum_empty = 0;
+    sum_stage = 0;
+    sum_ecr_wait = 0;
+    sum_ecr_short = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("perf: %4d  %5.3f  %6.2f  %8.3f  %9.3f  %4d  %9.2f  %9.2f  %4d  %9.2f", p,
+               rate(empty[p], span), rate(stage_sum[p], span), rate(ecr_wait[p], span),
+               rate(ecr_short[p], span), asks[p], rate(ask_cells[p], asks[p]),
+               rate(grant_delay[p], ecr_grants[p]), tlp_grants[p], rate(tlp_cells[p], tlp_grants[p]));
+      sum_empty += empty[p];
+      sum_stage += stage_sum[p];
+      sum_ecr_wait += ecr_wait[p];
+      sum_ecr_short += ecr_short[p];
+    end
+    $display("perf: mean  %5.3f  %6.2f  %8.3f  %9.3f", rate(sum_empty, span * NUM_PORTS),
+             rate(sum_stage, span * NUM_PORTS), rate(sum_ecr_wait, span * NUM_PORTS),
+             rate(sum_ecr_short, span * NUM_PORTS));
+
     // Uplinks and downlinks
     $display("perf: leaf plane  uplink  downlink  downlink_hol_wait");
     for (int l = 0; l < NUM_LEAVES; l++) begin
@@ -313,6 +444,9 @@ module bpsw_top_probe
       $display("perf: %4d  %7d  %10d  %9d  %9d  %6.3f %s", p, rebinds[p], same_cycle[p], onto_busy[p],
                no_credit[p], rate(shared_cycles[p], active_cycles[p]), grants);
     end
+    for (int l = 0; l < NUM_LEAVES; l++)
+      $display("perf: leaf %0d: two active ports share a plane in %5.3f of cycles", l,
+               rate(leaf_shared[l], span));
   endtask
 
 endmodule
