@@ -99,11 +99,13 @@ package bpsw_pkg;
 
   // Egress credit: staging cells that each tx lends to the leaves, per internal VC.
   // A leaf that asks gives back its unspent balance and asks for at least
-  // ECR_ASK_MIN cells (ECR_ASK_MIN_NP for NP); an unspent balance goes back after
+  // ECR_ASK_MIN cells (ECR_ASK_MIN_NP for NP), or for two TLPs of up to
+  // ECR_ASK_MAX cells together; an unspent balance goes back after
   // ECR_IDLE_CYCLES without an eligible TLP. NP lends only its own allotment.
   localparam int ECR_W = $clog2(STG_CELLS + 1);
   localparam int ECR_ASK_MIN = 9;
   localparam int ECR_ASK_MIN_NP = 2;
+  localparam int ECR_ASK_MAX = 18;
   localparam int ECR_NP_CELLS = 8;
   localparam int ECR_IDLE_CYCLES = 256;
 

@@ -64,6 +64,13 @@ module bpsw_plsel_ecr
   logic [PPL-1:0] rec_take;
   logic [PPL-1:0] own_pending;
 
+  // Another TLP of the port that asked for the entry while the port's own ask
+  // was outstanding or held, and its cells
+  logic [PPL-1:0][DESC_IDX_W-1:0] ask_desc_r;
+  logic [PPL-1:0] more_r;
+  logic [PPL-1:0][CELL_CNT_W-1:0] more_cells_r;
+  logic [PPL-1:0] more_take;
+
   // Channel choice
   logic [PPL-1:0][LEAF_W-1:0] chk_leaf;
   logic [PPL-1:0][ENTRY_W-1:0] chk_entry;
@@ -81,10 +88,17 @@ module bpsw_plsel_ecr
     return ECR_IDX_W'(int'(port) * NUM_IVCS + int'(ivc_index(ivc)));
   endfunction
 
-  // Cells to ask for, at least the minimum grant of the class
-  function automatic logic [CELL_CNT_W-1:0] ask_cells(cls_e cls, logic [CELL_CNT_W-1:0] cells);
+  // Cells to ask for, at least the minimum grant of the class. A second TLP
+  // that waits behind the asking one is covered too while both fit in
+  // ECR_ASK_MAX, because one ask per TLP caps a flow of 9-cell TLPs at 9 cells
+  // per round trip.
+  function automatic logic [CELL_CNT_W-1:0] ask_cells(cls_e cls, logic [CELL_CNT_W-1:0] cells,
+                                                      logic more, logic [CELL_CNT_W-1:0] extra);
     logic [CELL_CNT_W-1:0] least;
+    logic [CELL_CNT_W:0] both;
     least = (cls == CLS_NP) ? CELL_CNT_W'(ECR_ASK_MIN_NP) : CELL_CNT_W'(ECR_ASK_MIN);
+    both = {1'b0, cells} + {1'b0, extra};
+    if (more && cls != CLS_NP && both <= (CELL_CNT_W + 1)'(ECR_ASK_MAX)) cells = CELL_CNT_W'(both);
     return (cells > least) ? cells : least;
   endfunction
 
@@ -116,6 +130,8 @@ module bpsw_plsel_ecr
       own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
+      more_take[p] = i_chk_valid[p] && own_pending[p] && rec_same[p]
+          && i_chk_req[p].desc != ask_desc_r[p];
     end
   end
 
@@ -187,6 +203,25 @@ module bpsw_plsel_ecr
     end
   end
 
+  // Note a second TLP behind the port's own ask, for the next ask of that entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      more_r <= '0;
+    end else begin
+      for (int p = 0; p < PPL; p++) begin
+        if (o_ask_sent[p] || (rec_take[p] && !rec_same[p])) more_r[p] <= 1'b0;
+        else if (more_take[p]) more_r[p] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      if (o_ask_sent[p]) ask_desc_r[p] <= i_chk_req[p].desc;
+      if (more_take[p]) more_cells_r[p] <= i_chk_req[p].cells;
+    end
+  end
+
   // Advance the sweep and the idle tick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,7 +267,8 @@ module bpsw_plsel_ecr
             o_ecr[d].ivc <= ivc_index(ivc);
             o_ecr[d].ask <= 1'b1;
             o_ecr[d].give <= ECR_W'(tbl_r[chk_entry[p]].bal);
-            o_ecr[d].cells <= ask_cells(i_chk_req[p].cls, i_chk_req[p].cells);
+            o_ecr[d].cells <= ask_cells(i_chk_req[p].cls, i_chk_req[p].cells,
+                                        more_r[p] && rec_same[p], more_cells_r[p]);
           end
         end
       end

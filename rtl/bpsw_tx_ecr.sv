@@ -244,7 +244,7 @@ module bpsw_tx_ecr
     a_ask_size :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_valid_r[s] && req_r[s].ask |-> req_r[s].cells != '0 &&
-        req_r[s].cells <= CELL_CNT_W'(MAX_TLP_CELLS));
+        req_r[s].cells <= CELL_CNT_W'(ECR_ASK_MAX));
   end
 
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_ivc_chk
