@@ -55,6 +55,7 @@ module bpsw_plsel
   localparam int REMOTE_W = $clog2(REMOTE);
   localparam int REMOTE_STREAMS = REMOTE * NUM_VCS;
   localparam int LOCAL_STREAMS = PPL * NUM_VCS;
+  localparam int OWNER_W = 2 * LOCAL_BITS;
 
   // Uplink credit and depth estimate
   logic [NPL-1:0][NUM_IVCS-1:0] up_crd_r;
@@ -62,6 +63,25 @@ module bpsw_plsel
 
   // Planes of least score per destination leaf and internal VC
   logic [NUM_LEAVES-1:0][NUM_IVCS-1:0][NPL-1:0] least_r;
+
+  // Stream of plain P that holds each plane per destination leaf and VC, and
+  // whether it dispatched on it since the last tick
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_valid_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_used_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0][OWNER_W-1:0] occ_owner_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_valid_nxt;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_used_nxt;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0][OWNER_W-1:0] occ_owner_nxt;
+  logic [OCC_TICK_W-1:0] occ_tick_r;
+  logic [PPL-1:0] occ_wr_valid_r;
+  logic [PPL-1:0][LEAF_W-1:0] occ_wr_leaf_r;
+  logic [PPL-1:0] occ_wr_vc_r;
+  logic [PPL-1:0][PLANE_W-1:0] occ_wr_plane_r;
+  logic [PPL-1:0][OWNER_W-1:0] occ_wr_owner_r;
+
+  // Planes of least score among those that no stream holds, for P of each VC
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] least_open_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0] open_any_r;
 
   // Grants of the last two cycles that the ranking does not show yet
   logic [1:0][PPL-1:0] pick_valid_r;
@@ -90,6 +110,7 @@ module bpsw_plsel
   logic [PPL-1:0][PLANE_W-1:0] s1_best;
   logic [PPL-1:0][NPL-1:0] s1_least;
   logic [PPL-1:0][NPL-1:0] s1_free;
+  logic [PPL-1:0] s1_open_any;
   logic [LOCAL_BITS-1:0] rr_r;
 
   // Decision stage
@@ -109,6 +130,7 @@ module bpsw_plsel
   logic [PPL-1:0][PLANE_W-1:0] s2_best_r;
   logic [PPL-1:0][NPL-1:0] s2_least_r;
   logic [PPL-1:0][NPL-1:0] s2_free_r;
+  logic [PPL-1:0] s2_open_any_r;
   logic [PPL-1:0][LEAF_W-1:0] s2_leaf;
   logic [PPL-1:0][LEAF_W+IVC_W-1:0] s2_row;
   logic [PPL-1:0] s2_chooser;
@@ -116,7 +138,10 @@ module bpsw_plsel
   logic [PPL-1:0] s2_found;
   logic [PPL-1:0][PLANE_W-1:0] s2_pick;
   logic [PPL-1:0] s2_better;
-  logic [PPL-1:0] s2_crowded;
+  logic [PPL-1:0][OWNER_W-1:0] s2_owner;
+  logic [PPL-1:0] s2_own_clean;
+  logic [PPL-1:0] s2_stay;
+  logic [PPL-1:0] s2_shared;
   stream_t [PPL-1:0] s2_entry;
   logic [PPL-1:0][CNT_W-1:0] s2_local;
   logic [PPL-1:0][FLOW_CNT_W-1:0] s2_flow_cnt;
@@ -267,8 +292,93 @@ module bpsw_plsel
             least_r[l][v][k] <= least;
           end
         end
+
+        // Rank the planes that no stream holds for the P of each VC
+        for (int v = 0; v < NUM_VCS; v++) begin
+          ivc_t ivc;
+          ivc.vc  = 1'(v);
+          ivc.cls = CLS_P;
+          for (int k = 0; k < NPL; k++) begin
+            logic least;
+            least = !occ_valid_r[l][v][k];
+            for (int j = 0; j < NPL; j++) begin
+              if (!occ_valid_r[l][v][j] && ((up_crd_r[j][ivc_index(ivc)] && !up_crd_r[k][ivc_index(ivc)])
+                  || (up_crd_r[j][ivc_index(ivc)] == up_crd_r[k][ivc_index(ivc)] && shallower[k][j])))
+                least = 1'b0;
+            end
+            least_open_r[l][v][k] <= least;
+          end
+          open_any_r[l][v] <= !(&occ_valid_r[l][v]);
+        end
       end
     end
+  end
+
+  // Record the plain P streams that dispatch on their bound plane, a cycle
+  // after the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_wr_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < PPL; p++) begin
+        occ_wr_valid_r[p] <= s2_valid_r[p] && grant[p] && s2_remote_r[p] && s2_req_r[p].cls == CLS_P
+            && tag[p].on_bound;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      occ_wr_leaf_r[p]  <= s2_leaf[p];
+      occ_wr_vc_r[p]    <= s2_req_r[p].dst_vc;
+      occ_wr_plane_r[p] <= plane[p];
+      occ_wr_owner_r[p] <= OWNER_W'({LOCAL_BITS'(p), s2_req_r[p].dst_port[LOCAL_BITS-1:0]});
+    end
+  end
+
+  // Hold a plane for the first stream that dispatches on it, and free it when
+  // that stream has not dispatched for a whole tick period
+  always_comb begin
+    occ_valid_nxt = occ_valid_r;
+    occ_used_nxt  = occ_used_r;
+    occ_owner_nxt = occ_owner_r;
+    if (occ_tick_r == '1) begin
+      occ_valid_nxt = occ_valid_r & occ_used_r;
+      occ_used_nxt  = '0;
+    end
+    for (int p = 0; p < PPL; p++) begin
+      logic [LEAF_W-1:0] l;
+      logic v;
+      logic [PLANE_BITS-1:0] k;
+      l = occ_wr_leaf_r[p];
+      v = occ_wr_vc_r[p];
+      k = PLANE_BITS'(occ_wr_plane_r[p]);
+      if (occ_wr_valid_r[p]) begin
+        if (!occ_valid_nxt[l][v][k]) begin
+          occ_valid_nxt[l][v][k] = 1'b1;
+          occ_owner_nxt[l][v][k] = occ_wr_owner_r[p];
+          occ_used_nxt[l][v][k]  = 1'b1;
+        end else if (occ_owner_nxt[l][v][k] == occ_wr_owner_r[p]) begin
+          occ_used_nxt[l][v][k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_valid_r <= '0;
+      occ_used_r  <= '0;
+      occ_tick_r  <= '0;
+    end else begin
+      occ_valid_r <= occ_valid_nxt;
+      occ_used_r  <= occ_used_nxt;
+      occ_tick_r  <= occ_tick_r + OCC_TICK_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    occ_owner_r <= occ_owner_nxt;
   end
 
   // Ack queues
@@ -300,7 +410,12 @@ module bpsw_plsel
       ivc.vc = i_req[p].dst_vc;
       ivc.cls = i_req[p].cls;
       leaf = LEAF_W'(i_req[p].dst_port >> LOCAL_BITS);
-      s1_least[p] = least_r[leaf][ivc_index(ivc)];
+
+      // Let a stream of plain P choose among the planes that no stream holds, when there are any
+      s1_open_any[p] = i_req[p].cls == CLS_P && !i_req[p].ro && !i_req[p].ido
+          && open_any_r[leaf][i_req[p].dst_vc];
+      s1_least[p] = s1_open_any[p] ? least_open_r[leaf][i_req[p].dst_vc]
+          : least_r[leaf][ivc_index(ivc)];
       s1_free[p] = s1_least[p] & ~recent_old[leaf];
 
       // Keep the first least loaded plane, rotating from the port, for a choice without a free plane
@@ -397,13 +512,21 @@ module bpsw_plsel
       s2_leaf[p] = LEAF_W'(s2_req_r[p].dst_port >> LOCAL_BITS);
       s2_row[p] = {s2_leaf[p], ivc_index(ivc)};
       plain_p = s2_req_r[p].cls == CLS_P && !s2_req_r[p].ro && !s2_req_r[p].ido;
-      s2_chooser[p] = s2_valid_r[p] && s2_remote_r[p]
-          && !(plain_p && s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)]);
+      s2_owner[p] = OWNER_W'({LOCAL_BITS'(p), s2_req_r[p].dst_port[LOCAL_BITS-1:0]});
+
+      // A stream alone on its plane keeps it. Another one leaves it for a free
+      // plane, or without one for a plane of less score.
+      s2_own_clean[p] = !occ_valid_r[s2_leaf[p]][s2_req_r[p].dst_vc][PLANE_BITS'(s2_entry[p].plane)]
+          || occ_owner_r[s2_leaf[p]][s2_req_r[p].dst_vc][PLANE_BITS'(s2_entry[p].plane)]
+          == s2_owner[p];
+      s2_stay[p] = s2_own_clean[p]
+          || (!s2_open_any_r[p] && s2_least_r[p][PLANE_BITS'(s2_entry[p].plane)]);
+      s2_shared[p] = s2_open_any_r[p] && !s2_own_clean[p];
+      s2_chooser[p] = s2_valid_r[p] && s2_remote_r[p] && !(plain_p && s2_stay[p]);
     end
     for (int p = 0; p < PPL; p++) begin
       logic [LOCAL_BITS:0] rank;
       logic [PLANE_BITS:0] seen;
-      logic [ DEPTH_W+1:0] others;
       rank = '0;
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
@@ -423,13 +546,8 @@ module bpsw_plsel
         seen = seen + (PLANE_BITS + 1)'(s2_free[p][k]);
       end
 
-      // A plain P leaves its bound plane only for a free plane of less score
-      s2_better[p] = !s2_least_r[p][PLANE_BITS'(s2_entry_r[p].plane)] && s2_found[p];
-
-      // Find other streams on the bound plane to the same leaf
-      others = {2'b00, depth_r[PLANE_BITS'(s2_entry_r[p].plane)][s2_leaf[p]]}
-          - (DEPTH_W + 2)'(s2_entry_r[p].bound);
-      s2_crowded[p] = !others[DEPTH_W+1] && others >= (DEPTH_W + 2)'(CROWD_DEPTH);
+      // A plain P leaves its bound plane only for a plane found above
+      s2_better[p] = !s2_stay[p] && s2_found[p];
     end
   end
 
@@ -587,7 +705,7 @@ module bpsw_plsel
         .i_flow_plane (s2_flow_plane[p]),
         .i_best_plane (s2_pick[p]),
         .i_best_better(s2_better[p]),
-        .i_crowded    (s2_crowded[p]),
+        .i_shared     (s2_shared[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
         .o_ready      (ready[p]),
@@ -658,6 +776,7 @@ module bpsw_plsel
       s2_best_r[p] <= s1_best[p];
       s2_least_r[p] <= s1_least[p];
       s2_free_r[p] <= s1_free[p];
+      s2_open_any_r[p] <= s1_open_any[p];
       last_key_r[p] <= s2_key_r[p];
       o_rsp[p].grant <= grant[p];
       o_rsp[p].plane <= plane[p];

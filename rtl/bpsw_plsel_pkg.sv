@@ -26,9 +26,10 @@ package bpsw_plsel_pkg;
   // Cycles after a refused P in which a P of its stream is refused as well
   localparam int CHAIN_CYCLES = 3;
 
-  // TLPs of other streams on a bound plane, to the same leaf, at which a
-  // stream of plain P stops to move to a free plane
-  localparam int CROWD_DEPTH = 4;
+  // A plane stays held by a stream of plain P for one to two tick periods after
+  // its last dispatch
+  localparam int OCC_TICK_CYCLES = 32;
+  localparam int OCC_TICK_W = $clog2(OCC_TICK_CYCLES);
 
   // Streams of one ingress port: remote egress ports, or local ones
   localparam int STREAM_IDX_W = $clog2((NUM_LEAVES - 1) * MAX_PORTS_PER_LEAF * NUM_VCS);
@@ -106,8 +107,9 @@ package bpsw_plsel_pkg;
 
   localparam int ACK_SLOTS = 2;
 
-  // Egress credit entry per egress port and internal VC. A grant is at most one
-  // TLP's cells, so a balance never exceeds MAX_TLP_CELLS.
+  // Egress credit entry per egress port and internal VC. A grant is at most
+  // ECR_ASK_MAX cells, and the balance is given back with every ask, so it
+  // never exceeds that.
   localparam int ECR_IDX_W = $clog2(MAX_PORTS * NUM_IVCS);
 
   typedef enum logic [1:0] {

@@ -27,7 +27,7 @@ module bpsw_plsel_rule
     input logic [PLANE_W-1:0] i_flow_plane,
     input logic [PLANE_W-1:0] i_best_plane,
     input logic i_best_better,
-    input logic i_crowded,
+    input logic i_shared,
     input logic i_no_room,
     input logic i_chained,
 
@@ -80,8 +80,8 @@ module bpsw_plsel_rule
     idle = i_stream.bound == '0 && !i_wait_hit;
     pinned = i_flow_cnt != '0;
 
-    // Hold a crowded stream of plain P until it is idle, so that it can rebind
-    drain = plain_p && i_remote && i_crowded && i_best_better && !idle;
+    // Hold a stream of plain P that shares its plane until it is idle, so that it can rebind
+    drain = plain_p && i_remote && i_shared && i_best_better && !idle;
 
     // Apply the table of waits and planes
     go = 1'b1;
