@@ -192,6 +192,7 @@ module tb_plsel;
   bit m_held[NUM_PORTS][NUM_IVCS];
   longint m_touch[NUM_PORTS][NUM_IVCS];
   longint m_grant_at[NUM_PORTS][NUM_IVCS];
+  longint m_last_ask[NUM_PORTS][NUM_IVCS][PPL];
   int other_bal[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
   bit other_out[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
   bit np_stall[NUM_PORTS];
@@ -207,6 +208,7 @@ module tb_plsel;
   int n_other_grants = 0;
   int n_held_spends = 0;
   int n_first_asks = 0;
+  int n_double_asks = 0;
   longint last_release_gap = 0;
   Tlp loc_inflight[PPL][$];
   p_decision_t p_decisions[PPL][$];
@@ -244,6 +246,11 @@ module tb_plsel;
   int n_chained = 0;
   int n_choice_checked = 0;
   int n_rebinds = 0;
+
+  // Last dispatch of each stream (port, egress port and VC) on its bound plane, by plane
+  longint bound_last[PPL][NUM_PORTS*2][NUM_PLANES];
+  int n_bind_checked = 0;
+  int n_bind_open = 0;
 
   // Bound plane per port and stream (egress port and VC), recent grants and rebinds
   int bound_plane[PPL][int];
@@ -526,7 +533,10 @@ module tb_plsel;
         m_held[e][v] = 1'b0;
         m_touch[e][v] = now;
         m_grant_at[e][v] = 0;
-        for (int i = 0; i < PPL; i++) m_owner[e][v][i] = 1'b0;
+        for (int i = 0; i < PPL; i++) begin
+          m_owner[e][v][i] = 1'b0;
+          m_last_ask[e][v][i] = -1;
+        end
         for (int l = 0; l < NUM_LEAVES; l++) begin
           other_bal[e][v][l] = 0;
           other_out[e][v][l] = 1'b0;
@@ -627,9 +637,25 @@ module tb_plsel;
         for (int i = 0; i < PPL; i++) m_owner[e][v][i] = 1'b0;
         foreach (refused_now[k]) begin
           Tlp t = refused_now[k];
-          if (t.dst != e || ivc_of(t.vc, t.cls) != v || ask_of(t) != int'(ecr[d].cells)) continue;
+          bit fits;
+          if (t.dst != e || ivc_of(t.vc, t.cls) != v) continue;
+          fits = ask_of(t) == int'(ecr[d].cells);
+          // The ask may also cover a second TLP of the port that asked for the entry since its last ask
+          if (!fits && t.cls != CLS_NP) begin
+            foreach (queue[t.port][j]) begin
+              Tlp u = queue[t.port][j];
+              if (u == t || u.dst != e || ivc_of(u.vc, u.cls) != v || u.first_req < 0) continue;
+              if (u.req_at <= m_last_ask[e][v][t.port] || t.cells + u.cells > ECR_ASK_MAX) continue;
+              if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)) begin
+                fits = 1'b1;
+                n_double_asks++;
+              end
+            end
+          end
+          if (!fits) continue;
           found = 1'b1;
           m_owner[e][v][t.port] = 1'b1;
+          m_last_ask[e][v][t.port] = now;
           if (t == first_after_reset) n_first_asks++;
         end
         check(found, $sformatf("egress %0d ivc %0d: ask for %0d cells matches no TLP refused in this cycle", e, v,
@@ -884,6 +910,46 @@ module tb_plsel;
       end
   endtask
 
+  // A plane stays held for at least BIND_HOLD_MIN cycles after its stream's
+  // last dispatch on it, and at most BIND_HOLD_MAX, counted to the decision
+  // that reads it. A stream that rebinds must not take a plane that another
+  // stream of its leaf, destination leaf and VC surely holds while some plane
+  // is surely held by none. Its own earlier dispatches on that plane leave the
+  // case open, since it may still hold the plane itself.
+  localparam int BIND_HOLD_MIN = 30;
+  localparam int BIND_HOLD_MAX = 72;
+  localparam int BIND_SEEN = 4;
+
+  function automatic bit plane_used_since(int leaf, bit vc, int plane, longint from, longint upto,
+                                          int skip_port, int skip_dst);
+    for (int q = 0; q < PPL; q++)
+      for (int e = leaf * PPL; e < (leaf + 1) * PPL; e++) begin
+        longint at;
+        if (q == skip_port && e == skip_dst) continue;
+        at = bound_last[q][e*2+int'(vc)][plane];
+        if (at > 0 && at >= from && at <= upto) return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
+  task automatic check_bind(Tlp t, int plane, longint decided);
+    int leaf = t.dst / PPL;
+    bit taken;
+    bit mine;
+    bit open;
+    taken = plane_used_since(leaf, t.vc, plane, decided - BIND_HOLD_MIN, decided - BIND_SEEN, t.port, t.dst);
+    mine = bound_last[t.port][t.dst*2+int'(t.vc)][plane] > 0
+        && bound_last[t.port][t.dst*2+int'(t.vc)][plane] >= decided - BIND_HOLD_MAX;
+    open = 1'b0;
+    for (int k = 0; k < NUM_PLANES; k++)
+      if (!plane_used_since(leaf, t.vc, k, decided - BIND_HOLD_MAX, decided, -1, -1)) open = 1'b1;
+    n_bind_checked++;
+    if (open) n_bind_open++;
+    if (taken && !mine && open)
+      check(1'b0, $sformatf("%s rebinds to plane %0d, which another stream to leaf %0d holds, while a plane is free",
+                            kind(t), plane, leaf));
+  endtask
+
   // A plain P leaves its bound plane only for a plane that no grant to its
   // leaf took in the three decisions before, and two rebinds of one decision
   // cycle to one leaf and VC never share a plane
@@ -894,6 +960,7 @@ module tb_plsel;
     if (!bound_plane[t.port].exists(key)) bound_plane[t.port][key] = t.port % NUM_PLANES;
     if (t.cls == CLS_P && !t.ro && !t.ido && int'(r.plane) != bound_plane[t.port][key]) begin
       n_rebinds++;
+      check_bind(t, int'(r.plane), decided);
       foreach (picks[k]) begin
         if (picks[k].leaf != leaf || picks[k].plane != int'(r.plane)) continue;
         if (picks[k].at >= decided - 3 && picks[k].at < decided)
@@ -906,7 +973,10 @@ module tb_plsel;
       rebinds.push_back('{at: decided, leaf: leaf * 2 + int'(t.vc), plane: int'(r.plane)});
       while (rebinds.size() > 0 && rebinds[0].at < decided - 8) void'(rebinds.pop_front());
     end
-    if (t.cls == CLS_P && r.tag.on_bound) bound_plane[t.port][key] = int'(r.plane);
+    if (t.cls == CLS_P && r.tag.on_bound) begin
+      bound_plane[t.port][key] = int'(r.plane);
+      bound_last[t.port][key][int'(r.plane)] = decided;
+    end
     if (r.ack_req) picks.push_back('{at: decided, leaf: leaf, plane: int'(r.plane)});
     while (picks.size() > 0 && picks[0].at < decided - 8) void'(picks.pop_front());
   endtask
@@ -954,6 +1024,7 @@ module tb_plsel;
       loc_inflight[i].delete();
       p_decisions[i].delete();
       bound_plane[i].delete();
+      foreach (bound_last[i][e, k]) bound_last[i][e][k] = 0;
       loc_hold_until[i] = 0;
       for (int d = 0; d < PORT_DESCS; d++) desc_used[i][d] = 1'b0;
     end
@@ -1700,6 +1771,52 @@ module tb_plsel;
 
   // Plane choice from credits and a depth estimate that the test builds with
   // held acks, some of which it then lets go
+  // Every port sends plain writes to its own egress port on one leaf, as in
+  // the next-leaf permutation, while uplink credit comes and goes. Each round
+  // moves every port to another egress port, so its new stream starts on a
+  // plane that its old stream still holds. After the first BIND_WARM cycles
+  // of a round the streams must keep to different planes.
+  localparam int BIND_WARM = 400;
+  localparam int BIND_ACTIVE = 32;
+
+  task automatic plane_bind(int rounds);
+    longint measured = 0;
+    longint shared = 0;
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int leaf = (LEAF_ID + 1 + round % (NUM_LEAVES - 1)) % NUM_LEAVES;
+      longint start = now;
+      while (now < start + 2000) begin
+        for (int i = 0; i < PPL; i++) begin
+          int dst = leaf * PPL + (i + round) % PPL;
+          while (queue[i].size() < 3 && chance(50))
+            queue[i].push_back(make_tlp(i, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 9));
+        end
+        step();
+        if (now >= start + BIND_WARM) begin
+          bit clash = 1'b0;
+          for (int i = 0; i < PPL; i++)
+            for (int j = i + 1; j < PPL; j++) begin
+              int di = (leaf * PPL + (i + round) % PPL) * 2;
+              int dj = (leaf * PPL + (j + round) % PPL) * 2;
+              for (int k = 0; k < NUM_PLANES; k++)
+                if (bound_last[i][di][k] > now - BIND_ACTIVE && bound_last[j][dj][k] > now - BIND_ACTIVE
+                    && bound_plane[i].exists(di) && bound_plane[j].exists(dj)
+                    && bound_plane[i][di] == k && bound_plane[j][dj] == k)
+                  clash = 1'b1;
+            end
+          measured++;
+          shared += longint'(clash);
+        end
+      end
+    end
+    $display("[%0d] plane_bind: %0d rounds, two streams on one plane in %0d of %0d cycles, %0d rebinds checked (%0d with a free plane)",
+             now, rounds, shared, measured, n_bind_checked, n_bind_open);
+    check(n_bind_checked > 0 && n_bind_open > 0, "plane_bind: no rebind was checked against a free plane");
+    check(shared * 100 <= measured, $sformatf("plane_bind: two streams share a plane in %0d of %0d cycles (limit 1%%)",
+                                             shared, measured));
+  endtask
+
   task automatic plane_choice(int rounds);
     generate_on = 1'b0;
     credits_held = 1'b1;
@@ -1812,6 +1929,7 @@ module tb_plsel;
       "local_c1": local_c1(cycles / 500);
       "local_np_writes": local_np_writes(cycles / 500);
       "plane_choice": plane_choice(cycles / 500);
+      "plane_bind": plane_bind(cycles / 2000);
       "steady_conflict": steady_conflict(cycles / 500);
       "conflict_room": conflict_room(cycles);
       "wait_slots": wait_slots(cycles);
