@@ -68,6 +68,7 @@ module bpsw_plsel_ecr
   // was outstanding or held, and its cells
   logic [PPL-1:0][DESC_IDX_W-1:0] ask_desc_r;
   logic [PPL-1:0] more_r;
+  logic [PPL-1:0][DESC_IDX_W-1:0] more_desc_r;
   logic [PPL-1:0][CELL_CNT_W-1:0] more_cells_r;
   logic [PPL-1:0] more_take;
 
@@ -203,13 +204,16 @@ module bpsw_plsel_ecr
     end
   end
 
-  // Note a second TLP behind the port's own ask, for the next ask of that entry
+  // Note a second TLP behind the port's own ask, for the next ask of that
+  // entry, and forget it once that TLP is granted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       more_r <= '0;
     end else begin
       for (int p = 0; p < PPL; p++) begin
-        if (o_ask_sent[p] || (rec_take[p] && !rec_same[p])) more_r[p] <= 1'b0;
+        if (o_ask_sent[p] || (rec_take[p] && !rec_same[p])
+            || (i_spend[p] && i_chk_req[p].desc == more_desc_r[p]))
+          more_r[p] <= 1'b0;
         else if (more_take[p]) more_r[p] <= 1'b1;
       end
     end
@@ -218,7 +222,10 @@ module bpsw_plsel_ecr
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PPL; p++) begin
       if (o_ask_sent[p]) ask_desc_r[p] <= i_chk_req[p].desc;
-      if (more_take[p]) more_cells_r[p] <= i_chk_req[p].cells;
+      if (more_take[p]) begin
+        more_desc_r[p]  <= i_chk_req[p].desc;
+        more_cells_r[p] <= i_chk_req[p].cells;
+      end
     end
   end
 
@@ -268,7 +275,9 @@ module bpsw_plsel_ecr
             o_ecr[d].ask <= 1'b1;
             o_ecr[d].give <= ECR_W'(tbl_r[chk_entry[p]].bal);
             o_ecr[d].cells <= ask_cells(i_chk_req[p].cls, i_chk_req[p].cells,
-                                        more_r[p] && rec_same[p], more_cells_r[p]);
+                                        more_r[p] && rec_same[p]
+                                        && more_desc_r[p] != i_chk_req[p].desc,
+                                        more_cells_r[p]);
           end
         end
       end
