@@ -1771,11 +1771,12 @@ module tb_plsel;
 
   // Plane choice from credits and a depth estimate that the test builds with
   // held acks, some of which it then lets go
-  // Every port sends plain writes to its own egress port on one leaf, as in
-  // the next-leaf permutation, while uplink credit comes and goes. Each round
-  // moves every port to another egress port, so its new stream starts on a
-  // plane that its old stream still holds. After the first BIND_WARM cycles
-  // of a round the streams must keep to different planes.
+  // Ports send plain writes to egress ports of one leaf, one egress port each
+  // as in the next-leaf permutation, while uplink credit comes and goes. Each
+  // round takes a new random set of ports and a new egress port for each, so
+  // a stream often starts on a plane that another stream holds while other
+  // planes are free. After the first BIND_WARM cycles of a round the streams
+  // must keep to different planes.
   localparam int BIND_WARM = 400;
   localparam int BIND_ACTIVE = 32;
 
@@ -1784,12 +1785,17 @@ module tb_plsel;
     longint shared = 0;
     generate_on = 1'b0;
     for (int round = 0; round < rounds; round++) begin
-      int leaf = (LEAF_ID + 1 + round % (NUM_LEAVES - 1)) % NUM_LEAVES;
+      int leaf = (LEAF_ID + 1) % NUM_LEAVES;
+      int target[PPL];
+      bit active[PPL];
       longint start = now;
+      for (int i = 0; i < PPL; i++) target[i] = i;
+      target.shuffle();
+      for (int i = 0; i < PPL; i++) active[i] = chance(60);
       while (now < start + 2000) begin
         for (int i = 0; i < PPL; i++) begin
-          int dst = leaf * PPL + (i + round) % PPL;
-          while (queue[i].size() < 3 && chance(50))
+          int dst = leaf * PPL + target[i];
+          while (active[i] && queue[i].size() < 3 && chance(50))
             queue[i].push_back(make_tlp(i, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 9));
         end
         step();
@@ -1797,8 +1803,8 @@ module tb_plsel;
           bit clash = 1'b0;
           for (int i = 0; i < PPL; i++)
             for (int j = i + 1; j < PPL; j++) begin
-              int di = (leaf * PPL + (i + round) % PPL) * 2;
-              int dj = (leaf * PPL + (j + round) % PPL) * 2;
+              int di = (leaf * PPL + target[i]) * 2;
+              int dj = (leaf * PPL + target[j]) * 2;
               for (int k = 0; k < NUM_PLANES; k++)
                 if (bound_last[i][di][k] > now - BIND_ACTIVE && bound_last[j][dj][k] > now - BIND_ACTIVE
                     && bound_plane[i].exists(di) && bound_plane[j].exists(dj)
