@@ -413,7 +413,9 @@ module plsel_pin_harness
       // After a drain every count is back at zero
       if (probe_done) begin
         a_idle_grant : assert (grant[0]);
-        if (cls_e'(probe_cls_done) != CLS_NP) a_idle_plane : assert (rsp[0].plane[0] == probe_plane_done);
+        // A plain P keeps a plane that it holds or that nobody holds, whatever
+        // the credit, so only a completion must take the plane with credit
+        if (cls_e'(probe_cls_done) == CLS_CPL) a_idle_plane : assert (rsp[0].plane[0] == probe_plane_done);
       end
     end
   end
@@ -427,7 +429,8 @@ module plsel_pin_harness
                               fields_d2[0].flow == fields_d2[1].flow);
       c_wait_marked : cover (slot_before != '0);
       c_release_snapshot : cover (grant[0] && ordered[0] && desc_denied[0][rsp_desc[0]] && !p_in_flight[0]);
-      c_plain_rebind : cover (grant[1] && plain_p[1] && !rsp[1].plane[0]);
+      c_plain_keeps : cover (grant[1] && plain_p[1] && rsp[1].plane[0] && crd_d2[0][int'(CLS_P)] &&
+                             !crd_d2[1][int'(CLS_P)]);
       c_ro_off_bound : cover (grant[0] && rsp[0].tag.off_ro);
       c_idle_probe : cover (probe_done && grant[0] && cls_e'(probe_cls_done) == CLS_CPL && traffic_seen);
     end
@@ -469,7 +472,7 @@ module plsel_pin_harness
   assert property (@(posedge i_clk) disable iff (!i_rst_n) probe |-> ##2 grant[0]);
   a_idle_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      probe && cls_e'(probe_cls) != CLS_NP |-> ##2 rsp[0].plane[0] == $past(probe_plane, 2));
+      probe && cls_e'(probe_cls) == CLS_CPL |-> ##2 rsp[0].plane[0] == $past(probe_plane, 2));
   a_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) legal);
 `endif
