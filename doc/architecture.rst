@@ -568,13 +568,52 @@ with the stream's bound-plane acks, and is released when it reaches zero
 and the off-bound counts it depends on are zero. While an entry of a
 stream waits, no new P of that stream leaves the bound plane, so the
 off-bound counts can only fall and no wait starves. The bound plane changes
-only when nothing of the stream is in flight on it and nothing waits, and
-only to a plane with a lower score. A stream of P without RO or IDO whose
-bound plane holds at least four TLPs of other streams to its leaf
-(``CROWD_DEPTH``) is held until it drains, when a free plane of lower score
-exists, so that a stream that never runs dry can still leave a crowded
-plane. After reset every stream of local port i is bound to plane i modulo
-the number of planes.
+only when nothing of the stream is in flight on it and nothing waits. After
+reset every stream of local port i is bound to plane i modulo the number of
+planes.
+
+Under the next-leaf permutation the eight flows of a leaf must hold eight
+different planes, and the score alone does not keep them apart. A flow that
+waits for egress credit leaves its plane empty for a while, and a stream that
+rebinds onto it meets that flow again when it resumes. Plsel therefore keeps,
+per destination leaf and VC, the stream of P that holds each plane and
+whether it has dispatched on it in the current tick of ``OCC_TICK_CYCLES``
+(32) cycles. A stream is named by its local ingress port and the local index
+of its egress port. The first stream that dispatches a P on its bound plane
+while the plane is free takes the plane. The plane becomes free again when
+that stream has not dispatched on it for a whole tick, which is 32 to 64
+cycles after its last dispatch.
+
+.. list-table:: Plane occupancy, per leaf
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``occ_valid_r``
+     - 4 x 2 x 8
+     - The plane is held, per destination leaf, VC and plane
+   * - ``occ_used_r``
+     - 4 x 2 x 8
+     - The holder has dispatched on it in this tick
+   * - ``occ_owner_r``
+     - 4 x 2 x 8 x 6
+     - Local ingress port and local egress port index of the holder
+
+A stream of P without RO or IDO that holds its plane, or whose plane nobody
+holds, keeps it. Any other such stream rebinds, once it is idle, to a plane
+of least score among the free planes, so credit and depth decide only among
+planes that no other active stream holds. When no plane is free, it rebinds
+only when its bound plane is not of least score, and it takes a plane of
+least score among all. A stream whose plane another stream holds while a
+free plane exists is held until it drains, and then rebinds. This hold
+replaces the earlier hold of a stream whose bound plane showed four TLPs of
+other streams in the depth estimate, which could not tell one stream on the
+plane from several. Streams that are not plain P, and every choice of a TLP
+that does not bind a stream, rank all planes as before. The occupancy adds
+512 bits of flops to each plane selection at full size, which make synth
+has not yet counted.
 
 The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),
 indexed by ``flow_hash`` of the IDO or completion flow key, each entry with a
@@ -590,7 +629,8 @@ in that internal VC first and then orders them by a depth estimate, the
 number of TLPs with ``ack_req`` granted to that leaf on the plane and not
 yet acknowledged (6 bits, held at 63). The planes of least score are
 registered for every destination leaf and internal VC, from the credits and
-depths of the cycle before, so a request only selects its row. A grant
+depths of the cycle before, and so are the planes of least score among the
+free planes for the P of each VC, so a request only selects its row. A grant
 reaches the row only three cycles after it is decided, and until then its
 plane is taken out of the row of its leaf. The requests of one cycle that
 choose from the same row take the planes left in it in turn, one each, in
@@ -626,8 +666,9 @@ the decision cycle, and only one grant a cycle may spend from one entry.
      - Meaning
    * - ``bal``
      - 5
-     - Cells the leaf may still spend. A grant covers one TLP, so the
-       balance never exceeds 17.
+     - Cells the leaf may still spend. A grant is at most ``ECR_ASK_MAX``
+       (18) cells and an ask gives the balance back, so the balance never
+       exceeds 18.
    * - ``state``
      - 2
      - Idle, ask outstanding, or grant held for the asking port
@@ -653,6 +694,16 @@ that TLP leaves joins the balance for every port. The hold is by port, not
 by descriptor, so another TLP of the asking port to the same egress port
 and internal VC may spend the grant first. If it needs more than the
 grant, the port asks again and gives the grant back.
+
+An ask also covers a second TLP of the asking port. When a TLP of the port
+other than the one that asked requests the same entry while the port's ask
+is outstanding or its grant held, plsel notes that TLP's cells, and the
+port's next ask for the entry is for both TLPs, provided they need no more
+than ``ECR_ASK_MAX`` (18) cells together. NP asks stay at one TLP. A flow of
+256-byte writes from one port then gets two 9-cell TLPs for every round trip
+of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
+next-leaf permutation every egress port has one such flow, which must carry
+0.74 cells a cycle at the 85 percent target.
 
 Each channel is registered and carries at most one ask or release a cycle.
 The asks of one cycle toward one leaf are taken in the rotating port order
@@ -691,6 +742,15 @@ it with a tx model that grants three cycles after it receives the ask
 asked when it must ask, against 2 cycles from a balance. The 6 extra cycles
 bring the last measured zero-load latency across leaves (26 cycles) to 32,
 within the 36-cycle limit, provided the tx answers within three cycles.
+
+A window ask would not shorten the loop of a flow that keeps sending,
+because with one ask outstanding per entry the ask for its next TLP must
+still wait for the grant before it. The ask leaves plsel a cycle after the
+refusal, the tx puts the grant on ``o_ecg`` four cycles later (section
+"Egress credit" under "Egress"), and the balance takes it in the next cycle,
+six cycles after the refusal. A flow therefore moves one ask's cells about
+every seven cycles plus the cycles until ordq asks for the waiting TLP
+again, which is why an ask covers two TLPs.
 
 The tx model of the unit bench lends 24 cells per P and Cpl class and 8 per
 NP class of each egress port, grants whole asks in arrival order, and takes

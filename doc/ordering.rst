@@ -358,18 +358,19 @@ and no TLP of the stream is chosen. Plsel
 rebinds together with the choice of a P without RO or IDO that finds the
 stream in that state, and the P takes the new plane. This is the same as
 rebinding in the cycle before, because only the stream's own port chooses
-for it and its earlier choices are forwarded. Plsel rebinds only to a plane
-whose score is lower than that of the bound plane. After reset every
-stream of local port i is bound to plane i modulo the number of planes.
+for it and its earlier choices are forwarded. A stream that holds its plane
+in the plane occupancy of the Architecture document (section "Plane
+selection"), or whose plane nobody holds, keeps it. Another stream rebinds
+to a free plane when there is one, and otherwise only to a plane whose
+score is lower than that of the bound plane. After reset every stream of
+local port i is bound to plane i modulo the number of planes.
 
 A stream of P without RO or IDO that never runs dry would keep its plane
-for good, even when other streams crowd onto it. Plsel therefore refuses
-such a P, without taking a wait slot, while the stream has P in flight, its
-bound plane holds at least four TLPs of other streams to the same leaf
-(``CROWD_DEPTH``, counted by the depth estimate less the stream's own P on
-the plane) and a free plane of less score exists. The stream then drains
-and rebinds with a later P. The hold ends once the stream is idle, so it
-cannot starve the P.
+for good, even when another stream holds it. Plsel therefore refuses such a
+P, without taking a wait slot, while the stream has P in flight, another
+stream holds its bound plane and a free plane is left for it. The stream
+then drains and rebinds with a later P. The hold ends once the stream is
+idle, so it cannot starve the P.
 
 A flow may take a new plane only when its count, including dispatches still
 in the pipeline, is zero.
@@ -410,8 +411,10 @@ with ``ack_req`` granted to that leaf on the plane and not yet acknowledged.
 The credit is three cycles old at the decision, and a grant enters the
 estimate that the fourth decision after it sees. The free planes of a
 request are its planes of least score less those that grants to its leaf
-took in the three decisions before. Every remote request of the cycle
-chooses, except a P without RO or IDO whose bound plane is of least score.
+took in the three decisions before. For a P without RO or IDO the planes
+of least score are taken among the free planes when there are any. Every
+remote request of the cycle chooses, except a P without RO or IDO that keeps
+its bound plane by the rule above.
 The choosers of one destination leaf and internal VC, taken in the rotating
 port order, take the free planes in order from the lowest plane, one each.
 A P without RO or IDO rebinds only to such a plane. Any other TLP that finds

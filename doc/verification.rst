@@ -163,8 +163,12 @@ rules. All unit tests run in ``make test``.
        17 cells of a 17-cell pool, release after idle, NP credit held for
        5,000 cycles, small leftover balances on every leaf, zero-load
        latency with and without an ask, a request in the first cycle
-       after reset, and a read to a fifth stream while four reads held for
-       NP credit keep every wait slot of their port
+       after reset, a read to a fifth stream while four reads held for
+       NP credit keep every wait slot of their port, and streams of
+       9-cell writes from every port to one leaf that move to new egress
+       ports, where no rebind may take a plane that another stream holds
+       while a free plane exists and two streams may share a plane in at
+       most 1% of the cycles after the first 400 of each round
      - ``plsel_random_p8_s1``, ``plsel_random_p8_s2``,
        ``plsel_random_p2_s1``, ``plsel_random_p2_s2``,
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
@@ -180,7 +184,8 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_release_p2``, ``plsel_ecr_np_stall_p8``,
        ``plsel_ecr_np_stall_p2``, ``plsel_ecr_e1_p8``, ``plsel_ecr_e1_p2``,
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
-       ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``
+       ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
+       ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
      - passes
 
 Top-level environment
@@ -847,8 +852,10 @@ Formal
 of two ports, two planes, one remote egress port, two flow entries, two
 descriptors per port and at most two dispatches in flight. Acks may come at
 any time after the grant, and P acks of one plane come back in dispatch
-order. Local egress ports, local acks, the depth estimate, the hold of
-a crowded plain-write stream and egress credit are not in the harness. Its
+order. Local egress ports, local acks, the depth estimate and egress credit
+are not in the harness. The plane occupancy and its hold of a stream that
+shares its plane are in the proved design, but no property of the harness
+is about them. Its
 requests carry zero cells, so they always find their egress credit. Any status other than PASS fails the target, and so does a
 missing tool or a task that runs past 1,800 s.
 
