@@ -131,7 +131,7 @@ module bpsw_plsel_ecr
       own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
-      more_take[p] = i_chk_valid[p] && own_pending[p] && rec_same[p]
+      more_take[p] = i_chk_valid[p] && !i_spend[p] && own_pending[p] && rec_same[p]
           && i_chk_req[p].desc != ask_desc_r[p];
     end
   end

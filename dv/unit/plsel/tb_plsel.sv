@@ -645,7 +645,8 @@ module tb_plsel;
             foreach (queue[t.port][j]) begin
               Tlp u = queue[t.port][j];
               if (u == t || u.dst != e || ivc_of(u.vc, u.cls) != v || u.first_req < 0) continue;
-              if (u.req_at <= m_last_ask[e][v][t.port] || t.cells + u.cells > ECR_ASK_MAX) continue;
+              // A request decided in the cycle after the ask, before the bench sees the ask, finds it outstanding
+              if (u.req_at <= m_last_ask[e][v][t.port] - 2 || t.cells + u.cells > ECR_ASK_MAX) continue;
               if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)) begin
                 fits = 1'b1;
                 n_double_asks++;
