@@ -699,7 +699,9 @@ An ask also covers a second TLP of the asking port. When a TLP of the port
 other than the one that asked requests the same entry while the port's ask
 is outstanding or its grant held, plsel notes that TLP's cells, and the
 port's next ask for the entry is for both TLPs, provided they need no more
-than ``ECR_ASK_MAX`` (18) cells together. NP asks stay at one TLP. A flow of
+than ``ECR_ASK_MAX`` (18) cells together. The note keeps the latest such
+TLP, is dropped when that TLP is granted, and is not used when that TLP is
+itself the one that asks. NP asks stay at one TLP. A flow of
 256-byte writes from one port then gets two 9-cell TLPs for every round trip
 of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
 next-leaf permutation every egress port has one such flow, which must carry

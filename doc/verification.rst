@@ -876,7 +876,8 @@ missing tool or a task that runs past 1,800 s.
    * - ``pins``
      - smtbmc, depth 14
      - a flow keeps its plane while dispatches of it are in flight; one
-       bind per entry; every count back at zero after a drain
+       bind per entry; every count back at zero after a drain, and a
+       completion then takes the one plane with credit
      - no failure within 14 steps
    * - ``waits``
      - smtbmc, depth 14
@@ -887,7 +888,8 @@ missing tool or a task that runs past 1,800 s.
    * - ``reach``
      - smtbmc cover, depth 16
      - seven cover points, among them two ports sharing one flow entry
-       (R6)
+       (R6), and a plain P that keeps its plane while only the other plane
+       has credit
      - all reached, the last at step 13
 
 The bounded tasks prove nothing beyond depth 14, because abc pdr did not
