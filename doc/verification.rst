@@ -305,7 +305,14 @@ starts 4,000 cycles before ``+perf_start`` and is measured between the two,
 and the test fails if the window is not 20,000 cycles or the set-up ends
 too late for the warm-up.
 ``+perf_probe`` is passed on to the per-hop probe of the top level, which
-prints its own counters for the same window in the same log.
+prints its own counters for the same window in the same log. Per egress
+port these include the mean staging occupancy, the cycles with an egress
+credit ask outstanding from any leaf, the cycles with a request refused for
+egress credit alone, and the asks with their mean cells and their mean delay
+from leaving plane selection to reaching the balance. Per read port the
+probe counts the cycles in which it holds no granted packet, and per leaf
+the cycles in which two ports that dispatched in the last 32 cycles hold one
+plane.
 
 Top-level tests
 ---------------
