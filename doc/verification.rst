@@ -186,7 +186,8 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
-     - passes
+     - ``plsel_random_p8_s2`` and ``plsel_reset_p8`` fail (known issues),
+       the others pass
 
 Top-level environment
 ---------------------

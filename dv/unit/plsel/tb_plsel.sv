@@ -650,6 +650,7 @@ module tb_plsel;
               if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)) begin
                 fits = 1'b1;
                 n_double_asks++;
+                if (u == first_after_reset) n_first_asks++;
               end
             end
           end
