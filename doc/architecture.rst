@@ -515,6 +515,12 @@ every other input until that packet has started. The lane names an input
 two cycles after it refuses its start cell, so a packet whose start cell
 has been refused is never passed either.
 
+The leaf keeps one lane per input and internal VC, so a read port can
+have only one packet of an internal VC open at a time. A packet that stalls
+in the middle, for example on an uplink whose plane holds its cells behind
+another leaf's packet, therefore stops every later packet of that internal
+VC at the read port until its credit returns.
+
 A local egress port is reached through the leaf switch only. The leaf
 acknowledges a local start cell that asks for it when it grants the cell,
 ``FAB_ACK_LAT`` (1) cycle later, so a local stream follows the same waiting
