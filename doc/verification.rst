@@ -153,6 +153,16 @@ rules. All unit tests run in ``make test``.
        read port next owner, which no later packet passes
      - ``rdp_pass_p8``, ``rdp_named_p8``
      - passes
+   * - ``bpsw_ordq_rdp``
+     - A head stalled behind another input's packet on its uplink, a later
+       packet of its internal VC to another egress port that completes
+       meanwhile, and a packet to the head's egress port over a free plane
+       that stays behind the head, also with a reset in the middle of a
+       round
+     - ``rdp_stall_pass_p8``, ``rdp_stall_pass_p2``,
+       ``rdp_stall_pass_reset_p8``, ``rdp_stall_pass_reset_p2``,
+       ``rdp_reset_p2``
+     - passes
    * - ``bpsw_plsel``
      - Path rules, bound-plane dispatch and ack counts, off-bound counts,
        flow-table binds that collide, IDO bounds, rebinding with a write

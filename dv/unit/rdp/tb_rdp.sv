@@ -251,6 +251,7 @@ module tb_rdp;
     cell_sb_t sb;
     int written;
     int start_cycle;
+    int end_cycle;
   } pkt_t;
 
   pkt_t pkts[int unsigned];
@@ -328,6 +329,16 @@ module tb_rdp;
   bit named_seen = 1'b0;
   int named_cases = 0;
   int named_jitter = 0;
+
+  // Stall cases: a head stalled behind another input's packet, a packet to
+  // another egress port behind it, and one to the head's egress port last
+  int unsigned stall_blocker = 0;
+  int unsigned stall_head = 0;
+  int unsigned stall_later = 0;
+  int unsigned stall_same = 0;
+  bit stall_round_reset = 1'b0;
+  int stall_rounds = 0;
+
   int rel_expect[int];
   int generated = 0;
   int retired = 0;
@@ -420,6 +431,7 @@ module tb_rdp;
     p.nullify = (cells > 1) && ($urandom_range(15) == 0);
     p.written = 0;
     p.start_cycle = -1;
+    p.end_cycle = -1;
     p.sb = cell_sb_t'(mix32(id * 5 + 1));
     p.sb.dst_port = PORT_W'(p.dst);
     p.sb.src_port = PORT_W'(LEAF_ID * PPL + port);
@@ -793,6 +805,7 @@ module tb_rdp;
     if (win_start >= 0 && cycle >= win_start && cycle < win_end) win_cells[src][v]++;
     if (c.eop) begin
       asm_open[o][v] = 1'b0;
+      pkts[id].end_cycle = cycle;
       delivered++;
       if (pkts[id].bcast) begin
         pkts[id].copies_done++;
@@ -1061,6 +1074,50 @@ module tb_rdp;
     if (phase == 250) frozen_ivc[NUM_LANES][0] = 1'b0;
   endtask
 
+  // Port 1 holds uplink 0 with a packet stalled at zero credit. Port 0 queues a
+  // head to uplink 0, a packet to local port 1, and one to the head's egress
+  // port over uplink 1, which is free. The packet to port 1 must complete while
+  // the head waits, and the one to the head's egress port must stay behind it.
+  // Odd rounds queue that one right behind the head. Each round is checked
+  // unless a reset fell in it.
+  task automatic generate_stall_pass();
+    int phase;
+    bit odd;
+    phase = (cycle - 100) % 600;
+    odd = ((cycle - 100) / 600) % 2 == 1;
+    if (cycle < 100 || cycle >= gen_cycles - 600) return;
+    if (phase == 0) begin
+      stall_round_reset = 1'b0;
+      frozen_ivc[NUM_LANES][0] = 1'b1;
+      stall_blocker = new_packet(1, MAX_TLP_CELLS, 0, PPL, 0);
+    end
+    if (phase == 40) begin
+      stall_head = new_packet(0, 1 + $urandom_range(MAX_TLP_CELLS - 1), 0, PPL, 0);
+      if (odd) stall_same = new_packet(0, 1 + $urandom_range(3), 0, PPL + 1, 0);
+      stall_later = new_packet(0, 1 + $urandom_range(MAX_TLP_CELLS - 1), 0, 1, 0);
+      if (!odd) stall_same = new_packet(0, 1 + $urandom_range(3), 0, PPL + 1, 0);
+      if (stall_same != 0 && stall_head != 0) begin
+        pkts[stall_same].dst = pkts[stall_head].dst;
+        pkts[stall_same].sb.dst_port = pkts[stall_head].sb.dst_port;
+      end
+    end
+    if (phase == 400) begin
+      if (!stall_round_reset) begin
+        bit held;
+        held = asm_open[NUM_LANES][0] && asm_id[NUM_LANES][0] == stall_blocker;
+        $display("cycle %0d: uplink 0 held by port 1 %0b, head started %0b, later ended %0b, same-port packet started %0b",
+                 cycle, held, pkts[stall_head].start_cycle >= 0, pkts[stall_later].end_cycle >= 0,
+                 pkts[stall_same].start_cycle >= 0);
+        check(held, "uplink 0 was not held by port 1");
+        check(pkts[stall_head].start_cycle < 0, "the head started on a held lane");
+        if (!odd) check(pkts[stall_later].end_cycle >= 0, "the packet behind a stalled head did not complete");
+        check(pkts[stall_same].start_cycle < 0, "a packet to the stalled head's egress port started");
+        stall_rounds++;
+      end
+      frozen_ivc[NUM_LANES][0] = 1'b0;
+    end
+  endtask
+
   // Note when uplink 0 names port 0 next owner for the waiting head
   task automatic watch_named();
     if (named_head == 0 || pkts[named_head].start_cycle >= 0) return;
@@ -1108,6 +1165,7 @@ module tb_rdp;
   // every model starts over from an empty buffer
   task automatic reset_in_traffic();
     $display("cycle %0d: reset in traffic, %0d packets dropped", cycle, generated - retired);
+    stall_round_reset = 1'b1;
     rst_n = 1'b0;
     start_valid = '0;
     walk_valid = '0;
@@ -1212,6 +1270,7 @@ module tb_rdp;
       else if (mode == "bcastq") generate_bcast_queue();
       else if (mode == "pass") generate_pass();
       else if (mode == "named") generate_named();
+      else if (mode == "stallpass") generate_stall_pass();
       else generate_random();
     end
     writers();
@@ -1239,6 +1298,7 @@ module tb_rdp;
     if (mode == "cfgbcast") gen_cycles = 2000;
     if (mode == "pass") gen_cycles = 2000;
     if (mode == "named") gen_cycles = 20000;
+    if (mode == "stallpass" && gen_cycles < 1300) gen_cycles = 1300;
     if ((mode == "pass" || mode == "named") && PPL < 4) $fatal(1, "mode %s needs four ports a leaf", mode);
     if (mode == "stall") gen_cycles = 13000;
     $display("tb_rdp: leaf %0d, %0d ports, %0d planes, seed %0d, mode %s, %0d cycles", LEAF_ID, PPL, NPL,
@@ -1379,6 +1439,11 @@ module tb_rdp;
     $display("starts that passed an earlier packet %0d, heads named next owner while a later packet waited %0d",
              passes, named_cases);
     if (mode == "named") check(named_cases >= 3, "too few heads named next owner while a later packet waited");
+    if (mode == "stallpass") begin
+      $display("stall rounds checked %0d", stall_rounds);
+      check(stall_rounds >= (gen_cycles - 700) / 600 - ((reset_at >= 0) ? 1 : 0),
+            "too few stall rounds checked");
+    end
     if (mode == "bcastq") check(bcast_back_to_back >= 20, "too few broadcasts started right behind another");
     $display("%0d packets, %0d done reports", generated, done_count);
     $finish;
