@@ -259,8 +259,9 @@ measures the cells held that way and keeps them out of the room it
 advertises until their units are freed. A TLP sent within the advertised
 credits is therefore never lost for lack of space.
 
-Every class of an enabled VC advertises at least its minimum, and this
-minimum is also the advertisement after reset and after every link-up.
+Every class of an enabled VC holds at least its minimum, counting its
+outstanding credits and its stored TLPs together, and this minimum is also
+the advertisement after reset and after every link-up.
 
 .. list-table:: Advertisement per class (headers / data credits)
    :header-rows: 1
@@ -331,6 +332,23 @@ active, what it keeps leaves them room. The minimums of both VCs are always
 kept in the reservation, even while VC1 is disabled. For example, with VC1
 disabled and VC0 P left at its ceiling, one half cell remains above the
 minimums of the other classes, and they run on their minimums.
+
+Because stored TLPs count toward the minimum, a class can have no
+outstanding header credit while it holds stored TLPs and the free part of
+the reservation is too small for a top-up. This happens when the port's
+stored TLPs wait at their egress ports and another class still holds
+credits that the partner has not used. For example, VC0 P has 30 headers
+and 447 data credits outstanding while 20 writes of 256 bytes wait in the
+buffer for P credits at their egress port, with an AtomicOp stored behind
+them. That is 897 half cells, and with the minimums of the other five
+classes (115) it takes all 1,012 half cells of the reservation. A read
+that the partner sends after the AtomicOp then waits for an NP header.
+Such a class is topped up again only when room comes back, which happens
+when a stored TLP of the port leaves the buffer or when the partner uses
+the credits of another class. At the latest, the class gets its minimum
+back once its own stored TLPs have left. You must therefore expect an NP
+request to wait at the partner for as long as the TLPs stored ahead of it
+wait at their egress ports.
 
 The NP headers outstanding on both VCs, together with the NPs received but
 not yet routed and the NPs answered with a synthesized UR completion that
