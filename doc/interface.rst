@@ -442,9 +442,18 @@ other VC then has the whole link. The rule holds from one round to the
 next, so a share measured over a window differs from it by at most one
 round. Note that an NP or Cpl that arrived right behind a queued P of its
 VC starts a cycle after the TLP before it in its class, and if the other VC
-has a TLP ready in that cycle the round ends early. Among the ingress ports that feed one egress port each stage of the
-fabric arbitrates round robin. No order between TLPs of different ingress
-ports is promised.
+has a TLP ready in that cycle the round ends early.
+
+The weighted share is promised only while both VCs have a TLP staged at the
+egress port. Traffic waiting for both VCs at the ingress ports does not
+ensure that, because a VC whose staged TLPs leave faster than its egress
+credit comes back (Architecture, Egress credit) runs out of staged TLPs, and
+each of its rounds then ends early. The share over a window is left open in
+that case.
+
+Among the ingress ports that feed one egress port each stage of the fabric
+arbitrates round robin. No order between TLPs of different ingress ports is
+promised.
 
 The following table gives the VC0 share of the egress bytes that the tx
 bench measures over 8,000 cycles of a saturated link with 256-byte writes
