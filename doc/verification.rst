@@ -397,6 +397,9 @@ meant to check.
        with RO, one without RO and a read of the same stream, six times. In
        every round the RO AtomicOp must leave ahead of some of the writes
        (C2b, which the switch uses), and the other two behind all of them.
+       The read may wait at its sender for an NP header until the writes
+       are released, because the stored AtomicOp covers the NP minimum
+       while the reservation is full (Interface, Credit advertisement).
      -
    * - ``top_ord_cpl_then_atomic``
      - From every downstream port and on both VCs, a completion and then an

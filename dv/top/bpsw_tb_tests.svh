@@ -2178,6 +2178,7 @@ class bpsw_tests;
     int src;
     int dst;
     int passed_before;
+    bit read_in;
     src = 1;
     dst = 2 * ppl + 1;
     env.tx[dst].init_hdr[0][CLS_P] = 0;
@@ -2207,13 +2208,21 @@ class bpsw_tests;
       tlp = atomic(src, dst);
       env.send(src, tlp);
       wait_sent(src);
+
+      // The read may wait for an NP header until the writes leave, because the stored AtomicOp
+      // covers the class minimum and the port's reservation can be full (Interface, Credit
+      // advertisement)
       env.send(src, read(src, dst, 1 + $urandom_range(15)));
-      wait_sent(src);
       env.wait_cycles(1000);
-      env.check(env.sb.outstanding_at(dst) - pending_at(dst, relaxed.serial) == held.size() + 2,
-                $sformatf(
-                "port %0d: %0d TLPs outstanding with its P credits at zero, expected the %0d writes, the plain AtomicOp and the read (and the RO AtomicOp if still held)",
-                dst, env.sb.outstanding_at(dst), held.size()));
+      read_in = env.rx[src].queued() == 0;
+      if (!read_in)
+        $display("[%0d] round %0d: the read waits at port %0d for an NP header", env.cycle, round,
+                 src);
+      env.check(env.sb.outstanding_at(dst) - pending_at(dst, relaxed.serial) ==
+                held.size() + 1 + int'(read_in), $sformatf(
+                "port %0d: %0d TLPs outstanding with its P credits at zero, expected the %0d writes, the plain AtomicOp and %0s (and the RO AtomicOp if still held)",
+                dst, env.sb.outstanding_at(dst), held.size(),
+                read_in ? "the read" : "not the read"));
 
       // Release exactly the held writes, so that the next round starts at zero again
       data = 0;
