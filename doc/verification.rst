@@ -1037,7 +1037,9 @@ Results
    * - Top-level tests at two ports per leaf
      - 54 of 58 pass. ``top_ord_ro_atomic_pass``, ``top_bcast_cfg_wait``,
        ``top_vc_weights`` and ``top_ecr_port0_hold`` fail and are listed
-       as known issues.
+       as known issues. ``top_ord_ro_atomic_pass`` now expects the NP
+       header wait that the Interface document allows and passes in a run
+       of the top-level ordering tests alone.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
