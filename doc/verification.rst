@@ -420,6 +420,9 @@ meant to check.
        with RO, one without RO and a read of the same stream, six times. In
        every round the RO AtomicOp must leave ahead of some of the writes
        (C2b, which the switch uses), and the other two behind all of them.
+       The read may wait at its sender for an NP header until the writes
+       are released, because the stored AtomicOp covers the NP minimum
+       while the reservation is full (Interface, Credit advertisement).
      -
    * - ``top_ord_cpl_then_atomic``
      - From every downstream port and on both VCs, a completion and then an
@@ -1061,7 +1064,9 @@ Results
    * - Top-level tests at two ports per leaf
      - 54 of 58 pass. ``top_ord_ro_atomic_pass``, ``top_bcast_cfg_wait``,
        ``top_vc_weights`` and ``top_ecr_port0_hold`` fail and are listed
-       as known issues.
+       as known issues. ``top_ord_ro_atomic_pass`` now expects the NP
+       header wait that the Interface document allows and passes in a run
+       of the top-level ordering tests alone.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
