@@ -156,6 +156,9 @@ class bpsw_tests;
       "top_ecr_mixed_sizes": ecr_mixed_sizes();
       "top_ecr_cut_short": ecr_cut_short();
       "top_ecr_np_zero": ecr_np_zero();
+      "top_plsel_wait_slots": plsel_wait_slots();
+      "top_plsel_conflict_room": plsel_conflict_room(1);
+      "top_plsel_conflict_control": plsel_conflict_room(0);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -2885,4 +2888,281 @@ class bpsw_tests;
     env.tx[dst].grant(1, CLS_NP, 32, 0);
     env.drain(40000, "NP credit release");
   endtask
+
+  // Four reads of one port wait for NP credit at four egress ports while a read to a fifth
+  // egress, behind a write stream that never runs dry, must still complete. The fifth read
+  // crosses the fabric twice (36 cycles each), waits for at most ACK_DEPTH (7) write acks
+  // (one crossing), one egress credit ask (8), the staged writes ahead of it at its egress
+  // (36 cells, 44 cycles) and its completer (60), about 240 cycles in all. The bound allows
+  // four times that, and the stream runs on for twice the bound.
+  task plsel_wait_slots();
+    int src;
+    int remote[$];
+    int held[4];
+    int fifth;
+    int read_bound;
+    int fill_reads;
+    bpsw_tlp reads[4];
+    bpsw_tlp probe;
+    longint asked;
+    longint entered;
+    longint finished;
+    int writes_pending;
+    src = 1;
+    read_bound = 1000;
+    fill_reads = 12;
+    for (int p = 0; p < num_ports; p++) if (leaf_of(p) != leaf_of(src)) remote.push_back(p);
+    foreach (held[k]) held[k] = remote[k * remote.size() / 5];
+    fifth = remote[4 * remote.size() / 5];
+    foreach (held[k]) env.tx[held[k]].init_hdr[0][CLS_NP] = 0;
+    start();
+    env.enumerate();
+    env.sb.posted_bound = 2000;
+    $display("[%0d] NP header credits of ports %0d, %0d, %0d and %0d held at zero, fifth egress %0d, reads from port %0d",
+             env.cycle, held[0], held[1], held[2], held[3], fifth, src);
+
+    // Fill the NP allotment of every held egress from ports of the other leaves
+    foreach (held[k]) begin
+      int others[$];
+      foreach (remote[i]) if (remote[i] != held[k] && remote[i] != fifth) others.push_back(remote[i]);
+      for (int n = 0; n < fill_reads; n++) begin
+        int other;
+        other = others[(n + k) % others.size()];
+        env.send(other, read(other, held[k], 1));
+      end
+    end
+
+    // Wait past the release of idle balances, so that every NP cell lent is spent
+    env.wait_cycles(1500);
+    foreach (held[k])
+      env.check(env.tx[held[k]].tlps_cls[CLS_NP] == 0, $sformatf(
+                "port %0d sent an NP TLP with no NP header credits", held[k]));
+    $display("[%0d] %0d reads queued at each held egress", env.cycle, fill_reads);
+
+    // Send a write and a read on each held stream, so that every read first waits for its write
+    foreach (held[k]) begin
+      env.send(src, write(src, held[k], 16));
+      wait_sent(src);
+      reads[k] = read(src, held[k], 1);
+      env.send(src, reads[k]);
+      wait_sent(src);
+    end
+
+    // Hold the four reads for thousands of cycles
+    env.wait_cycles(2000);
+    foreach (held[k]) begin
+      env.check(pending_at(held[k], reads[k].serial) == 1, $sformatf(
+                "read from port %0d to port %0d left with no NP header credits: %s", src, held[k],
+                reads[k].describe()));
+      env.check(env.tx[held[k]].tlps_cls[CLS_NP] == 0, $sformatf(
+                "port %0d sent an NP TLP with no NP header credits", held[k]));
+    end
+    $display("[%0d] four reads of port %0d held for 2000 cycles, starting the fifth stream",
+             env.cycle, src);
+
+    // Keep 64-byte writes to the fifth egress in flight, one every eight cycles
+    stop_load = 0;
+    fork
+      while (!stop_load) begin
+        if (env.rx[src].queued_class(CLS_P) < 4) env.send(src, write(src, fifth, 16));
+        env.wait_cycles(8);
+      end
+    join_none
+    env.wait_cycles(400);
+    asked = env.cycle;
+
+    // Send the fifth read and time it from its first beat to its completion
+    probe = read(src, fifth, 1);
+    env.send(src, probe);
+    while (probe.in_cycle == 0) begin
+      if (env.cycle - asked > 4000) env.give_up("fifth read not sent for 4000 cycles");
+      env.wait_cycles(1);
+    end
+    entered = probe.in_cycle;
+    while (env.tag_busy(probe.req_id, probe.tag, probe.tag_hi) &&
+           env.cycle - entered <= 2 * read_bound)
+      env.wait_cycles(1);
+    finished = env.cycle;
+    writes_pending = 0;
+    foreach (env.sb.pending[fifth][i])
+      if (env.sb.pending[fifth][i].ingress == src && env.sb.pending[fifth][i].tlp.cls() == CLS_P)
+        writes_pending++;
+    $display("[%0d] fifth read entered at cycle %0d and %s after %0d cycles (bound %0d), %0d writes of its stream in the switch",
+             env.cycle, entered,
+             env.tag_busy(probe.req_id, probe.tag, probe.tag_hi) ? "was still open" : "completed",
+             finished - entered, read_bound, writes_pending);
+    env.check(!env.tag_busy(probe.req_id, probe.tag, probe.tag_hi) &&
+              finished - entered <= read_bound, $sformatf(
+              "read to port %0d with four wait slots of port %0d held: no completion within %0d cycles: %s",
+              fifth, src, read_bound, probe.describe()));
+
+    // Run the stream on past twice the bound, then stop it
+    while (env.cycle - entered < 2 * read_bound) env.wait_cycles(16);
+    stop_load = 1;
+    foreach (held[k])
+      env.check(pending_at(held[k], reads[k].serial) == 1, $sformatf(
+                "read from port %0d to port %0d left with no NP header credits: %s", src, held[k],
+                reads[k].describe()));
+
+    // Return the NP credits and let every read complete
+    $display("[%0d] releasing NP credits of the held egress ports", env.cycle);
+    foreach (held[k]) env.tx[held[k]].grant(0, CLS_NP, 32, 0);
+    env.drain(40000, "held reads after the NP credit release");
+    foreach (reads[k])
+      env.check(!env.tag_busy(reads[k].req_id, reads[k].tag, reads[k].tag_hi), $sformatf(
+                "read from port %0d to port %0d got no completion after the release: %s", src,
+                held[k], reads[k].describe()));
+  endtask
+
+  // Give a read a free tag whose completion flow lies in the given flow entry, or outside it
+  function void tag_for_entry(bpsw_tlp tlp, int completer, int requester_port,
+                              bit [FLOW_IDX_W-1:0] entry, bit in_entry);
+    int first;
+    env.busy_tag.delete(env.txn_key(tlp));
+    first = $urandom_range(1023);
+    for (int n = 0; n < 1024; n++) begin
+      bit [9:0] tag;
+      bit match;
+      tag = 10'(first + n);
+      match = flow_hash(PORT_W'(completer), PORT_W'(requester_port), 1'b0, tlp.req_id,
+                        tag[7:0]) == entry;
+      if (match != in_entry || env.tag_busy(tlp.req_id, tag[7:0], tag[9:8])) continue;
+      {tlp.tag_hi, tlp.tag} = tag;
+      env.busy_tag[env.txn_key(tlp)] = 1;
+      return;
+    end
+    env.give_up($sformatf("no free tag of requester %04h for flow entry %0d", tlp.req_id, entry));
+  endfunction
+
+  // Completions of one leaf keep one flow entry at its limit while another port of the leaf
+  // sends completions of other entries to one of the same egress ports. A completion of the
+  // other port crosses the fabric (36 cycles), may ask for egress credit (8) and waits for at
+  // most ACK_DEPTH (7) acks of its leaf to that egress (one more crossing), about 80 cycles.
+  // The bound allows six times that. Without shared_dst the busy port's completions to the
+  // shared egress lie outside the full entry, which is the control case.
+  task plsel_conflict_room(bit shared_dst);
+    int busy_port;
+    int free_port;
+    int dst;
+    int fill_dsts[$];
+    int fill_srcs[$];
+    bit [FLOW_IDX_W-1:0] entry;
+    int age_bound;
+    int window;
+    int free_sent;
+    int free_done;
+    int samples;
+    int pressed;
+    longint oldest_age;
+    longint mark;
+    bpsw_tlp free_reads[$];
+    busy_port = ppl;
+    free_port = ppl + 1;
+    dst = 2 * ppl;
+    fill_dsts = {2 * ppl + 1, 3 * ppl, 3 * ppl + 1, 1};
+    fill_srcs.push_back(busy_port);
+    for (int k = ppl + 2; k < 2 * ppl; k++) fill_srcs.push_back(k);
+    entry = 7'd70;
+    age_bound = 500;
+    window = 6000;
+
+    // Let the ports that fill the entry take reads faster than the completers answer them
+    foreach (fill_srcs[s]) env.tx[fill_srcs[s]].init_hdr[0][CLS_NP] = 120;
+    start();
+    env.enumerate();
+    foreach (env.completer[p]) begin
+      env.completer[p].latency_min = 2;
+      env.completer[p].latency_max = 6;
+      env.completer[p].queue_limit = 8;
+    end
+    $display("[%0d] flow entry %0d filled from %0d ports of leaf %0d, completions of port %0d to port %0d outside it",
+             env.cycle, entry, fill_srcs.size(), leaf_of(busy_port), free_port, dst);
+    $display("[%0d] completions of port %0d to port %0d %s the entry", env.cycle, busy_port, dst,
+             shared_dst ? "in" : "outside");
+
+    // Reads whose completions all fall in one flow entry, to the shared egress port and four others
+    stop_load = 0;
+    fork
+      while (!stop_load) begin
+        foreach (fill_dsts[i]) add_entry_read(fill_dsts[i], fill_srcs, entry, 1);
+        add_entry_read(dst, fill_srcs, entry, shared_dst);
+        env.wait_cycles(1);
+      end
+    join_none
+
+    // Reads of the egress port to the other port, one every eight cycles, never in the entry
+    fork
+      while (!stop_load) begin
+        bpsw_tlp tlp;
+        tlp = env.mem_request(TK_MRD, dst, free_port, 1);
+        tag_for_entry(tlp, free_port, dst, entry, 0);
+        free_reads.push_back(tlp);
+        env.send(dst, tlp);
+        env.wait_cycles(8);
+      end
+    join_none
+    env.wait_cycles(1000);
+
+    // Sample the age of the other port's completions inside the switch over the window
+    mark = env.cycle;
+    oldest_age = 0;
+    samples = 0;
+    pressed = 0;
+    free_sent = free_reads.size();
+    while (env.cycle - mark < window) begin
+      bit waiting;
+      foreach (env.sb.pending[dst][i]) begin
+        bpsw_expect item;
+        item = env.sb.pending[dst][i];
+        if (item.optional || item.ingress != free_port) continue;
+        if (env.cycle - item.in_cycle > oldest_age) oldest_age = env.cycle - item.in_cycle;
+      end
+
+      // Count the samples in which a completion of the full entry has waited past two crossings
+      waiting = 0;
+      foreach (fill_srcs[s])
+        for (int e = 0; e < num_ports; e++)
+          foreach (env.sb.pending[e][i])
+            if (env.sb.pending[e][i].ingress == fill_srcs[s] && !env.sb.pending[e][i].optional &&
+                env.cycle - env.sb.pending[e][i].in_cycle > 72)
+              waiting = 1;
+      samples++;
+      pressed += waiting;
+      env.wait_cycles(8);
+    end
+    free_done = 0;
+    for (int i = free_sent; i < free_reads.size(); i++)
+      free_done += !env.tag_busy(free_reads[i].req_id, free_reads[i].tag, free_reads[i].tag_hi);
+    $display("[%0d] over %0d cycles: completions of port %0d to port %0d waited at most %0d cycles (bound %0d), %0d of %0d reads completed",
+             env.cycle, window, free_port, dst, oldest_age, age_bound, free_done,
+             free_reads.size() - free_sent);
+    $display("[%0d] completions of flow entry %0d waited past 72 cycles in %0d of %0d samples",
+             env.cycle, entry, pressed, samples);
+    env.check(pressed * 2 >= samples, $sformatf(
+              "flow entry %0d was under pressure in only %0d of %0d samples", entry, pressed,
+              samples));
+    env.check(oldest_age <= age_bound, $sformatf(
+              "completion of port %0d to port %0d waited %0d cycles beside a full flow entry (bound %0d)",
+              free_port, dst, oldest_age, age_bound));
+    env.check(free_done * 10 >= (free_reads.size() - free_sent) * 9, $sformatf(
+              "only %0d of %0d reads of port %0d to port %0d completed in the window", free_done,
+              free_reads.size() - free_sent, dst, free_port));
+    stop_load = 1;
+    env.drain(40000, "completions after the flow entry load");
+  endtask
+
+  // Keep up to 24 reads open from one requester to the ports that fill the flow entry
+  function void add_entry_read(int requester_port, int fill_srcs[$], bit [FLOW_IDX_W-1:0] entry,
+                               bit in_entry);
+    int target;
+    int open;
+    bpsw_tlp tlp;
+    if (env.rx[requester_port].queued_class(CLS_NP) >= 2) return;
+    target = fill_srcs[$urandom_range(fill_srcs.size() - 1)];
+    open = env.completer[target].jobs.size() + env.rx[target].queued_class(CLS_CPL);
+    if (open >= 24) return;
+    tlp = env.mem_request(TK_MRD, requester_port, target, 1);
+    tag_for_entry(tlp, target, requester_port, entry, in_entry);
+    env.send(requester_port, tlp);
+  endfunction
 endclass
