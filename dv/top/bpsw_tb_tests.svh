@@ -3080,7 +3080,7 @@ class bpsw_tests;
     $display("[%0d] completions of port %0d to port %0d %s the entry", env.cycle, busy_port, dst,
              shared_dst ? "in" : "outside");
 
-    // Reads whose completions all fall in one flow entry, to the shared egress port and four others
+    // Send reads to the ports that fill the entry from four egress ports and the shared one
     stop_load = 0;
     fork
       while (!stop_load) begin
