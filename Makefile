@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test coverage mutants model formal synth pnr clean
+.PHONY: all lint elab test coverage mutants model formal synth pnr netlist clean
 
 all: lint test elab
 
@@ -39,6 +39,9 @@ synth:
 
 pnr:
 	syn/run.sh pnr $(BUILD)/pnr
+
+netlist:
+	syn/netlist.sh $(BUILD)/netlist
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,27 @@
+// Register file macro model, one read and one write port
+
+module fakeregfile_32x46 (
+    input             wclk,
+    input             wen_in,
+    input      [ 4:0] waddr_in,
+    input      [45:0] wmask_in,
+    input      [45:0] wdata_in,
+    input             rclk,
+    input             ren_in,
+    input      [ 4:0] raddr_in,
+    output reg [45:0] rdata_out
+);
+
+  reg [45:0] mem[0:31];
+
+  // Write the masked bits
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  // Read the old data on a write to the same row
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule
