@@ -967,6 +967,36 @@ first.
      - Reset is asserted while TLPs are in the switch, and while a port is
        in the middle of a received TLP.
 
+Gate-level tests
+----------------
+
+``make netlist`` synthesizes ``bpsw_top`` at two ports per leaf and two
+planes with the configuration of ``make synth``, keeping the module
+hierarchy. It runs outside continuous integration and checks the netlist in
+two ways.
+
+The top-level testbench is built in Verilator around the netlist and runs
+``top_smoke`` with the seed and arguments of its RTL run, from random flop
+and RAM state. A parameterized shell in ``dv/gate`` takes the place of
+``bpsw_top``, so you run the testbench unchanged. The performance probe is
+left out, because it reads internal signals of the RTL. The standard cells
+are simulated with the platform's Verilog models, and the three RAM macros
+with behavioural models in ``dv/gate``. Like the behavioural RAM wrappers,
+these models return the old row when a read and a write meet on one row.
+
+The second check runs the netlist in Icarus Verilog, in which every flop
+and RAM row starts unknown. Reset is held for 16 cycles with every input
+known (links up, egress ready, partner credits infinite, no receive
+traffic). In the first 2,000 cycles after reset the following
+outputs must be known in every cycle:
+
+* ``o_tx_valid``, ``o_tx_sop``, ``o_tx_eop`` and ``o_tx_nullify``
+* ``o_tx_dw_cnt`` wherever ``o_tx_valid`` is not 0
+* ``o_fc_hdr`` and ``o_fc_data``
+
+The data outputs may stay unknown. The target fails if either check fails
+or cannot run.
+
 Continuous integration
 ----------------------
 
