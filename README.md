@@ -54,7 +54,8 @@ target and feature that does not work yet, with its reason.
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
-| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet run to completion on any unit | `make pnr` |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit; bpsw_rx reached detailed routing, see the layout table below | `make pnr` |
+| Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps, bpsw_spine +252.4 ps, bpsw_leaf -501.0 ps, each on the current RTL; bpsw_route +271.1 ps and bpsw_cfg +554.6 ps on unchanged RTL; bpsw_plsel and bpsw_ordq not synthesized to completion on the current RTL (+66.6 ps and -71.5 ps before it changed) | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 6 noted equivalent, 1 waived (M45); the proofs of M22, M32, M39, M44 and M47 were run again on the current RTL, and M14's proof is from the plane selection before egress credit | `make mutants`, `scripts/mutants.py equiv` |
@@ -69,6 +70,7 @@ target and feature that does not work yet, with its reason.
 | `make model` | Murphi models of the ordering protocol (installs `rumur`) |
 | `make synth` | synthesizes and times every unit at full size on ASAP7 and counts its storage from its netlist (`syn/run.sh`) |
 | `make pnr` | lays out every unit of one leaf and one plane on ASAP7 and checks the routed result (`syn/run.sh`, outside CI) |
+| `make netlist` | synthesizes `bpsw_top` at two ports per leaf and two planes, runs `top_smoke` on the netlist in Verilator and checks in Icarus that it leaves reset from unknown state with every control output known (`syn/netlist.sh`, outside CI) |
 | `make formal` | SymbiYosys proofs of plane selection |
 | `make coverage` | line, branch and cover-point coverage from the data that `make test` leaves |
 | `python3 scripts/gen_hdr_vectors.py` | regenerates `dv/tests/cases/hdr_vectors.txt` with cocotbext-pcie 0.2.16 in a virtual environment under `build/` |
@@ -90,6 +92,21 @@ violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
 |---|---|
 | bpsw_rx, bpsw_cfg, bpsw_err, bpsw_ordq, bpsw_plsel, bpsw_tx | full (`PORTS_PER_LEAF` 8, `NUM_PLANES` 8 where declared) |
 | bpsw_route, bpsw_spine, bpsw_buf, bpsw_leaf | reduced (`PORTS_PER_LEAF` 2, `NUM_PLANES` 2 where declared) |
+
+A plane is always a 4 x 4 switch of 256-bit cells, and `PORTS_PER_LEAF` sets only a few routing bits in it,
+so bpsw_spine synthesizes to 80,427 cells at the reduced size and no size brings it under 40,000 cells.
+
+The last layout figures are below, from `make pnr` run one unit at a time (`syn/run.sh pnr OUT UNIT`) with
+`NUM_CORES=2` on a shared machine at a load of 40 to 70. The slack columns are the sign-off figures of
+`syn/signoff.tcl` after routing, and `dv/known_issues.txt` (`pnr_not_run`) gives the figures of the steps reached.
+
+| Unit | Size | Cells after synthesis | Furthest step | Routed nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|---|
+| bpsw_rx | full | 22,966 | detailed routing (after global routing: worst setup slack +116.4 ps, no hold violation) | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_err | full | 34,016 | placement | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_cfg | full | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_route | reduced | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
 
 ## Documents
 
