@@ -54,7 +54,7 @@ target and feature that does not work yet, with its reason.
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
-| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit; bpsw_rx reached detailed routing, see the layout table below | `make pnr` |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps, bpsw_spine +252.4 ps, bpsw_leaf -501.0 ps, each on the current RTL; bpsw_route +271.1 ps and bpsw_cfg +554.6 ps on unchanged RTL; bpsw_plsel and bpsw_ordq not synthesized to completion on the current RTL (+66.6 ps and -71.5 ps before it changed) | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
