@@ -103,7 +103,7 @@ The last layout figures are below, from `make pnr` run one unit at a time (`syn/
 | Unit | Size | Cells after synthesis | Furthest step | Routed nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
 | bpsw_rx | full | 22,966 | detailed routing, stopped in its first iteration (after global routing the flow reports worst setup slack +116.4 ps and no hold violation) | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_err | full | 34,016 | detailed placement, still running | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_err | full | 34,016 | detailed placement, not finished | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_cfg | full | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_route | reduced | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
