@@ -1089,13 +1089,12 @@ The ordq line holds the arrays below in each port. The bits are those that
        disposition, injection and Type 0 conversion flags
      - 2,856
    * - Scheduling windows (``win_r``)
-     - Six queues of eight slots. Every slot holds the descriptor index, the
-       sequence number, the retry and pending marks and the fields that its
-       class compares: egress port and VC, RO and IDO, flow index and
-       disposition in a P window (34 bits), egress port and VC, ``pass_p``,
-       flow index and disposition in a Cpl window (33 bits), egress VC,
-       ``pass_p`` and disposition in an NP window (21 bits)
-     - 1,408
+     - Six queues of eight slots. A P or Cpl slot holds the descriptor
+       index, the sequence number, the retry and pending marks, the egress
+       port and VC, the class and relaxation code, the flow index and the
+       disposition (35 bits). An NP slot leaves out the egress port and flow
+       index (23 bits), which an NP candidate reads from its descriptor
+     - 1,488
    * - Read-port queues (``q_slot_r``)
      - Eight granted packets for each of the six internal VCs, 28 bits each:
        descriptor index, egress port, plane, ack request and tag, broadcast
@@ -1108,11 +1107,11 @@ The ordq line holds the arrays below in each port. The bits are those that
      - 476
    * - Total
      -
-     - 6,560
+     - 6,640
 
 Each descriptor also has three one-bit flags (allocated, ingress VC and
 ``p_held``), 204 bits in all. ``make synth`` takes each flag as a single
-vector and does not count it, so the ordq arrays hold 6,764 bits a port
+vector and does not count it, so the ordq arrays hold 6,844 bits a port
 with them. Port 0 also keeps, for each P queue's candidate, the VC of a
 broadcast copy to each port (64 bits, under the count's limit).
 
