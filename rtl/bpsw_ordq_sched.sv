@@ -69,7 +69,7 @@ module bpsw_ordq_sched
     logic bcast;
   } track_t;
 
-  // Congestion hints and the VC1 maps that broadcast copies use
+  // VCs of broadcast copies
   logic [NUM_VCS-1:0][TC_W-1:0] bc_tc_r;
   logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_vc_r;
 
