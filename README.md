@@ -55,7 +55,7 @@ target and feature that does not work yet, with its reason.
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last total, partly counted from the RTL, was at least 5,315,302 bits, missed | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet run to completion on any unit | `make pnr` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps, bpsw_spine +252.4 ps, bpsw_leaf -501.0 ps, each on the current RTL; bpsw_route +271.1 ps and bpsw_cfg +554.6 ps on unchanged RTL; bpsw_ordq -18.0 ps on the read port's output path, on the RTL before the broadcast copy VCs were sampled per candidate (+94.8 ps before the P-window hold); bpsw_plsel not synthesized to completion on the current RTL (+66.6 ps before it changed) | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps, bpsw_spine +252.4 ps, bpsw_leaf -501.0 ps, each on the current RTL; bpsw_route +271.1 ps and bpsw_cfg +554.6 ps on unchanged RTL; bpsw_ordq +91.9 ps (+94.8 ps before the P-window hold, and -18.0 ps in one run of the RTL between them, on the same read-port output path); bpsw_plsel not synthesized to completion on the current RTL (+66.6 ps before it changed) | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 6 noted equivalent, 1 waived (M45); the proofs of M22, M32, M39, M44 and M47 were run again on the current RTL, and M14's proof is from the plane selection before egress credit | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
