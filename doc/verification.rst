@@ -766,7 +766,8 @@ the base case of their induction.
      - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8
      - yosys
      - 19,621 points proved in 90 minutes on a loaded machine, before the
-       first-cycle check was added
+       first-cycle check was added, on the plane selection before egress
+       credit and the plane occupancy; not run on the current RTL
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
        does not take, so the pass adds nothing to the depth estimate.
