@@ -406,16 +406,12 @@ stop for good.
 Sequence numbers are free running and wrap while an entry can wait without
 limit. They are therefore used only to choose among eligible entries and
 never to decide a pass. Ordering between queues is kept by counts instead. A
-P queue keeps its entries in arrival order. Every entry records at enqueue
-how many P entries of its VC are ahead of it, and the count falls as those P
-entries leave. While that count is eight or less, the P ahead are exactly
-the first entries of the P window, and the scheduler compares the entry's
-stream with them. An NP or Cpl entry is held while one of them belongs to
-its stream or is a broadcast, and also while more than eight P are ahead,
-because the list behind the window holds no stream that could be compared
-in parallel. The held flag of every descriptor is registered, so a departing
-P releases the entries behind it one cycle later. A P entry in the
-scheduling window compares streams with the P entries ahead of it.
+P queue keeps its entries in arrival order. An NP or Cpl entry records at
+enqueue how many P entries of its VC are ahead of it and how many of those
+belong to its own stream. Both counts fall as those P entries leave, and the
+entry may not pass queued P while its own-stream count is above zero. A P
+entry in the scheduling window compares streams with the P entries ahead of
+it.
 
 The scheduler looks at the oldest eight entries of each queue
 (``SCHED_WINDOW``) in parallel and picks the oldest eligible one. An entry
@@ -437,11 +433,9 @@ Broadcast messages arrive only on port 0. Its ordq keeps one broadcast in
 progress in a side register with the mask of ports still to serve, and sends
 one copy per downstream port as a P of that stream. Each copy goes on the VC
 that its egress port maps the message's TC to, VC1 only while that port
-enables it. Every cycle the scheduler samples, for the TC of each P
-queue's candidate, the VC that each port maps it to, so a map write reaches
-the copy choice one cycle after the configuration register takes it. A
-broadcast that has just become the candidate waits one cycle for its
-sample. A copy picked before that, and a copy
+enables it. The scheduler reads the maps from a copy that it samples every
+cycle, so a map write reaches the copy choice one cycle after the
+configuration register takes it. A copy picked before that, and a copy
 already at plane selection, keeps its VC. The copies of one broadcast can
 therefore leave on different VCs when the map changes while the broadcast
 is queued. Other TLPs keep the VC they took when they were routed. The ordq
@@ -1211,48 +1205,6 @@ read-port input registers (8 x 292 bits) and its lane, owner and refusal
 state. A read port asks for one internal VC a cycle, so it keeps one
 refusal target, while a downlink keeps one per internal VC because all six
 of its heads can be refused in one cycle.
-
-The ordq line holds the arrays below in each port. The bits are those that
-``make synth`` counts in the netlist of ``bpsw_ordq`` at full size (port 0).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 58 18
-
-   * - Array
-     - Contents
-     - Bits per port
-   * - Descriptors (``entry_r``)
-     - 68 entries of 42 bits: head unit and cell, length in cells, egress
-       port and VC, class and relaxation code, flow index, sequence number,
-       disposition, injection and Type 0 conversion flags
-     - 2,856
-   * - Scheduling windows (``win_r``)
-     - Six queues of eight slots. A P or Cpl slot holds the descriptor
-       index, the sequence number, the retry and pending marks, the egress
-       port and VC, the class and relaxation code, the flow index and the
-       disposition (35 bits). An NP slot leaves out the egress port and flow
-       index (23 bits), which an NP candidate reads from its descriptor
-     - 1,488
-   * - Read-port queues (``q_slot_r``)
-     - Eight granted packets for each of the six internal VCs, 28 bits each:
-       descriptor index, egress port, plane, ack request and tag, broadcast
-     - 1,344
-   * - Queue links (``next_r``)
-     - 68 entries of 7 bits, the next descriptor of each queue's list
-     - 476
-   * - P-ahead counts (``p_all_r``)
-     - 68 entries of 7 bits, the P of the entry's VC still queued ahead of it
-     - 476
-   * - Total
-     -
-     - 6,640
-
-Each descriptor also has three one-bit flags (allocated, ingress VC and
-``p_held``), 204 bits in all. ``make synth`` takes each flag as a single
-vector and does not count it, so the ordq arrays hold 6,844 bits a port
-with them. Port 0 also keeps, for each P queue's candidate, the VC of a
-broadcast copy to each port (64 bits, under the count's limit).
 
 Unit connections
 ----------------

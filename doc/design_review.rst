@@ -48,10 +48,8 @@ passing entries go.
        first.
      - critical
      - Sequence numbers only choose among eligible entries. Order between
-       queues is kept by a per-entry count of P ahead, which falls as those P
-       leave. An NP or Cpl is held while more than eight P are ahead or one
-       of them, all in the P window, is of its stream. Tx keeps order by
-       counts of P ahead.
+       queues is kept by per-entry counts of P ahead, all and of the entry's
+       own stream, which fall as those P leave. Tx keeps order the same way.
      - ``ordq_seq_wrap`` (passes), ``ordq_seq_wrap_p2`` (passes),
        ``top_seq_wrap`` (passes)
    * - R3

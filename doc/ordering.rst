@@ -183,26 +183,21 @@ Each ordq keeps P, NP and Cpl queues per ingress VC, each in arrival order.
 TLPs of one traffic class share both the ingress VC and the egress VC, so
 the rules below compare entries of one stream within one VC's queues.
 
-When an entry is enqueued it records ``p_all``, the number of entries in
-its VC's P queue. When a P entry leaves from position r of its P queue (r
-older P entries are still queued), every entry of the VC with ``p_all``
-above r decrements ``p_all``. A P at a position of ``p_all`` or more
-arrived after the entry and changes nothing. The P ahead of an entry are
-therefore the first ``p_all`` entries of its VC's P queue. An NP or Cpl
-entry is ``p_held`` while one of them is a P of its stream, and also while
-``p_all`` is above eight, because only the eight entries of the P window
-can be compared at once. ``p_held`` is registered from the state of the
-previous cycle, so it clears one cycle after the last such P leaves, and a
-new entry takes it from every P queued at its enqueue. An entry leaves when
-plsel takes it.
+When an NP or Cpl entry is enqueued it records ``p_all``, the number of
+entries in its VC's P queue, and ``p_own``, the number of those in its own
+stream. When a P entry leaves from position r of its P queue (r older P
+entries are still queued), every NP and Cpl entry of the VC with
+``p_all`` above r decrements ``p_all``, and also ``p_own`` if the P belongs
+to its stream. A P at a position of ``p_all`` or more arrived after the
+entry and changes nothing. An entry leaves when plsel takes it.
 
 An entry may leave ahead of older entries of its stream as follows, and
 entries of other streams never constrain it.
 
 * A P may pass an older queued P of its stream only if it has ``ro``, or
   it has ``ido`` and the two flow indexes differ.
-* An NP may leave when ``p_held`` is clear or it has ``pass_p``.
-* A Cpl may leave when ``p_held`` is clear or it has ``pass_p``, and no
+* An NP may leave when ``p_own`` is zero or it has ``pass_p``.
+* A Cpl may leave when ``p_own`` is zero or it has ``pass_p``, and no
   older Cpl of its stream with the same flow index is queued.
 * A P passes NP and Cpl, and NP and Cpl pass each other, without condition.
 
@@ -212,10 +207,10 @@ compared with.
 
 Entries that never reach plsel are handled as follows. A discarded entry
 (``DISP_DISCARD``) and a configuration request (``DISP_CFG``) belong to no
-stream. They count in ``p_all`` while they are queued, never set
-``p_held``, and constrain no other entry. A broadcast entry (``DISP_BCAST``)
-is a P of every stream of the port. It sets ``p_held`` in every NP and Cpl
-behind it, no P passes it, it passes no older P, and it leaves the
+stream. They count in ``p_all`` while they are queued, never in
+``p_own``, and constrain no other entry. A broadcast entry (``DISP_BCAST``)
+is a P of every stream of the port. It counts in the ``p_own`` of every NP
+and Cpl behind it, no P passes it, it passes no older P, and it leaves the
 queue when plsel grants its last copy. Each copy is requested as a P
 without RO or IDO of the stream to one egress port. The copies go out one
 at a time, each to the lowest port still to serve whose internal VC has
@@ -566,10 +561,8 @@ does not repeat.
 
 What the models leave out:
 
-* One stream and one VC, so every P ahead of an entry is of its stream.
-  The RTL then holds an NP or Cpl while any P is ahead of it, as the
-  model's ``p_own`` count does, apart from the one-cycle delay of
-  ``p_held``. Streams never meet, and other streams only pass freely.
+* One stream and one VC, so ``p_all`` equals ``p_own`` and streams never
+  meet. Other streams only pass freely.
 * Single-cell TLPs, unbounded fabric and staging queues, and no credits.
   The staging reserve for the oldest incomplete TLP and the read port's
   credit behaviour are therefore not modeled.

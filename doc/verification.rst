@@ -791,9 +791,9 @@ the base case of their induction.
    * - M44
      - ``bpsw_ordq_sched``, PORT_ID=5, PORTS_PER_LEAF=8
      - yosys
-     - 18,188 points and the first two cycles proved in 25 minutes
-     - The extra pass compares a ninth window slot only when more than eight
-       P are ahead, and the entry is then held already.
+     - 17,187 points and the first two cycles proved in 5 minutes
+     - The extra pass writes only past the end of ``p_stream_r``, and the
+       frontend drops it.
    * - M47
      - ``bpsw_ordq_rdp``, PORT_ID=5, PORTS_PER_LEAF=8, NUM_PLANES=8
      - yosys

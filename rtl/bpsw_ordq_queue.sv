@@ -36,7 +36,7 @@ module bpsw_ordq_queue
     input logic                  i_retry_clear,
 
     // Eligibility terms
-    input logic [PORT_DESCS-1:0]               i_p_clear,
+    input logic [PORT_DESCS-1:0]               i_pown_zero,
     input logic [  NUM_IVCS-1:0]               i_ivc_free,
     input logic                                i_walk_cfg_ok,
 
@@ -46,8 +46,7 @@ module bpsw_ordq_queue
     output logic     o_take_valid,
     output oq_slot_t o_take,
 
-    output logic     [     AHEAD_W-1:0] o_count,
-    output oq_slot_t [SCHED_WINDOW-1:0] o_win
+    output logic [AHEAD_W-1:0] o_count
 );
 
   oq_slot_t [SCHED_WINDOW-1:0] win_r;
@@ -86,23 +85,6 @@ module bpsw_ordq_queue
 
   function automatic logic local_take(disp_e disp);
     return disp == DISP_DISCARD || disp == DISP_CFG;
-  endfunction
-
-  // Keep only the fields that the class compares. The class part of the code
-  // is known, and NP windows keep no port or flow index.
-  function automatic oq_key_t window_key(ord_entry_t entry);
-    oq_key_t key;
-    key = key_of(entry);
-    if (CLS == CLS_P) begin
-      key.code = ord_code_e'({1'b0, entry.code[1:0]});
-    end else if (CLS == CLS_NP) begin
-      key.code = code_pass_p(entry.code) ? ORD_NP_PASS : ORD_NP;
-      key.dst_port = '0;
-      key.flow_idx = '0;
-    end else begin
-      key.code = code_pass_p(entry.code) ? ORD_CPL_PASS : ORD_CPL;
-    end
-    return key;
   endfunction
 
   function automatic logic same_stream(logic [PORT_W-1:0] port_a, logic vc_a,
@@ -166,7 +148,7 @@ module bpsw_ordq_queue
           );
         end
       end else begin
-        if (!code_pass_p(mine.code) && !i_p_clear[win_r[s].idx]) order_base[s] = 1'b0;
+        if (!code_pass_p(mine.code) && !i_pown_zero[win_r[s].idx]) order_base[s] = 1'b0;
         if (CLS == CLS_CPL) begin
           for (int k = 0; k < s; k++) begin
             oq_key_t older;
@@ -284,7 +266,7 @@ module bpsw_ordq_queue
     if (len != '0 && cnt < (WIN_W + 1)'(SCHED_WINDOW)) begin
       fill.idx = head_r;
       fill.seq = i_head_entry.seq;
-      fill.key = window_key(i_head_entry);
+      fill.key = key_of(i_head_entry);
       fill.retry = 1'b0;
       fill.pending = 1'b0;
       win_nxt[cnt[WIN_W-1:0]] = fill;
@@ -298,7 +280,7 @@ module bpsw_ordq_queue
       if (len == '0 && cnt < (WIN_W + 1)'(SCHED_WINDOW)) begin
         fill.idx = i_push_idx;
         fill.seq = i_push_entry.seq;
-        fill.key = window_key(i_push_entry);
+        fill.key = key_of(i_push_entry);
         fill.retry = 1'b0;
         fill.pending = 1'b0;
         win_nxt[cnt[WIN_W-1:0]] = fill;
@@ -349,7 +331,6 @@ module bpsw_ordq_queue
   assign o_take_valid = take_valid_r;
   assign o_take = take_r;
   assign o_count = AHEAD_W'(win_cnt_r) + list_len_r;
-  assign o_win = win_r;
 
 `ifndef SYNTHESIS
   a_occupancy :

@@ -69,9 +69,8 @@ module bpsw_ordq_sched
     logic bcast;
   } track_t;
 
-  // VCs of broadcast copies
-  logic [NUM_VCS-1:0][TC_W-1:0] bc_tc_r;
-  logic [NUM_VCS-1:0][NUM_PORTS-1:0] bc_vc_r;
+  // Congestion hints and the VC1 maps that broadcast copies use
+  logic [NUM_PORTS-1:0][NUM_TCS-1:0] bc_map_r;
 
   // Enqueue stage
   logic enq_valid_r;
@@ -87,17 +86,18 @@ module bpsw_ordq_sched
   ord_entry_t [PORT_DESCS-1:0] entry_r;
   logic [PORT_DESCS-1:0][DESC_IDX_W-1:0] next_r;
   logic [PORT_DESCS-1:0] used_r;
+  logic [PORT_DESCS-1:0] behind_p_r;
   logic [PORT_DESCS-1:0] dvc_r;
   logic [PORT_DESCS-1:0][AHEAD_W-1:0] p_all_r;
-  logic [PORT_DESCS-1:0] p_held_r;
-  logic [PORT_DESCS-1:0] p_held_nxt;
-  logic enq_held;
+  logic [PORT_DESCS-1:0][AHEAD_W-1:0] p_own_r;
+  logic [PORT_DESCS-1:0] pown_zero;
   logic alloc_ok;
   logic [DESC_IDX_W-1:0] alloc_idx;
 
-  // P count and P window of each VC
+  // P counts per VC, per stream and for broadcasts
   logic [NUM_VCS-1:0][AHEAD_W-1:0] p_len_r;
-  oq_slot_t [NUM_VCS-1:0][SCHED_WINDOW-1:0] p_win;
+  logic [NUM_VCS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0][AHEAD_W-1:0] p_stream_r;
+  logic [NUM_VCS-1:0][AHEAD_W-1:0] p_bcast_r;
 
   // Queues
   logic [QUEUES-1:0] q_push;
@@ -112,12 +112,9 @@ module bpsw_ordq_sched
   logic [QUEUES-1:0] q_cand_valid;
   oq_slot_t [QUEUES-1:0] q_cand;
   logic [QUEUES-1:0][CELL_CNT_W-1:0] cand_cells;
-  logic [QUEUES-1:0][PORT_W-1:0] cand_port;
-  logic [QUEUES-1:0][FLOW_IDX_W-1:0] cand_flow;
   logic [QUEUES-1:0] q_take_valid;
   oq_slot_t [QUEUES-1:0] q_take;
   logic [QUEUES-1:0][AHEAD_W-1:0] q_count;
-  oq_slot_t [QUEUES-1:0][SCHED_WINDOW-1:0] q_win;
 
   // Departure of one entry
   logic remove;
@@ -126,6 +123,10 @@ module bpsw_ordq_sched
   logic p_leave;
   logic p_leave_vc;
   logic [WIN_W-1:0] p_leave_pos;
+  logic p_leave_wild;
+  logic p_leave_own;
+  logic [PORT_W-1:0] p_leave_dst;
+  logic p_leave_dvc;
 
   // Requests
   logic [NUM_IVCS-1:0][RDP_ROOM_W-1:0] ivc_asked;
@@ -142,6 +143,7 @@ module bpsw_ordq_sched
   track_t req_track_r;
   track_t [PS_LAT:1] track_r;
   track_t due;
+  ord_entry_t gone;
   logic grant;
   logic deny;
   logic last_copy;
@@ -191,21 +193,6 @@ module bpsw_ordq_sched
     return (port >> LOCAL_BITS) == PORT_W'(PORT_ID >> LOCAL_BITS);
   endfunction
 
-  // Look for a P of the stream among the first entries of a P window. More
-  // P ahead than the window holds count as held, because the list behind the
-  // window has no stream that could be compared in parallel.
-  function automatic logic p_held(oq_slot_t [SCHED_WINDOW-1:0] win, logic [AHEAD_W-1:0] ahead,
-                                  logic [PORT_W-1:0] port, logic vc);
-    logic held;
-    held = ahead > AHEAD_W'(SCHED_WINDOW);
-    for (int k = 0; k < SCHED_WINDOW; k++) begin
-      if (AHEAD_W'(k) < ahead && (win[k].key.disp == DISP_BCAST || (win[k].key.disp == DISP_FWD
-          && win[k].key.dst_port == port && win[k].key.dst_vc == vc)))
-        held = 1'b1;
-    end
-    return held;
-  endfunction
-
   // Register the inputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -221,17 +208,13 @@ module bpsw_ordq_sched
     enq_tc_r   <= i_enq_tc;
   end
 
-  // Sample every cycle, for the TC of each P queue's candidate, the VC that
-  // each port maps it to. The register keeps the configuration fan-out off the
-  // copy pick, and a broadcast that has just become the candidate waits a
-  // cycle for its sample. Only port 0 receives broadcasts.
+  // Sample the TC-to-VC1 maps every cycle. They change only on configuration
+  // writes, and the register keeps the configuration fan-out off the copy pick.
+  // Only port 0 receives broadcasts, so the other ports keep no copy.
   always_ff @(posedge i_clk) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      logic [TC_W-1:0] tc;
-      tc = TC_W'(q_cand[queue_of(1'(v), CLS_P)].key.dst_port);
-      bc_tc_r[v] <= tc;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        bc_vc_r[v][p] <= PORT_ID == 0 && tc != '0 && i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[tc];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int t = 0; t < NUM_TCS; t++) begin
+        bc_map_r[p][t] <= PORT_ID == 0 && t != 0 && i_cfg[p].vc1_en && i_cfg[p].vc1_tc_map[t];
       end
     end
   end
@@ -264,42 +247,42 @@ module bpsw_ordq_sched
 
   // Describe the departing entry
   always_comb begin
+    gone = entry_r[remove_idx];
     q_remove = '0;
     q_remove[remove_queue] = remove;
     p_leave = remove && cls_of(remove_queue) == CLS_P;
     p_leave_vc = vc_of(remove_queue);
     p_leave_pos = q_remove_pos[remove_queue];
+    p_leave_wild = gone.disp == DISP_BCAST;
+    p_leave_own = gone.disp == DISP_FWD;
+    p_leave_dst = gone.dst_port;
+    p_leave_dvc = gone.dst_vc;
   end
 
-  // Count the P ahead of every entry. A P entry's count is its place in its
-  // queue, which nothing reads.
+  // Count the P ahead of each NP and Cpl entry
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < PORT_DESCS; d++) begin
-      if (p_leave && dvc_r[d] == p_leave_vc && p_all_r[d] > AHEAD_W'(p_leave_pos)) begin
+      if (p_leave && behind_p_r[d] && dvc_r[d] == p_leave_vc
+          && p_all_r[d] > AHEAD_W'(p_leave_pos)) begin
         p_all_r[d] <= p_all_r[d] - AHEAD_W'(1);
+        if (p_leave_wild || (p_leave_own && entry_r[d].dst_port == p_leave_dst
+            && entry_r[d].dst_vc == p_leave_dvc))
+          p_own_r[d] <= p_own_r[d] - AHEAD_W'(1);
       end
     end
     if (enq_valid_r && alloc_ok) begin
+      logic own_gone;
+      own_gone = p_leave && p_leave_vc == enq_vc_r && (p_leave_wild || (p_leave_own
+          && p_leave_dst == enq_desc_r.dst_port && p_leave_dvc == enq_desc_r.dst_vc));
       p_all_r[alloc_idx] <= p_len_r[enq_vc_r] - AHEAD_W'(p_leave && p_leave_vc == enq_vc_r);
+      p_own_r[alloc_idx] <= p_stream_r[enq_vc_r][port_bits(
+          enq_desc_r.dst_port
+      )][enq_desc_r.dst_vc] + p_bcast_r[enq_vc_r] - AHEAD_W'(own_gone);
     end
   end
 
-  // Look for own-stream P ahead of each entry in its VC's P window
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) p_win[v] = q_win[queue_of(1'(v), CLS_P)];
-    for (int d = 0; d < PORT_DESCS; d++) begin
-      p_held_nxt[d] = p_held(p_win[dvc_r[d]], p_all_r[d], entry_r[d].dst_port, entry_r[d].dst_vc);
-    end
-    enq_held = p_held(p_win[enq_vc_r], p_len_r[enq_vc_r], enq_desc_r.dst_port, enq_desc_r.dst_vc);
-  end
-
-  // Register the held flags a cycle late. The P ahead of an entry only
-  // leave, so a late flag can only hold the entry a cycle longer. A new entry
-  // is checked against every P queued at enqueue, with any P that leaves in
-  // that cycle.
-  always_ff @(posedge i_clk) begin
-    p_held_r <= p_held_nxt;
-    if (enq_valid_r && alloc_ok) p_held_r[alloc_idx] <= enq_held;
+  for (genvar d = 0; d < PORT_DESCS; d++) begin : g_pown
+    assign pown_zero[d] = p_own_r[d] == '0;
   end
 
   // Keep the descriptor flags. A granted entry leaves its queue, but its
@@ -307,13 +290,18 @@ module bpsw_ordq_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
-      seq_r  <= '0;
+      behind_p_r <= '0;
+      seq_r <= '0;
     end else begin
-      if (remove && !hand_over) used_r[remove_idx] <= 1'b0;
+      if (remove) begin
+        behind_p_r[remove_idx] <= 1'b0;
+        if (!hand_over) used_r[remove_idx] <= 1'b0;
+      end
       if (i_free_valid) used_r[i_free_desc] <= 1'b0;
       if (i_bcast_free_valid) used_r[i_bcast_free_desc] <= 1'b0;
       if (enq_valid_r && alloc_ok) begin
         used_r[alloc_idx] <= 1'b1;
+        behind_p_r[alloc_idx] <= enq_desc_r.cls != CLS_P;
         seq_r <= seq_r + SEQ_W'(1);
       end
     end
@@ -330,14 +318,32 @@ module bpsw_ordq_sched
     end
   end
 
-  // Keep the P count of each VC
+  // Keep the P counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_len_r <= '0;
+      p_stream_r <= '0;
+      p_bcast_r <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        p_len_r[v] <= p_len_r[v] + AHEAD_W'(enq_p && enq_vc_r == 1'(v))
-            - AHEAD_W'(p_leave && p_leave_vc == 1'(v));
+        logic add;
+        logic sub;
+        add = enq_p && enq_vc_r == 1'(v);
+        sub = p_leave && p_leave_vc == 1'(v);
+        p_len_r[v] <= p_len_r[v] + AHEAD_W'(add) - AHEAD_W'(sub);
+        p_bcast_r[v] <= p_bcast_r[v] + AHEAD_W'(add && enq_desc_r.disp == DISP_BCAST)
+            - AHEAD_W'(sub && p_leave_wild);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int w = 0; w < NUM_VCS; w++) begin
+            logic hit_add;
+            logic hit_sub;
+            hit_add = add && enq_desc_r.disp == DISP_FWD &&
+                port_bits(enq_desc_r.dst_port) == PORT_BITS'(p) && enq_desc_r.dst_vc == 1'(w);
+            hit_sub = sub && p_leave_own && port_bits(p_leave_dst) == PORT_BITS'(p) &&
+                p_leave_dvc == 1'(w);
+            p_stream_r[v][p][w] <= p_stream_r[v][p][w] + AHEAD_W'(hit_add) - AHEAD_W'(hit_sub);
+          end
+        end
       end
     end
   end
@@ -372,15 +378,14 @@ module bpsw_ordq_sched
         .i_grant      (grant),
         .i_grant_idx  (due.idx),
         .i_retry_clear(pick_valid && pick_retry),
-        .i_p_clear    (~p_held_r),
+        .i_pown_zero  (pown_zero),
         .i_ivc_free   (ivc_ok),
         .i_walk_cfg_ok(i_walk_cfg_ok),
         .o_cand_valid (q_cand_valid[q]),
         .o_cand       (q_cand[q]),
         .o_take_valid (q_take_valid[q]),
         .o_take       (q_take[q]),
-        .o_count      (q_count[q]),
-        .o_win        (q_win[q])
+        .o_count      (q_count[q])
     );
   end
 
@@ -394,18 +399,9 @@ module bpsw_ordq_sched
     for (int c = 0; c < NUM_IVCS; c++) ivc_ok[c] = ivc_asked[c] < i_ivc_room[c];
   end
 
-  // Read each candidate's length beside the pick, so that the pick selects it
-  // last. NP windows keep no port or flow index, so an NP reads them here too.
+  // Read each candidate's length beside the pick, so that the pick selects it last
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      cand_cells[q] = entry_r[q_cand[q].idx].cells;
-      cand_port[q]  = q_cand[q].key.dst_port;
-      cand_flow[q]  = q_cand[q].key.flow_idx;
-      if (cls_of(QUEUE_W'(q)) == CLS_NP) begin
-        cand_port[q] = entry_r[q_cand[q].idx].dst_port;
-        cand_flow[q] = entry_r[q_cand[q].idx].flow_idx;
-      end
-    end
+    for (int q = 0; q < QUEUES; q++) cand_cells[q] = entry_r[q_cand[q].idx].cells;
   end
 
   // Pick the oldest candidate, fresh ones first
@@ -416,14 +412,14 @@ module bpsw_ordq_sched
     logic [QUEUES-1:0] oldest;
     for (int q = 0; q < QUEUES; q++) begin
       ivc_t ivc;
-      logic qvc;
-      qvc = vc_of(QUEUE_W'(q));
-      ivc.vc = q_cand[q].key.dst_vc;
+      ivc.vc  = q_cand[q].key.dst_vc;
       ivc.cls = cls_of(QUEUE_W'(q));
-      ok[q] = q_cand_valid[q] && !(req_valid_r && req_r.desc == q_cand[q].idx);
+      ok[q]   = q_cand_valid[q] && !(req_valid_r && req_r.desc == q_cand[q].idx);
       if (cls_of(QUEUE_W'(q)) == CLS_P && q_cand[q].key.disp == DISP_BCAST) begin
         if ((bc_active_r && q_cand[q].idx != bc_idx_r) || (!bc_active_r && !i_bcast_idle)
-            || bc_tc_r[qvc] != TC_W'(q_cand[q].key.dst_port) || bc_ready[qvc] == '0)
+            || bc_ready[vc_of(
+                QUEUE_W'(q)
+            )] == '0)
           ok[q] = 1'b0;
       end else if (!ivc_ok[ivc_index(ivc)]) begin
         ok[q] = 1'b0;
@@ -457,9 +453,11 @@ module bpsw_ordq_sched
   always_comb begin
     bc_mask_now = bc_active_r ? bc_mask_r : OTHER_PORTS;
     for (int v = 0; v < NUM_VCS; v++) begin
+      logic [TC_W-1:0] tc;
+      tc = TC_W'(q_cand[queue_of(1'(v), CLS_P)].key.dst_port);
       for (int p = 0; p < NUM_PORTS; p++) begin
         ivc_t ivc;
-        bc_vc[v][p] = bc_vc_r[v][p];
+        bc_vc[v][p] = bc_map_r[p][tc];
         ivc.vc = bc_vc[v][p];
         ivc.cls = CLS_P;
         bc_ready[v][p] = bc_mask_now[p] && (bc_hold_r[p] == '0) && ivc_ok[ivc_index(ivc)];
@@ -480,7 +478,7 @@ module bpsw_ordq_sched
 
   // Choose the port and VC of the request
   always_comb begin
-    pick_dst = cand_port[pick_queue];
+    pick_dst = pick.key.dst_port;
     pick_vc  = pick.key.dst_vc;
     if (pick.key.disp == DISP_BCAST) begin
       pick_dst = bc_dst[vc_of(pick_queue)];
@@ -519,7 +517,7 @@ module bpsw_ordq_sched
     req_r.ro <= code_ro(pick.key.code) && pick.key.disp != DISP_BCAST;
     req_r.ido <= code_ido(pick.key.code) && pick.key.disp != DISP_BCAST;
     req_r.pass_p <= code_pass_p(pick.key.code);
-    req_r.flow_idx <= cand_flow[pick_queue];
+    req_r.flow_idx <= pick.key.flow_idx;
     req_r.cells <= cand_cells[pick_queue];
     req_r.desc <= pick.idx;
   end
@@ -719,74 +717,21 @@ module bpsw_ordq_sched
         !(enq_valid_r && (enq_desc_r.disp == DISP_CFG || enq_desc_r.disp == DISP_BCAST)));
   end
 
-  // Count the own-stream P ahead of each entry per stream, as a reference
-  // for the held flags
-  /* verilator lint_off UNUSEDSIGNAL */
-  ord_entry_t gone;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic leave_wild;
-  logic leave_own;
-  logic [NUM_VCS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0][AHEAD_W-1:0] ref_stream_r;
-  logic [NUM_VCS-1:0][AHEAD_W-1:0] ref_bcast_r;
-  logic [PORT_DESCS-1:0][AHEAD_W-1:0] ref_own_r;
-  assign gone = entry_r[remove_idx];
-  assign leave_wild = gone.disp == DISP_BCAST;
-  assign leave_own = gone.disp == DISP_FWD;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_stream_r <= '0;
-      ref_bcast_r  <= '0;
-    end else begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic add;
-        logic sub;
-        add = enq_p && enq_vc_r == 1'(v);
-        sub = p_leave && p_leave_vc == 1'(v);
-        ref_bcast_r[v] <= ref_bcast_r[v] + AHEAD_W'(add && enq_desc_r.disp == DISP_BCAST)
-            - AHEAD_W'(sub && leave_wild);
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int w = 0; w < NUM_VCS; w++) begin
-            logic hit_add;
-            logic hit_sub;
-            hit_add = add && enq_desc_r.disp == DISP_FWD &&
-                port_bits(enq_desc_r.dst_port) == PORT_BITS'(p) && enq_desc_r.dst_vc == 1'(w);
-            hit_sub = sub && leave_own && port_bits(gone.dst_port) == PORT_BITS'(p) &&
-                gone.dst_vc == 1'(w);
-            ref_stream_r[v][p][w] <= ref_stream_r[v][p][w] + AHEAD_W'(hit_add) - AHEAD_W'(hit_sub);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic own_gone;
-    for (int d = 0; d < PORT_DESCS; d++) begin
-      own_gone = leave_wild || (leave_own && entry_r[d].dst_port == gone.dst_port
-          && entry_r[d].dst_vc == gone.dst_vc);
-      if (p_leave && dvc_r[d] == p_leave_vc && p_all_r[d] > AHEAD_W'(p_leave_pos) && own_gone) begin
-        ref_own_r[d] <= ref_own_r[d] - AHEAD_W'(1);
-      end
-    end
-    own_gone = p_leave && p_leave_vc == enq_vc_r && (leave_wild || (leave_own
-        && gone.dst_port == enq_desc_r.dst_port && gone.dst_vc == enq_desc_r.dst_vc));
-    if (enq_valid_r && alloc_ok) begin
-      ref_own_r[alloc_idx] <= ref_stream_r[enq_vc_r][port_bits(enq_desc_r.dst_port)][
-          enq_desc_r.dst_vc] + ref_bcast_r[enq_vc_r] - AHEAD_W'(own_gone);
-    end
-  end
-
-  // A queued NP or Cpl with own-stream P ahead is held, and its counts stay
-  // within its VC's P queue
-  for (genvar d = 0; d < PORT_DESCS; d++) begin : g_held_check
-    a_own_held :
+  // The P counts only fall while an entry waits
+  for (genvar d = 0; d < PORT_DESCS; d++) begin : g_count_check
+    a_own_within_all :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queued_r[d] && entry_r[d].code >= ORD_NP && ref_own_r[d] != '0 |-> p_held_r[d]);
-    a_all_within_queue :
+        used_r[d] && behind_p_r[d] |-> p_own_r[d] <= p_all_r[d]);
+    a_all_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queued_r[d] && entry_r[d].code >= ORD_NP |-> p_all_r[d] <= p_len_r[dvc_r[d]]
-        && ref_own_r[d] <= p_all_r[d]);
+        used_r[d] && behind_p_r[d] && p_leave && dvc_r[d] == p_leave_vc
+        && p_all_r[d] > AHEAD_W'(p_leave_pos) |-> p_all_r[d] != '0);
+    a_own_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        used_r[d] && behind_p_r[d] && p_leave && dvc_r[d] == p_leave_vc
+        && p_all_r[d] > AHEAD_W'(p_leave_pos) && (p_leave_wild || (p_leave_own
+        && entry_r[d].dst_port == p_leave_dst && entry_r[d].dst_vc == p_leave_dvc))
+        |-> p_own_r[d] != '0);
   end
 `endif
 

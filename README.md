@@ -53,10 +53,10 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last run counted bpsw_spine at 85,952 bits and bpsw_route at none, and bpsw_ordq, in a run of its own, at 212,480 bits (6,640 a port, over its line of 4,700); bpsw_leaf did not finish synthesis, and bpsw_rx, bpsw_buf, bpsw_plsel, bpsw_tx, bpsw_cfg and bpsw_err were not synthesized in that run | `make synth` |
+| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last run counted bpsw_spine at 85,952 bits and bpsw_route at none, and took bpsw_ordq (269,696 bits, over its line) from a run of the same RTL; bpsw_leaf did not finish synthesis, and bpsw_rx, bpsw_buf, bpsw_plsel, bpsw_tx, bpsw_cfg and bpsw_err were not synthesized in that run | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | with the crossing budgets of the Architecture document (Unit boundaries): bpsw_spine +6.7 ps (+248.1 ps with 500 ps on every port), bpsw_leaf not measured on the current RTL (-501.0 ps before the request tables and credit registers); with 500 ps on every port: bpsw_route +271.1 ps, bpsw_ordq +91.9 ps (+94.8 ps before the P-window hold, and -18.0 ps in one run of the RTL between them, on the same read-port output path), and from earlier runs bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps and bpsw_cfg +554.6 ps; bpsw_plsel not synthesized to completion on the current RTL (+66.6 ps before it changed) | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | with the crossing budgets of the Architecture document (Unit boundaries): bpsw_spine +6.7 ps (+248.1 ps with 500 ps on every port), bpsw_leaf not measured on the current RTL (-501.0 ps before the request tables and credit registers); with 500 ps on every port: bpsw_route +271.1 ps, bpsw_ordq +94.8 ps, and from earlier runs bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps and bpsw_cfg +554.6 ps; bpsw_plsel not synthesized to completion on the current RTL (+66.6 ps before it changed) | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 6 noted equivalent, 1 waived (M45); the proofs of M22, M32, M39, M44 and M47 were run again on the current RTL, and M14's proof is from the plane selection before egress credit | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
