@@ -10,7 +10,10 @@ change that lets read ports read before taking credit and replay refused
 cells and that stores TLPs in two-cell units, found rows C1 to C5. A fourth
 review, of egress credit lent by each tx to the leaves, two staging writes a
 cycle with no front buffer, read-port lookahead and one buffer bank per
-macro, found rows E1 to E5.
+macro, found rows E1 to E5. A fifth review, of the hold of NP and Cpl by
+the P window, the plane occupancy of plane selection and the egress credit
+ask that covers two TLPs, found rows O1 and O2 and no fault in the plane
+occupancy.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
 hangs the switch or misses a stated target, and major for one that would
@@ -296,3 +299,39 @@ passing entries go.
        packet of that internal VC until the head has started.
      - ``rdp_named_p8`` (passes), ``rdp_pass_p8`` (passes), ``leaf_named_p8`` (passes),
        ``leaf_named_p2`` (passes)
+   * - O1
+     - Port 9's partner holds VC0 P header credits at zero. Writes from port 0
+       to port 9 use up the egress credit of that class, and nine more stay in
+       port 0's VC0 P queue. The host then reads register 0x158 of port 9, as
+       software does before it sets Contain, to keep the trigger enables. The
+       completion enters port 0's Cpl queue with nine P ahead and is held until
+       the partner returns credit, so that software never contains the port.
+       Every other read and completion from port 0 on VC0 waits the same way.
+       The own-stream count that the P window replaced held the completion only
+       behind P of its own stream.
+     - major
+     - Not fixed. An entry with more than eight P ahead needs its own-stream
+       count back (7 bits an entry, 476 bits a port and 15,232 in all). The
+       storage table must find room for it, because its margin is 10,432 bits.
+     - A top-level test with nine or more writes queued for a port whose
+       partner holds P credits at zero, followed by a configuration read (not
+       yet run)
+   * - O2
+     - Port 9 reads 256-byte blocks from ports on leaves 0, 2 and 3, and their
+       9-cell completions wait for egress credit, so each of those leaves has a
+       9-cell VC0 Cpl ask pending at port 9. Port 1 writes 256 bytes at a time
+       to port 9 and asks for two writes, 18 cells. The VC0 P class holds
+       nothing, so the ask needs 14 cells of the shared remainder, while a Cpl
+       ask, whose reserve is in use, fits once 9 are free. Cells come back at
+       0.82 a cycle and a Cpl ask is granted each time 9 are free, so the P ask
+       never fits. Only the oldest request of an internal VC can be granted, so
+       no P reaches port 9 from any leaf while the reads go on, longer than the
+       2,000 cycles that the testbench allows a posted TLP. A single 512-byte
+       write (17 cells) waits the same way, and the two-TLP ask brings streams
+       of 256-byte writes into the case.
+     - critical
+     - Not fixed. While the oldest P or Cpl request of an internal VC does not
+       fit, tx must lend no more of the shared remainder to other classes. The
+       request then waits for at most about 14 cells to drain.
+     - A tx test and a top-level test with a stream of 256-byte writes and
+       completions above the link rate to one egress port (not yet run)
