@@ -308,9 +308,10 @@ passing entries go.
        The own-stream count that the P window replaced held the completion only
        behind P of its own stream.
      - major
-     - Not fixed. An entry with more than eight P ahead needs its own-stream
-       count back (7 bits an entry, 476 bits a port and 15,232 in all). The
-       storage table must find room for it, because its margin is 10,432 bits.
+     - The P-window hold was withdrawn, so NP and Cpl entries keep their
+       own-stream counts and the completion waits only behind P of its own
+       stream. A leaner form of the ordering queue must keep that count for an
+       entry with more than eight P ahead (7 bits an entry, 476 bits a port).
      - A top-level test with nine or more writes queued for a port whose
        partner holds P credits at zero, followed by a configuration read (not
        yet run)
