@@ -329,8 +329,14 @@ passing entries go.
        write (17 cells) waits the same way, and the two-TLP ask brings streams
        of 256-byte writes into the case.
      - critical
-     - Not fixed. While the oldest P or Cpl request of an internal VC does not
-       fit, tx must lend no more of the shared remainder to other classes. The
-       request then waits for at most about 14 cells to drain.
-     - A tx test and a top-level test with a stream of 256-byte writes and
-       completions above the link rate to one egress port (not yet run)
+     - Tx keeps one claim on the shared remainder. A P or Cpl class whose
+       oldest request does not fit, and which holds nothing beyond its
+       reserve, takes the claim in turn with other such classes. While it
+       stands, other P and Cpl classes are granted only what the remainder
+       can spare beyond the claimant's request, so the claimant waits for at
+       most 14 cells of other classes to drain.
+     - ``tx_ecr_shared_wait`` and ``tx_ecr_shared_wait_p2`` (pass: a 17-cell
+       ask against 9-cell asks of three classes from three leaves, which on
+       the design before the claim was granted 0 times in 8,000 cycles). The
+       top-level test with 256-byte writes and completions above the link
+       rate to one egress port has not been written.

@@ -43,6 +43,17 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_r;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_nxt;
 
+  // Claim on the shared remainder, held by a class whose head does not fit
+  logic claim_valid_r;
+  logic claim_valid_nxt;
+  logic [IVC_W-1:0] claim_ivc_r;
+  logic [IVC_W-1:0] claim_ivc_nxt;
+  logic [IVC_W-1:0] claim_rr_r;
+  logic [IVC_W-1:0] claim_rr_nxt;
+  logic [NUM_IVCS-1:0] short_head;
+  logic [NUM_IVCS-1:0] allowed;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] extra;
+
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
   logic [NUM_IVCS-1:0] least_r;
@@ -105,22 +116,61 @@ module bpsw_tx_ecr
       after = SUM_W'(held_r[c]) + SUM_W'(head_ask[c]);
       over_before = held_r[c] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[c]) - SUM_W'(ECR_RESERVE) : '0;
       over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
+      extra[c] = over_after - over_before;
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
-      else fits[c] = shared_used + over_after - over_before <= SUM_W'(ECR_SHARED);
+      else fits[c] = shared_used + extra[c] <= SUM_W'(ECR_SHARED);
       fits[c] = fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
     end
   end
 
-  // Keep the fitting heads whose class holds the fewest cells. A class that sends slowly, for
-  // example the VC with the smaller weight, would otherwise fill the shared remainder with staged
-  // TLPs and leave the faster class one TLP at a time, with a gap after each.
+  // While a claim stands, lend of the shared remainder only what the claimant does not need. A
+  // large head would otherwise wait for good while smaller heads of other classes take the cells
+  // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
+  // stalls at its link never claims cells that it holds itself.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      least[c] = fits[c];
-      for (int d = 0; d < NUM_IVCS; d++) begin
-        if (d != c && fits[d] && held_r[d] < held_r[c]) least[c] = 1'b0;
+      logic p_or_cpl;
+      p_or_cpl = c % NUM_CLASSES != int'(CLS_NP);
+      short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c]
+          && held_r[c] <= HELD_W'(ECR_RESERVE);
+      allowed[c] = fits[c];
+      if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
+          && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
+        allowed[c] = 1'b0;
+    end
+  end
+
+  // Take the claim for the next short head, rotating over the classes, and drop it at its grant
+  always_comb begin
+    claim_valid_nxt = claim_valid_r;
+    claim_ivc_nxt = claim_ivc_r;
+    claim_rr_nxt = claim_rr_r;
+    if (claim_valid_r && grant[claim_ivc_r]) claim_valid_nxt = 1'b0;
+    for (int n = NUM_IVCS - 1; n >= 0; n--) begin
+      int c;
+      c = (int'(claim_rr_r) + n) % NUM_IVCS;
+      if (!claim_valid_r && short_head[c]) begin
+        claim_valid_nxt = 1'b1;
+        claim_ivc_nxt = IVC_W'(c);
+        claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
       end
+    end
+  end
+
+  // Keep the claimant alone when it fits, else the allowed heads whose class holds the fewest
+  // cells. A class that sends slowly, for example the VC with the smaller weight, would otherwise
+  // fill the shared remainder with staged TLPs and leave the faster class one TLP at a time.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      least[c] = allowed[c];
+      for (int d = 0; d < NUM_IVCS; d++) begin
+        if (d != c && allowed[d] && held_r[d] < held_r[c]) least[c] = 1'b0;
+      end
+    end
+    if (claim_valid_r && allowed[claim_ivc_r]) begin
+      least = '0;
+      least[claim_ivc_r] = 1'b1;
     end
   end
 
@@ -193,17 +243,23 @@ module bpsw_tx_ecr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r    <= '0;
-      order_r   <= '0;
-      queued_r  <= '0;
-      pending_r <= '0;
-      rr_r      <= '0;
+      held_r        <= '0;
+      order_r       <= '0;
+      queued_r      <= '0;
+      pending_r     <= '0;
+      rr_r          <= '0;
+      claim_valid_r <= 1'b0;
+      claim_ivc_r   <= '0;
+      claim_rr_r    <= '0;
     end else begin
-      held_r    <= held_nxt;
-      order_r   <= order_nxt;
-      queued_r  <= queued_nxt;
-      pending_r <= pending_nxt;
-      rr_r      <= rr_nxt;
+      held_r        <= held_nxt;
+      order_r       <= order_nxt;
+      queued_r      <= queued_nxt;
+      pending_r     <= pending_nxt;
+      rr_r          <= rr_nxt;
+      claim_valid_r <= claim_valid_nxt;
+      claim_ivc_r   <= claim_ivc_nxt;
+      claim_rr_r    <= claim_rr_nxt;
     end
   end
 
@@ -271,6 +327,11 @@ module bpsw_tx_ecr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         held_r[v*NUM_CLASSES+int'(CLS_NP)] <= HELD_W'(ECR_NP_CELLS));
   end
+  // The claim belongs to a P or Cpl class with a request pending
+  a_claim_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_valid_r |-> queued_r[claim_ivc_r] != '0
+      && int'(claim_ivc_r) % NUM_CLASSES != int'(CLS_NP));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   // A grant still fits when it is made

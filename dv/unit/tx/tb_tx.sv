@@ -1,6 +1,8 @@
 // Egress port testbench
 
-module tb_tx;
+module tb_tx #(
+    parameter int PORTS_PER_LEAF = 8
+);
   import bpsw_pkg::*;
 
   localparam int PORT_ID = 5;
@@ -9,7 +11,7 @@ module tb_tx;
   localparam int DRAIN_DEPTH = 2;
   // Leaf pipeline from the lane allocation to the tx input, and the tx port's local index
   localparam int LEAF_DELAY = 2;
-  localparam int LOCAL = PORT_ID % 8;
+  localparam int LOCAL = PORT_ID % PORTS_PER_LEAF;
   // Egress credit pool of the specification: NP allotment, P and Cpl reserve, shared remainder
   localparam int POOL_NP = 8;
   localparam int POOL_RESERVE = 4;
@@ -87,7 +89,7 @@ module tb_tx;
 
   bpsw_tx #(
       .PORT_ID       (PORT_ID),
-      .PORTS_PER_LEAF(8)
+      .PORTS_PER_LEAF(PORTS_PER_LEAF)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -1826,6 +1828,64 @@ module tb_tx;
     wait_done(MAX_CYCLES);
   endtask
 
+  // One leaf asks for 17 cells of VC0 P while 9-cell asks of three other classes from the other
+  // leaves arrive faster than the link drains them. Each ask must be granted within a bound.
+  task automatic run_shared_wait();
+    int p;
+    int big;
+    int waits;
+    int worst;
+    longint asked_from;
+    longint stop;
+    p = ivc_of(0, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    partner_restart();
+    ready_force = 1;
+    idle_pct = 0;
+    big = 0;
+    waits = 0;
+    worst = 0;
+    asked_from = -1;
+    stop = cycle + 8000;
+    while (cycle < stop) begin
+      // Keep every small class busy at leaves 1 to 3
+      for (int s = 1; s < NUM_LEAVES; s++) begin
+        for (int c = 0; c < NUM_IVCS; c++) begin
+          if (c % NUM_CLASSES == int'(CLS_NP) || c == p || waiting[s][c].size() >= 3) continue;
+          begin
+            Tlp t;
+            t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), 9);
+            t.leaf = s;
+            queue_tlp(t);
+          end
+        end
+      end
+      if (waiting[0][p].size() < 2) begin
+        Tlp t;
+        t = make_sized(0, CLS_P, MAX_TLP_CELLS);
+        t.leaf = 0;
+        queue_tlp(t);
+        big++;
+      end
+      step();
+
+      // Time each ask of leaf 0 to its grant. The leaf may ask again in the cycle of a grant, so
+      // a new ask also ends the wait of the one before.
+      if (asked_from >= 0 && (asked[0][p] == 0 || asked_at[0][p] != asked_from)) begin
+        waits++;
+        if (int'(cycle - asked_from) > worst) worst = int'(cycle - asked_from);
+        asked_from = -1;
+      end
+      if (asked[0][p] != 0 && asked_from < 0) asked_from = asked_at[0][p];
+    end
+    if (asked_from >= 0 && int'(cycle - asked_from) > worst) worst = int'(cycle - asked_from);
+    $display("[%0d] %0d asks of 17 cells granted, longest wait %0d cycles, %0d writes queued",
+             cycle, waits, worst, big);
+    check(waits >= 20, $sformatf("17-cell asks keep being granted (%0d granted)", waits));
+    check(worst <= 400, $sformatf("17-cell ask granted within 400 cycles (longest %0d)", worst));
+    wait_done(MAX_CYCLES);
+  endtask
+
   // Zero-load latency, lane input to the first beat on the link
   task automatic run_latency();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
@@ -1911,6 +1971,7 @@ module tb_tx;
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
+    else if (test_name == "shared_wait") run_shared_wait();
     else check(1'b0, $sformatf("unknown test %s", test_name));
     for (int n = 0; n < 200; n++) step();
     finish_checks();
