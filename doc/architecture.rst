@@ -707,9 +707,18 @@ is outstanding or its grant held, plsel notes that TLP's cells, and the
 port's next ask for the entry is for both TLPs, provided they need no more
 than ``ECR_ASK_MAX`` (18) cells together. The note keeps the latest such
 TLP, is dropped when that TLP is granted, and is not used when that TLP is
-itself the one that asks. NP asks stay at one TLP. A flow of
-256-byte writes from one port then gets two 9-cell TLPs for every round trip
-of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
+itself the one that asks. NP asks stay at one TLP. The grant of an ask that
+covers two TLPs stays held for the asking port after its first spend and
+joins the balance for every port only at its second spend. Otherwise the
+other ports of the leaf would spend the second TLP's cells, and that TLP
+would ask again, and again, while other leaves ask at a pool too small for
+two grants. Each port keeps one record of such an ask (the entry and a valid
+bit), so a port has at most one two-TLP ask outstanding or held, and its
+other asks cover one TLP each. The record is dropped at the port's first
+spend from the entry, and when the entry is released or asked for again.
+
+With two-TLP asks, a flow of 256-byte writes from one port gets two 9-cell
+TLPs for every round trip of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
 next-leaf permutation every egress port has one such flow, which must carry
 0.74 cells a cycle at the 85 percent target.
 
@@ -737,7 +746,9 @@ granted. A tick every 256 cycles marks the unused entries with a balance
 as stale. One sweep per channel visits an entry a cycle and sends a
 release for a stale one, so a balance is released between 256 and 512
 cycles after its last use, plus up to one sweep (48 cycles at full size).
-A grant held for a port that does not return is released the same way.
+While a grant is held, only requests of the port that holds it count as
+use, so a grant held for a port that does not return is released the same
+way even while other ports wait for the entry.
 
 Plsel sends the ask when the TLP is refused for credit in its decision
 stage, not when the TLP enters the scheduling window of ordq. A TLP

@@ -252,7 +252,9 @@ passing entries go.
      - A leaf that asks gives its whole unspent balance back with the
        request and asks for the TLP's full length (at least nine cells, two
        for NP). The grant serves the asking TLP first and only the rest joins
-       the balance, so a waiting leaf holds nothing.
+       the balance, so a waiting leaf holds nothing. A grant that covers two
+       TLPs of the asking port joins the balance only after the port's second
+       spend.
      - ``plsel_ecr_e1_p8`` (passes), ``plsel_ecr_e1_p2`` (passes), ``tx_ecr_four_leaves`` (passes),
        ``tx_ecr_order`` (passes), ``top_ecr_mixed_sizes`` (passes), ``top_ecr_mixed_sizes_full`` (passes)
    * - E2

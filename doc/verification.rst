@@ -173,7 +173,8 @@ rules. All unit tests run in ``make test``.
        the same-cycle rotation beside refused requests of another port, a
        request that loses no egress port to one whose flow entry is full,
        and egress credit against a modelled tx: four leaves asking for
-       17 cells of a 17-cell pool, release after idle, NP credit held for
+       17 cells of a 17-cell pool, a grant for two TLPs spent only by the
+       port that asked until its second spend, release after idle, NP credit held for
        5,000 cycles, small leftover balances on every leaf, zero-load
        latency with and without an ask, a request in the first cycle
        after reset, a read to a fifth stream while four reads held for
@@ -199,8 +200,7 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
-     - ``plsel_random_p8_s2`` and ``plsel_reset_p8`` fail (known issues),
-       the others pass
+     - ``plsel_random_p8_s2`` fails (known issue), the others pass
 
 Top-level environment
 ---------------------

@@ -71,6 +71,18 @@ module bpsw_plsel_ecr
   logic [PPL-1:0][DESC_IDX_W-1:0] more_desc_r;
   logic [PPL-1:0][CELL_CNT_W-1:0] more_cells_r;
   logic [PPL-1:0] more_take;
+  logic [PPL-1:0] pair_ask;
+  logic [PPL-1:0][CELL_CNT_W-1:0] ask_size;
+
+  // Ask of each port that covered a second TLP. Its grant stays held for the
+  // port until the port has spent twice, so other ports of the leaf cannot take
+  // the second TLP's cells and leave it asking again. A port has at most one
+  // such ask at a time.
+  logic [PPL-1:0] pair_r;
+  logic [PPL-1:0][ENTRY_W-1:0] pair_entry_r;
+  logic [PPL-1:0] pair_free;
+  logic [PPL-1:0] pair_drop;
+  logic [PPL-1:0] keep_held;
 
   // Channel choice
   logic [PPL-1:0][LEAF_W-1:0] chk_leaf;
@@ -89,19 +101,24 @@ module bpsw_plsel_ecr
     return ECR_IDX_W'(int'(port) * NUM_IVCS + int'(ivc_index(ivc)));
   endfunction
 
-  // Cells to ask for, at least the minimum grant of the class. A second TLP
-  // that waits behind the asking one is covered too while both fit in
-  // ECR_ASK_MAX, because one ask per TLP caps a flow of 9-cell TLPs at 9 cells
-  // per round trip.
-  function automatic logic [CELL_CNT_W-1:0] ask_cells(cls_e cls, logic [CELL_CNT_W-1:0] cells,
-                                                      logic more, logic [CELL_CNT_W-1:0] extra);
-    logic [CELL_CNT_W-1:0] least;
-    logic [CELL_CNT_W:0] both;
-    least = (cls == CLS_NP) ? CELL_CNT_W'(ECR_ASK_MIN_NP) : CELL_CNT_W'(ECR_ASK_MIN);
-    both = {1'b0, cells} + {1'b0, extra};
-    if (more && cls != CLS_NP && both <= (CELL_CNT_W + 1)'(ECR_ASK_MAX)) cells = CELL_CNT_W'(both);
-    return (cells > least) ? cells : least;
-  endfunction
+  // Size every ask, at least the minimum grant of the class. A second TLP that
+  // waits behind the asking one is covered too while both fit in ECR_ASK_MAX,
+  // because one ask per TLP caps a flow of 9-cell TLPs at 9 cells per round trip.
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      logic [CELL_CNT_W-1:0] least;
+      logic [CELL_CNT_W:0] both;
+      logic [CELL_CNT_W-1:0] cells;
+      least = (i_chk_req[p].cls == CLS_NP) ? CELL_CNT_W'(ECR_ASK_MIN_NP)
+          : CELL_CNT_W'(ECR_ASK_MIN);
+      both = {1'b0, i_chk_req[p].cells} + {1'b0, more_cells_r[p]};
+      pair_free[p] = !pair_r[p] || pair_entry_r[p] == chk_entry[p];
+      pair_ask[p] = more_r[p] && rec_same[p] && more_desc_r[p] != i_chk_req[p].desc
+          && i_chk_req[p].cls != CLS_NP && both <= (CELL_CNT_W + 1)'(ECR_ASK_MAX) && pair_free[p];
+      cells = pair_ask[p] ? CELL_CNT_W'(both) : i_chk_req[p].cells;
+      ask_size[p] = (cells > least) ? cells : least;
+    end
+  end
 
   // Check the balance of every request
   always_comb begin
@@ -133,6 +150,8 @@ module bpsw_plsel_ecr
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
       more_take[p] = i_chk_valid[p] && !i_spend[p] && own_pending[p] && rec_same[p]
           && i_chk_req[p].desc != ask_desc_r[p];
+      keep_held[p] = pair_r[p] && pair_entry_r[p] == chk_entry[p]
+          && tbl_r[chk_entry[p]].bal != i_chk_req[p].cells;
     end
   end
 
@@ -229,6 +248,38 @@ module bpsw_plsel_ecr
     end
   end
 
+  // Forget a paired ask at the port's first spend of its entry, or when the
+  // entry is released or asked for again
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      pair_drop[p] = i_spend[p] && pair_entry_r[p] == chk_entry[p];
+      for (int q = 0; q < PPL; q++) begin
+        if (o_ask_sent[q] && pair_entry_r[p] == chk_entry[q]) pair_drop[p] = 1'b1;
+      end
+      for (int d = 0; d < NUM_LEAVES; d++) begin
+        if (release_fire[d] && pair_entry_r[p] == sweep_idx[d]) pair_drop[p] = 1'b1;
+      end
+    end
+  end
+
+  // Hold a paired grant for the asking port until its first spend
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_r <= '0;
+    end else begin
+      for (int p = 0; p < PPL; p++) begin
+        if (o_ask_sent[p] && pair_ask[p]) pair_r[p] <= 1'b1;
+        else if (pair_drop[p]) pair_r[p] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      if (o_ask_sent[p] && pair_ask[p]) pair_entry_r[p] <= chk_entry[p];
+    end
+  end
+
   // Advance the sweep and the idle tick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,10 +325,7 @@ module bpsw_plsel_ecr
             o_ecr[d].ivc <= ivc_index(ivc);
             o_ecr[d].ask <= 1'b1;
             o_ecr[d].give <= ECR_W'(tbl_r[chk_entry[p]].bal);
-            o_ecr[d].cells <= ask_cells(i_chk_req[p].cls, i_chk_req[p].cells,
-                                        more_r[p] && rec_same[p]
-                                        && more_desc_r[p] != i_chk_req[p].desc,
-                                        more_cells_r[p]);
+            o_ecr[d].cells <= ask_size[p];
           end
         end
       end
@@ -297,16 +345,20 @@ module bpsw_plsel_ecr
         ecr_entry_t entry;
         entry = tbl_r[e];
 
-        // Mark the entry in use while an eligible TLP asks for it
+        // Mark the entry in use while an eligible TLP asks for it. A held grant
+        // counts only its owner's TLPs, so it is released if the owner stops
+        // asking while other ports wait for the entry.
         for (int p = 0; p < PPL; p++) begin
-          if (i_want[p] && int'(chk_entry[p]) == e) entry.used = 1'b1;
+          if (i_want[p] && int'(chk_entry[p]) == e
+              && (entry.state != ECR_HELD || int'(entry.owner) == p))
+            entry.used = 1'b1;
         end
 
         // Apply the spends, asks, grants and releases
         for (int p = 0; p < PPL; p++) begin
           if (i_spend[p] && int'(chk_entry[p]) == e) begin
             entry.bal   = entry.bal - i_chk_req[p].cells;
-            entry.state = ECR_IDLE;
+            entry.state = (entry.state == ECR_HELD && keep_held[p]) ? ECR_HELD : ECR_IDLE;
             entry.stale = 1'b0;
           end
           if (o_ask_sent[p] && int'(chk_entry[p]) == e) begin

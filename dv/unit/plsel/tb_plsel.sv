@@ -190,6 +190,7 @@ module tb_plsel;
   bit m_out[NUM_PORTS][NUM_IVCS];
   bit m_owner[NUM_PORTS][NUM_IVCS][PPL];
   bit m_held[NUM_PORTS][NUM_IVCS];
+  bit m_pair[NUM_PORTS][NUM_IVCS];
   longint m_touch[NUM_PORTS][NUM_IVCS];
   longint m_grant_at[NUM_PORTS][NUM_IVCS];
   longint m_last_ask[NUM_PORTS][NUM_IVCS][PPL];
@@ -531,6 +532,7 @@ module tb_plsel;
         m_bal[e][v] = 0;
         m_out[e][v] = 1'b0;
         m_held[e][v] = 1'b0;
+        m_pair[e][v] = 1'b0;
         m_touch[e][v] = now;
         m_grant_at[e][v] = 0;
         for (int i = 0; i < PPL; i++) begin
@@ -556,7 +558,9 @@ module tb_plsel;
       n_held_spends++;
     end
     m_bal[t.dst][v] -= t.cells;
-    m_held[t.dst][v] = 1'b0;
+    // A grant for two TLPs stays with the asking port for its second spend
+    m_held[t.dst][v] = m_held[t.dst][v] && m_pair[t.dst][v] && m_bal[t.dst][v] > 0;
+    m_pair[t.dst][v] = 1'b0;
     m_touch[t.dst][v] = now;
     returns.push_back('{at: now + urand(10, 60), port: t.dst, ivc: v, cells: t.cells});
   endtask
@@ -632,14 +636,18 @@ module tb_plsel;
       pool[e][v] += int'(ecr[d].give);
       m_bal[e][v] = 0;
       m_held[e][v] = 1'b0;
+      m_pair[e][v] = 1'b0;
       if (ecr[d].ask) begin
         bit found = 1'b0;
+        bit single = 1'b0;
+        bit paired = 1'b0;
         for (int i = 0; i < PPL; i++) m_owner[e][v][i] = 1'b0;
         foreach (refused_now[k]) begin
           Tlp t = refused_now[k];
           bit fits;
           if (t.dst != e || ivc_of(t.vc, t.cls) != v) continue;
           fits = ask_of(t) == int'(ecr[d].cells);
+          single |= fits;
           // The ask may also cover a second TLP of the port that asked for the entry since its last ask
           if (!fits && t.cls != CLS_NP) begin
             foreach (queue[t.port][j]) begin
@@ -649,6 +657,7 @@ module tb_plsel;
               if (u.req_at <= m_last_ask[e][v][t.port] - 2 || t.cells + u.cells > ECR_ASK_MAX) continue;
               if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)) begin
                 fits = 1'b1;
+                paired = 1'b1;
                 n_double_asks++;
                 if (u == first_after_reset) n_first_asks++;
               end
@@ -663,6 +672,7 @@ module tb_plsel;
         check(found, $sformatf("egress %0d ivc %0d: ask for %0d cells matches no TLP refused in this cycle", e, v,
                                ecr[d].cells));
         m_out[e][v] = 1'b1;
+        m_pair[e][v] = paired && !single;
         m_touch[e][v] = now;
         txq[e][v].push_back('{leaf: LEAF_ID, cells: int'(ecr[d].cells), at: now});
         n_asks++;
