@@ -938,23 +938,25 @@ robin would let the VC with the smaller weight fill the shared remainder with
 TLPs that wait for their turn, and the other VC would then have one TLP
 staged at a time and lose its turn in the gap after each.
 
-A large request must not wait behind smaller requests of other classes.
-An 18-cell ask of a class that holds only its reserve needs 14 cells of the
+A large request must not wait behind smaller requests of other classes. An
+18-cell ask of a class that holds only its reserve needs 14 cells of the
 remainder, while a 9-cell ask of a class whose reserve is in use fits once 5
 are free, so with such asks arriving faster than the link drains them the
 large one would never fit. Tx therefore keeps one claim on the remainder.
-When the oldest request of a P or Cpl class does not fit and its class holds
-nothing beyond its reserve, that class takes the claim if it is free, the
-classes taking it in turn. While the claim stands, another P or Cpl class is
-granted only if the remainder still covers the claimant's request after its
-own, and the claimant is granted as soon as it fits, which drops the claim.
-The claimant needs at most 14 cells of the remainder, so it waits at most
-until that many staged cells of other classes have left
-(``tx_ecr_shared_wait``). A class that holds part of the remainder never
-claims, so a class that stalls at its link never claims the cells that it
-holds itself. A class that stalls holding most of the remainder still
-delays a claimant and, through the claim, the other classes, until it
-drains.
+When the oldest request of a P or Cpl class has not fitted for 32 cycles
+(``CLAIM_WAIT``) and its class holds nothing beyond its reserve, that class
+takes the claim if it is free, the classes taking it in turn. While the
+claim stands, another P or Cpl class is granted only if the remainder still
+covers the claimant's request after its own, and the claimant is granted as
+soon as it fits, which drops the claim. The claimant needs at most 14 cells
+of the remainder, so it waits at most until that many staged cells of other
+classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
+request that would fit a few cycles later, as credit comes back, from
+holding off the other classes while their staged TLPs drain. A class that
+holds part of the remainder never claims, so a class that stalls at its link
+never claims the cells that it holds itself. A class that stalls holding
+most of the remainder still delays a claimant and, through the claim, the
+other classes, until it drains.
 Whether a request fits is registered, and a grant is never made in the
 cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles

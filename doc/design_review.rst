@@ -332,13 +332,14 @@ passing entries go.
        of 256-byte writes into the case.
      - critical
      - Tx keeps one claim on the shared remainder. A P or Cpl class whose
-       oldest request does not fit, and which holds nothing beyond its
-       reserve, takes the claim in turn with other such classes. While it
+       oldest request has not fitted for 32 cycles, and which holds nothing
+       beyond its reserve, takes the claim in turn with other such classes. While it
        stands, other P and Cpl classes are granted only what the remainder
        can spare beyond the claimant's request, so the claimant waits for at
-       most 14 cells of other classes to drain.
+       most 14 cells of other classes to drain after those 32 cycles.
      - ``tx_ecr_shared_wait`` and ``tx_ecr_shared_wait_p2`` (pass: a 17-cell
-       ask against 9-cell asks of three classes from three leaves, which on
-       the design before the claim was granted 0 times in 8,000 cycles). The
+       ask against 9-cell asks of three classes from three leaves waited at
+       most 80 cycles, and on the design before the claim it was granted 0
+       times in 8,000 cycles). The
        top-level test with 256-byte writes and completions above the link
        rate to one egress port has not been written.

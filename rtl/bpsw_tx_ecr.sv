@@ -25,6 +25,8 @@ module bpsw_tx_ecr
   localparam int HELD_W = ECR_W;
   localparam int SUM_W = HELD_W + 3;
   localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
+  localparam int CLAIM_WAIT = 32;
+  localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -51,6 +53,8 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] claim_rr_r;
   logic [IVC_W-1:0] claim_rr_nxt;
   logic [NUM_IVCS-1:0] short_head;
+  logic [NUM_IVCS-1:0][WAIT_W-1:0] short_wait_r;
+  logic [NUM_IVCS-1:0] long_short;
   logic [NUM_IVCS-1:0] allowed;
   logic [NUM_IVCS-1:0][SUM_W-1:0] extra;
 
@@ -134,6 +138,7 @@ module bpsw_tx_ecr
       p_or_cpl = c % NUM_CLASSES != int'(CLS_NP);
       short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
+      long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
       allowed[c] = fits[c];
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
@@ -141,7 +146,22 @@ module bpsw_tx_ecr
     end
   end
 
-  // Take the claim for the next short head, rotating over the classes, and drop it at its grant
+  // Time how long each head has been short. A claim holds off the other P and Cpl classes, so it is
+  // taken only by a head that has waited CLAIM_WAIT cycles, not by one that fits a few cycles
+  // later as credit comes back.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_wait_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (!short_head[c]) short_wait_r[c] <= '0;
+        else if (short_wait_r[c] != WAIT_W'(CLAIM_WAIT)) short_wait_r[c] <= short_wait_r[c] + WAIT_W'(1);
+      end
+    end
+  end
+
+  // Take the claim for the next long-waiting head, rotating over the classes, and drop it at its
+  // grant
   always_comb begin
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
@@ -150,7 +170,7 @@ module bpsw_tx_ecr
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;
-      if (!claim_valid_r && short_head[c]) begin
+      if (!claim_valid_r && long_short[c]) begin
         claim_valid_nxt = 1'b1;
         claim_ivc_nxt = IVC_W'(c);
         claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
