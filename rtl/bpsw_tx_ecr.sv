@@ -155,7 +155,8 @@ module bpsw_tx_ecr
     end else begin
       for (int c = 0; c < NUM_IVCS; c++) begin
         if (!short_head[c]) short_wait_r[c] <= '0;
-        else if (short_wait_r[c] != WAIT_W'(CLAIM_WAIT)) short_wait_r[c] <= short_wait_r[c] + WAIT_W'(1);
+        else if (short_wait_r[c] != WAIT_W'(CLAIM_WAIT))
+          short_wait_r[c] <= short_wait_r[c] + WAIT_W'(1);
       end
     end
   end
