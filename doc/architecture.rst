@@ -707,9 +707,18 @@ is outstanding or its grant held, plsel notes that TLP's cells, and the
 port's next ask for the entry is for both TLPs, provided they need no more
 than ``ECR_ASK_MAX`` (18) cells together. The note keeps the latest such
 TLP, is dropped when that TLP is granted, and is not used when that TLP is
-itself the one that asks. NP asks stay at one TLP. A flow of
-256-byte writes from one port then gets two 9-cell TLPs for every round trip
-of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
+itself the one that asks. NP asks stay at one TLP. The grant of an ask that
+covers two TLPs stays held for the asking port after its first spend and
+joins the balance for every port only at its second spend. Otherwise the
+other ports of the leaf would spend the second TLP's cells, and that TLP
+would ask again, and again, while other leaves ask at a pool too small for
+two grants. Each port keeps one record of such an ask (the entry and a valid
+bit), so a port has at most one two-TLP ask outstanding or held, and its
+other asks cover one TLP each. The record is dropped at the port's first
+spend from the entry, and when the entry is released or asked for again.
+
+With two-TLP asks, a flow of 256-byte writes from one port gets two 9-cell
+TLPs for every round trip of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
 next-leaf permutation every egress port has one such flow, which must carry
 0.74 cells a cycle at the 85 percent target.
 
@@ -737,7 +746,9 @@ granted. A tick every 256 cycles marks the unused entries with a balance
 as stale. One sweep per channel visits an entry a cycle and sends a
 release for a stale one, so a balance is released between 256 and 512
 cycles after its last use, plus up to one sweep (48 cycles at full size).
-A grant held for a port that does not return is released the same way.
+While a grant is held, only requests of the port that holds it count as
+use, so a grant held for a port that does not return is released the same
+way even while other ports wait for the entry.
 
 Plsel sends the ask when the TLP is refused for credit in its decision
 stage, not when the TLP enters the scheduling window of ordq. A TLP
@@ -926,6 +937,26 @@ the fewest cells is granted, and ties go in round-robin order. Plain round
 robin would let the VC with the smaller weight fill the shared remainder with
 TLPs that wait for their turn, and the other VC would then have one TLP
 staged at a time and lose its turn in the gap after each.
+
+A large request must not wait behind smaller requests of other classes. An
+18-cell ask of a class that holds only its reserve needs 14 cells of the
+remainder, while a 9-cell ask of a class whose reserve is in use fits once 5
+are free, so with such asks arriving faster than the link drains them the
+large one would never fit. Tx therefore keeps one claim on the remainder.
+When the oldest request of a P or Cpl class has not fitted for 32 cycles
+(``CLAIM_WAIT``) and its class holds nothing beyond its reserve, that class
+takes the claim if it is free, the classes taking it in turn. While the
+claim stands, another P or Cpl class is granted only if the remainder still
+covers the claimant's request after its own, and the claimant is granted as
+soon as it fits, which drops the claim. The claimant needs at most 14 cells
+of the remainder, so it waits at most until that many staged cells of other
+classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
+request that would fit a few cycles later, as credit comes back, from
+holding off the other classes while their staged TLPs drain. A class that
+holds part of the remainder never claims, so a class that stalls at its link
+never claims the cells that it holds itself. A class that stalls holding
+most of the remainder still delays a claimant and, through the claim, the
+other classes, until it drains.
 Whether a request fits is registered, and a grant is never made in the
 cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles

@@ -116,14 +116,17 @@ rules. All unit tests run in ``make test``.
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
-       busy, TLPs cut short, and after every test the whole pool lent and
-       nothing beyond it
+       busy, TLPs cut short, a 17-cell ask granted within 400 cycles while
+       9-cell asks of three other classes arrive faster than the link drains
+       them (also with two ports per leaf), and after every test the whole
+       pool lent and nothing beyond it
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
        ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``,
-       ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``, ``tx_vc_weights_idle``
+       ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``, ``tx_vc_weights_idle``,
+       ``tx_ecr_shared_wait``, ``tx_ecr_shared_wait_p2``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
@@ -170,7 +173,8 @@ rules. All unit tests run in ``make test``.
        the same-cycle rotation beside refused requests of another port, a
        request that loses no egress port to one whose flow entry is full,
        and egress credit against a modelled tx: four leaves asking for
-       17 cells of a 17-cell pool, release after idle, NP credit held for
+       17 cells of a 17-cell pool, a grant for two TLPs spent only by the
+       port that asked until its second spend, release after idle, NP credit held for
        5,000 cycles, small leftover balances on every leaf, zero-load
        latency with and without an ask, a request in the first cycle
        after reset, a read to a fifth stream while four reads held for
@@ -196,8 +200,7 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
-     - ``plsel_random_p8_s2`` and ``plsel_reset_p8`` fail (known issues),
-       the others pass
+     - ``plsel_random_p8_s2`` fails (known issue), the others pass
 
 Top-level environment
 ---------------------
