@@ -753,6 +753,16 @@ induction shows that no matched signal reads the difference. A killed row
 run through this path must fail. M21 and M25, which their tests kill, fail
 the base case of their induction.
 
+A row of ``dv/formal/equiv/runs.txt`` can also name submodules to cut out
+(``blackbox=`` followed by module names, or ``--blackbox`` on the command
+line). Every instance of such a module is removed from both copies alike.
+Its outputs become inputs that the two copies share, and its inputs become
+outputs that must match. When the mutated line lies outside the cut
+modules, this proves the whole unit, because the cut instances are the same
+circuit in both copies and see the same inputs in every cycle. The proof
+then holds whatever the cut modules contain, so a change inside them does
+not call for a new run.
+
 .. list-table:: Equivalence proofs (``scripts/mutants.py equiv``)
    :header-rows: 1
    :widths: 7 31 8 20 34

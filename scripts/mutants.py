@@ -189,7 +189,7 @@ EQUIV_RUNS = os.path.join(ROOT, "dv", "formal", "equiv", "runs.txt")
 
 
 def equiv_settings(ident):
-    """Return the engine, module and parameters kept for one mutant's proof, or None."""
+    """Return the engine, module, parameters and black-boxed modules kept for one mutant's proof, or None."""
     if not os.path.exists(EQUIV_RUNS):
         return None
     for line in open(EQUIV_RUNS):
@@ -198,7 +198,9 @@ def equiv_settings(ident):
             continue
         if len(fields) < 3 or fields[1] not in ("eqy", "yosys") or any("=" not in f for f in fields[3:]):
             sys.exit(f"{ident}: cannot read its line in dv/formal/equiv/runs.txt: {line.strip()}")
-        return fields[1], fields[2], fields[3:]
+        params = [f for f in fields[3:] if not f.startswith("blackbox=")]
+        boxes = [m for f in fields[3:] if f.startswith("blackbox=") for m in f.split("=", 1)[1].split(",") if m]
+        return fields[1], fields[2], params, boxes
     return None
 
 
@@ -233,7 +235,7 @@ def cell_counts(path):
     return module.get("num_cells_by_type")
 
 
-def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2):
+def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2, boxes=()):
     """Prove one mutant's module equal to the original, with eqy or with Yosys's equiv passes."""
     row = next((r for r in read_table() if r["id"] == ident), None)
     if row is None:
@@ -243,6 +245,8 @@ def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2):
         engine = engine or kept[0]
         top = top or kept[1]
         params = list(params) or kept[2]
+        boxes = list(boxes) or kept[3]
+    boxes = list(boxes)
     engine = engine or "eqy"
     work = os.path.join(out, f"{ident}_equiv")
     shutil.rmtree(work, ignore_errors=True)
@@ -262,11 +266,22 @@ def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2):
     sources = flist_sources(flist)
     if row["file"] not in sources:
         sources.append(row["file"])
+    for box in boxes:
+        if f"rtl/{box}.sv" == row["file"]:
+            sys.exit(f"{ident}: the mutated module {box} cannot be a black box")
+        if f"rtl/{box}.sv" not in sources:
+            sys.exit(f"{ident}: no file of {flist} holds the black box {box}")
 
+    # A black-boxed instance is cut out of both sides alike. Its outputs become
+    # inputs that both sides share and its inputs become outputs that must agree,
+    # so the proof covers the rest of the module whatever the instance holds.
     def frontend(side):
         files = " ".join(os.path.join(work, side, n) for n in sources)
         overrides = "".join(f" -G {p}" for p in params)
-        return f"read_slang -D SYNTHESIS --ignore-assertions --top {top}{overrides} {files}\n"
+        cuts = "".join(f" --blackboxed-module {b}" for b in boxes)
+        return f"read_slang -D SYNTHESIS --ignore-assertions --top {top}{overrides}{cuts} {files}\n"
+
+    evert = f"expose -evert {top}\n" if boxes else ""
 
     # Leave the assigned signal and the named ones unmatched, so that each is
     # proved through the logic that reads it
@@ -275,20 +290,22 @@ def equiv(ident, out, engine=None, top=None, params=(), nomatch=(), jobs=2):
     names = ([signal.group(1)] if signal and signal.group(1) not in keywords else []) + list(nomatch)
 
     print(f"{ident}: {engine} on {top} ({row['file']}:{row['line']}),"
-          f" parameters {' '.join(params) or 'default'}, unmatched {' '.join(names) or 'none'},"
-          f" work folder {work}", flush=True)
+          f" parameters {' '.join(params) or 'default'}, black boxes {' '.join(boxes) or 'none'},"
+          f" unmatched {' '.join(names) or 'none'}, work folder {work}", flush=True)
+    began = time.monotonic()
     if engine == "yosys":
-        proved = equiv_yosys(ident, work, top, frontend, names)
+        proved = equiv_yosys(ident, work, top, frontend, names, evert)
     else:
-        proved = equiv_eqy(ident, work, top, frontend, names, jobs)
+        proved = equiv_eqy(ident, work, top, frontend, names, jobs, evert)
+    print(f"{ident}: {time.monotonic() - began:.0f} s in all")
     print(f"{ident}: {'equivalent' if proved else 'not proved equivalent'}")
     sys.exit(0 if proved else 1)
 
 
-def equiv_eqy(ident, work, top, frontend, names, jobs):
+def equiv_eqy(ident, work, top, frontend, names, jobs, evert=""):
     with open(os.path.join(work, f"{ident}.eqy"), "w") as f:
         for side in ("gold", "gate"):
-            f.write(f"[{side}]\n{frontend(side)}prep -top {top}\nmemory_map\n\n")
+            f.write(f"[{side}]\n{frontend(side)}prep -top {top}\n{evert}memory_map\n\n")
         f.write("[match *]\n")
         for name in names:
             f.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
@@ -301,7 +318,7 @@ def equiv_eqy(ident, work, top, frontend, names, jobs):
     return code == 0 and re.search(r"Successfully proved designs equivalent", text) is not None
 
 
-def equiv_yosys(ident, work, top, frontend, names):
+def equiv_yosys(ident, work, top, frontend, names, evert=""):
     # Elaborate each side alone and fold its constants, then match the two by
     # name. Every matched signal gets an equivalence point, and each point is
     # first tried from its own cone over two cycles. equiv_induct is not used,
@@ -316,7 +333,7 @@ def equiv_yosys(ident, work, top, frontend, names):
     # of a vector whichever way matches the other side, and prove a real fault equal.
     with open(script, "w") as f:
         for side in ("gold", "gate"):
-            f.write(f"{frontend(side)}hierarchy -top {top}\nproc\nflatten\nmemory_map\n"
+            f.write(f"{frontend(side)}hierarchy -top {top}\nproc\nflatten\n{evert}memory_map\n"
                     f"setundef -zero\nopt_expr\nopt_clean\nrename {top} {side}\n"
                     f"tee -q -o {os.path.join(work, side + '_stat.json')} stat -json\n"
                     f"design -stash {side}\n")
@@ -704,6 +721,8 @@ def main():
                    help="parameter of the compared module (repeatable)")
     e.add_argument("--nomatch", action="append", default=[], metavar="SIGNAL",
                    help="also leave this signal unmatched, with the one the mutant assigns")
+    e.add_argument("--blackbox", action="append", default=[], metavar="MODULE",
+                   help="cut out every instance of this submodule on both sides (repeatable)")
     e.add_argument("--jobs", type=int, default=2)
     opts = ap.parse_args()
     if opts.cmd == "draw":
@@ -713,7 +732,7 @@ def main():
     elif opts.cmd == "check":
         check()
     elif opts.cmd == "equiv":
-        equiv(opts.id, opts.out, opts.engine, opts.top, opts.param, opts.nomatch, opts.jobs)
+        equiv(opts.id, opts.out, opts.engine, opts.top, opts.param, opts.nomatch, opts.jobs, opts.blackbox)
     else:
         run(os.path.abspath(opts.out), set(opts.unit), set(opts.id), opts.jobs)
 
