@@ -586,9 +586,12 @@ per destination leaf and VC, the stream of P that holds each plane and
 whether it has dispatched on it in the current tick of ``OCC_TICK_CYCLES``
 (32) cycles. A stream is named by its local ingress port and the local index
 of its egress port. The first stream that dispatches a P on its bound plane
-while the plane is free takes the plane. The plane becomes free again when
-that stream has not dispatched on it for a whole tick, which is 32 to 64
-cycles after its last dispatch.
+while nobody holds the plane takes it. The holder lets the plane go when it
+has not dispatched on it for a whole tick, which is 32 to 64 cycles after its
+last dispatch. A plane is free, and open to a stream that binds or rebinds,
+only when no stream at all has dispatched a P on it for a whole tick. A
+second stream that still uses the plane when its holder stops therefore
+keeps it closed, and takes it over at its next dispatch.
 
 .. list-table:: Plane occupancy, per leaf
    :header-rows: 1
@@ -606,6 +609,12 @@ cycles after its last dispatch.
    * - ``occ_owner_r``
      - 4 x 2 x 8 x 6
      - Local ingress port and local egress port index of the holder
+   * - ``occ_busy_r``
+     - 4 x 2 x 8
+     - Some stream has dispatched on it in this or the last tick
+   * - ``occ_seen_r``
+     - 4 x 2 x 8
+     - Some stream has dispatched on it in this tick
 
 A stream of P without RO or IDO that holds its plane, or whose plane nobody
 holds, keeps it. Any other such stream rebinds, once it is idle, to a plane
@@ -613,12 +622,15 @@ of least score among the free planes, so credit and depth decide only among
 planes that no other active stream holds. When no plane is free, it rebinds
 only when its bound plane is not of least score, and it takes a plane of
 least score among all. A stream whose plane another stream holds while a
-free plane exists is held until it drains, and then rebinds. This hold
+free plane exists is held until it drains, and then rebinds. Its own
+waiting entry does not keep it from draining once that entry's count has
+reached zero, because the entry would otherwise stay held for as long as
+the holder dispatches. This hold
 replaces the earlier hold of a stream whose bound plane showed four TLPs of
 other streams in the depth estimate, which could not tell one stream on the
 plane from several. Streams that are not plain P, and every choice of a TLP
 that does not bind a stream, rank all planes as before. The occupancy adds
-512 bits of flops to each plane selection at full size, which make synth
+640 bits of flops to each plane selection at full size, which make synth
 has not yet counted.
 
 The flow table is direct mapped with 128 entries (``FLOW_ENTRIES``),

@@ -72,6 +72,12 @@ module bpsw_plsel
   logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_valid_nxt;
   logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_used_nxt;
   logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0][OWNER_W-1:0] occ_owner_nxt;
+
+  // Planes that any stream of P dispatched on in this or the last tick
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_busy_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_seen_r;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_busy_nxt;
+  logic [NUM_LEAVES-1:0][NUM_VCS-1:0][NPL-1:0] occ_seen_nxt;
   logic [OCC_TICK_W-1:0] occ_tick_r;
   logic [PPL-1:0] occ_wr_valid_r;
   logic [PPL-1:0][LEAF_W-1:0] occ_wr_leaf_r;
@@ -293,22 +299,22 @@ module bpsw_plsel
           end
         end
 
-        // Rank the planes that no stream holds for the P of each VC
+        // Rank the planes that no stream uses for the P of each VC
         for (int v = 0; v < NUM_VCS; v++) begin
           ivc_t ivc;
           ivc.vc  = 1'(v);
           ivc.cls = CLS_P;
           for (int k = 0; k < NPL; k++) begin
             logic least;
-            least = !occ_valid_r[l][v][k];
+            least = !occ_busy_r[l][v][k];
             for (int j = 0; j < NPL; j++) begin
-              if (!occ_valid_r[l][v][j] && ((up_crd_r[j][ivc_index(ivc)] && !up_crd_r[k][ivc_index(ivc)])
+              if (!occ_busy_r[l][v][j] && ((up_crd_r[j][ivc_index(ivc)] && !up_crd_r[k][ivc_index(ivc)])
                   || (up_crd_r[j][ivc_index(ivc)] == up_crd_r[k][ivc_index(ivc)] && shallower[k][j])))
                 least = 1'b0;
             end
             least_open_r[l][v][k] <= least;
           end
-          open_any_r[l][v] <= !(&occ_valid_r[l][v]);
+          open_any_r[l][v] <= !(&occ_busy_r[l][v]);
         end
       end
     end
@@ -337,14 +343,20 @@ module bpsw_plsel
   end
 
   // Hold a plane for the first stream that dispatches on it, and free it when
-  // that stream has not dispatched for a whole tick period
+  // that stream has not dispatched for a whole tick period. A plane that
+  // another stream still uses stays closed to rebinds after its holder stops,
+  // and that stream takes it at its next dispatch.
   always_comb begin
     occ_valid_nxt = occ_valid_r;
     occ_used_nxt  = occ_used_r;
     occ_owner_nxt = occ_owner_r;
+    occ_busy_nxt  = occ_busy_r;
+    occ_seen_nxt  = occ_seen_r;
     if (occ_tick_r == '1) begin
       occ_valid_nxt = occ_valid_r & occ_used_r;
       occ_used_nxt  = '0;
+      occ_busy_nxt  = occ_seen_r;
+      occ_seen_nxt  = '0;
     end
     for (int p = 0; p < PPL; p++) begin
       logic [LEAF_W-1:0] l;
@@ -354,6 +366,8 @@ module bpsw_plsel
       v = occ_wr_vc_r[p];
       k = PLANE_BITS'(occ_wr_plane_r[p]);
       if (occ_wr_valid_r[p]) begin
+        occ_busy_nxt[l][v][k] = 1'b1;
+        occ_seen_nxt[l][v][k] = 1'b1;
         if (!occ_valid_nxt[l][v][k]) begin
           occ_valid_nxt[l][v][k] = 1'b1;
           occ_owner_nxt[l][v][k] = occ_wr_owner_r[p];
@@ -369,10 +383,14 @@ module bpsw_plsel
     if (!i_rst_n) begin
       occ_valid_r <= '0;
       occ_used_r  <= '0;
+      occ_busy_r  <= '0;
+      occ_seen_r  <= '0;
       occ_tick_r  <= '0;
     end else begin
       occ_valid_r <= occ_valid_nxt;
       occ_used_r  <= occ_used_nxt;
+      occ_busy_r  <= occ_busy_nxt;
+      occ_seen_r  <= occ_seen_nxt;
       occ_tick_r  <= occ_tick_r + OCC_TICK_W'(1);
     end
   end
@@ -921,6 +939,10 @@ module bpsw_plsel
     a_flow_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) FLOW_CNT_W'(dec) <= flow_cnt_r[f]);
   end
+
+  // A held plane is never offered to a rebind
+  a_holder_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (occ_valid_r & ~occ_busy_r) == '0);
 
   for (genvar r = 0; r < REMOTE; r++) begin : g_ack_check
     a_ack_no_underflow :

@@ -77,7 +77,9 @@ module bpsw_plsel_rule
     in_flight = i_remote ? i_stream.bound : i_local_cnt;
     reached = waiter ? i_wait.rem == '0 : in_flight == '0;
     offs_zero = i_stream.off_ro == '0 && i_stream.off_ido == '0;
-    idle = i_stream.bound == '0 && !i_wait_hit;
+    // A waiter whose own count is in may rebind, or it would stay held
+    // behind a shared plane for as long as the plane's holder dispatches
+    idle = i_stream.bound == '0 && (!i_wait_hit || (waiter && i_wait.rem == '0));
     pinned = i_flow_cnt != '0;
 
     // Hold a stream of plain P that shares its plane until it is idle, so that it can rebind

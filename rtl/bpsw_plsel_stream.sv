@@ -183,11 +183,12 @@ module bpsw_plsel_stream
         i_wr_key
     ) && !i_wr.clr_wait |-> !i_wr.inc_ro && !i_wr.inc_ido);
 
+    // A rebind may clear the stream's own wait, which then holds no count
     a_rebind_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hit && i_wr.rebind |-> tbl_r[e].bound == '0 && !key_waits(
+        hit && i_wr.rebind |-> tbl_r[e].bound == '0 && (!key_waits(
         i_wr_key
-    ));
+    ) || (i_wr.clr_wait && wait_r[i_wr.clr_slot].key == i_wr_key && wait_r[i_wr.clr_slot].rem == '0)));
   end
 
   for (genvar e = 0; e < LOCAL_STREAMS; e++) begin : g_local_check

@@ -63,6 +63,7 @@ module tb_plsel;
     int denies;
     int expect_plane = -1;
     bit credit_seen;
+    int row_peers;
   endclass
 
   // Cell waiting for its uplink
@@ -251,6 +252,13 @@ module tb_plsel;
   longint bound_last[PPL][NUM_PORTS*2][NUM_PLANES];
   int n_bind_checked = 0;
   int n_bind_open = 0;
+
+  // First dispatch of each stream's current run on a plane, and whether the
+  // stream surely took the plane then
+  longint run_start[PPL][NUM_PORTS*2][NUM_PLANES];
+  bit run_holds[PPL][NUM_PORTS*2][NUM_PLANES];
+  int n_hold_refused = 0;
+  int n_hold_ended = 0;
 
   // Bound plane per port and stream (egress port and VC), recent grants and rebinds
   int bound_plane[PPL][int];
@@ -714,6 +722,7 @@ module tb_plsel;
           t.denies++;
           n_denies++;
           refused_now.push_back(t);
+          if (t.remote && hold_due(t, t.req_at + 1, 1'b0)) n_hold_refused++;
           begin
             int v = ivc_of(t.vc, t.cls);
             // Grants driven after the request's cycle reached the table after the decision
@@ -883,6 +892,18 @@ module tb_plsel;
             n_follow++;
       end
     end
+
+    // Count the other requests of this cycle for the same destination leaf and internal VC
+    for (int i = 0; i < PPL; i++) begin
+      Tlp t;
+      if (!req_valid[i]) continue;
+      t = pending[i][$].tlp;
+      t.row_peers = 0;
+      for (int j = 0; j < PPL; j++)
+        if (j != i && req_valid[j] && int'(req[j].dst_port) / PPL == t.dst / PPL && req[j].dst_vc == t.vc
+            && req[j].cls == t.cls)
+          t.row_peers++;
+    end
   endtask
 
   // Credits and uplink cells
@@ -952,6 +973,75 @@ module tb_plsel;
                             kind(t), plane, leaf));
   endtask
 
+  // A stream that dispatches with gaps of at most HOLD_GAP cycles never lets
+  // its plane go, because the plane is freed only after a whole tick without
+  // a dispatch of its holder.
+  localparam int HOLD_GAP = 30;
+
+  // Acks wait in the ack queues, two applied a cycle, for up to 12 queues of
+  // seven acks each, so a stream is surely idle only this long after its last ack
+  localparam int ACK_APPLY_MAX = 96;
+
+  // Some other stream surely holds the plane: it took the plane while no
+  // stream had used it for BIND_HOLD_MAX cycles, early enough to be seen,
+  // and has dispatched on it without a longer gap since
+  function automatic bit held_by_other(int leaf, bit vc, int plane, longint decided, int skip_port, int skip_dst);
+    for (int q = 0; q < PPL; q++)
+      for (int e = leaf * PPL; e < (leaf + 1) * PPL; e++) begin
+        int key = e * 2 + int'(vc);
+        if (q == skip_port && e == skip_dst) continue;
+        if (run_holds[q][key][plane] && run_start[q][key][plane] <= decided - BIND_SEEN
+            && bound_last[q][key][plane] >= decided - HOLD_GAP)
+          return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
+  // A plane that no stream has used for BIND_HOLD_MAX cycles is surely free.
+  // The chooser surely finds one when no other request of its cycle chooses
+  // in its row and no recent grant to its leaf took a plane that may be free.
+  function automatic bit free_found(Tlp t, longint decided);
+    int leaf = t.dst / PPL;
+    bit any = 1'b0;
+    if (t.row_peers != 0) return 1'b0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      if (!plane_used_since(leaf, t.vc, k, decided - BIND_HOLD_MAX, decided, -1, -1)) any = 1'b1;
+      if (!plane_used_since(leaf, t.vc, k, decided - HOLD_GAP, decided - BIND_SEEN, -1, -1))
+        foreach (picks[n])
+          if (picks[n].leaf == leaf && picks[n].plane == k && picks[n].at >= decided - 3 && picks[n].at < decided)
+            return 1'b0;
+    end
+    return any;
+  endfunction
+
+  // The hold of a plain P stream surely applies at a decision: another stream
+  // holds its bound plane, a free plane would be found, and the stream still
+  // has P in flight on its bound plane. With drained set, return instead
+  // whether the hold surely ended because the stream is idle.
+  function automatic bit hold_due(Tlp t, longint decided, bit drained);
+    int key = t.dst * 2 + int'(t.vc);
+    int plane;
+    bit busy = 1'b0;
+    bit quiet = 1'b1;
+    if (t.cls != CLS_P || t.ro || t.ido || !bound_plane[t.port].exists(key)) return 1'b0;
+    plane = bound_plane[t.port][key];
+    if (!held_by_other(t.dst / PPL, t.vc, plane, decided, t.port, t.dst) || !free_found(t, decided)) return 1'b0;
+    foreach (inflight[t.port][k]) begin
+      Tlp e = inflight[t.port][k];
+      if (e == t || e.cls != CLS_P || e.dst != t.dst || e.vc != t.vc) continue;
+      if (e.tag.on_bound && e.req_at + 1 <= decided - BIND_SEEN && (!e.acked || e.acked_at > decided))
+        busy = 1'b1;
+      if (!e.acked || e.acked_at > decided - ACK_APPLY_MAX) quiet = 1'b0;
+    end
+    // A refused P of the stream that is still queued may hold a wait
+    foreach (queue[t.port][k]) begin
+      Tlp e = queue[t.port][k];
+      if (e != t && e.cls == CLS_P && e.dst == t.dst && e.vc == t.vc && (e.denies > 0 || e.requested))
+        quiet = 1'b0;
+    end
+    return drained ? quiet : busy;
+  endfunction
+
   // A plain P leaves its bound plane only for a plane that no grant to its
   // leaf took in the three decisions before, and two rebinds of one decision
   // cycle to one leaf and VC never share a plane
@@ -960,6 +1050,18 @@ module tb_plsel;
     int key = t.dst * 2 + int'(t.vc);
     int leaf = t.dst / PPL;
     if (!bound_plane[t.port].exists(key)) bound_plane[t.port][key] = t.port % NUM_PLANES;
+
+    // Check when the hold of a stream whose plane another stream holds applies and ends
+    if (hold_due(t, decided, 1'b0))
+      check(1'b0, $sformatf("%s dispatched on plane %0d, which another stream to leaf %0d holds, while a plane is free",
+                            kind(t), r.plane, leaf));
+    if (hold_due(t, decided, 1'b1)) begin
+      n_hold_ended++;
+      check(int'(r.plane) != bound_plane[t.port][key],
+            $sformatf("%s stayed on plane %0d, which another stream to leaf %0d holds, after its stream drained",
+                      kind(t), r.plane, leaf));
+    end
+
     if (t.cls == CLS_P && !t.ro && !t.ido && int'(r.plane) != bound_plane[t.port][key]) begin
       n_rebinds++;
       check_bind(t, int'(r.plane), decided);
@@ -976,8 +1078,24 @@ module tb_plsel;
       while (rebinds.size() > 0 && rebinds[0].at < decided - 8) void'(rebinds.pop_front());
     end
     if (t.cls == CLS_P && r.tag.on_bound) begin
+      int k = int'(r.plane);
+      longint prev = bound_last[t.port][key][k];
+
+      // Start a run, which surely takes the plane if no other stream used it lately
+      if (prev == 0 || decided - prev > HOLD_GAP) begin
+        run_start[t.port][key][k] = decided;
+        run_holds[t.port][key][k] = !plane_used_since(leaf, t.vc, k, decided - BIND_HOLD_MAX, decided, t.port,
+                                                      t.dst);
+      end
+
+      // Two runs that start together on one plane leave its holder open
+      for (int q = 0; q < PPL; q++)
+        for (int e = leaf * PPL; e < (leaf + 1) * PPL; e++)
+          if (!(q == t.port && e == t.dst) && run_start[q][e*2+int'(t.vc)][k] == decided)
+            run_holds[q][e*2+int'(t.vc)][k] = 1'b0;
+
       bound_plane[t.port][key] = int'(r.plane);
-      bound_last[t.port][key][int'(r.plane)] = decided;
+      bound_last[t.port][key][k] = decided;
     end
     if (r.ack_req) picks.push_back('{at: decided, leaf: leaf, plane: int'(r.plane)});
     while (picks.size() > 0 && picks[0].at < decided - 8) void'(picks.pop_front());
@@ -1027,6 +1145,8 @@ module tb_plsel;
       p_decisions[i].delete();
       bound_plane[i].delete();
       foreach (bound_last[i][e, k]) bound_last[i][e][k] = 0;
+      foreach (run_start[i][e, k]) run_start[i][e][k] = 0;
+      foreach (run_holds[i][e, k]) run_holds[i][e][k] = 1'b0;
       loc_hold_until[i] = 0;
       for (int d = 0; d < PORT_DESCS; d++) desc_used[i][d] = 1'b0;
     end
@@ -1954,7 +2074,8 @@ module tb_plsel;
              n_off_ro, n_off_ido, n_local, n_same_cycle_flow);
     $display("local acks %0d, local reads that waited %0d, P asked behind a P in flight %0d", n_local_acks,
              n_local_waited, n_follow);
-    $display("rebinds of plain P %0d", n_rebinds);
+    $display("rebinds of plain P %0d, refusals while a shared plane's hold applied %0d, holds ended by draining %0d",
+             n_rebinds, n_hold_refused, n_hold_ended);
     $display("egress credit: asks %0d, grants %0d (other leaves %0d), grants spent by the asking port %0d, releases %0d",
              n_asks, n_ecr_grants, n_other_grants, n_held_spends, n_releases);
     $finish;
