@@ -660,7 +660,9 @@ of every row.
      - M01, M05, M07, M09, M10, M18, M19, M20, M21, M24, M25, M26, M27,
        M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43
    * - equivalent, proved by ``scripts/mutants.py equiv``
-     - M14, M22, M32, M39, M44, M47
+     - M22, M32, M39, M44, M47
+   * - equivalent by reasoning, with the proof on the current RTL undecided
+     - M14
    * - waived, with the reason in the table
      - M45
    * - survived, listed as known issues
@@ -773,11 +775,17 @@ not call for a new run.
      - Result
      - Reason
    * - M14
-     - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8
+     - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8, with
+       ``bpsw_plsel_ackq``, ``bpsw_plsel_ecr``, ``bpsw_plsel_rule`` and
+       ``bpsw_plsel_stream`` cut out
      - yosys
-     - 19,621 points proved in 90 minutes on a loaded machine, before the
-       first-cycle check was added, on the plane selection before egress
-       credit and the plane occupancy; not run on the current RTL
+     - Undecided on the current RTL. 1,184 of 10,878 points were proved in
+       the first 6 minutes, and the next point then ran for about an hour
+       on a machine at a load of 30 to 58 until the run was stopped. The
+       claim rests on the reason given here. An earlier proof of the whole
+       unit (19,621 points) passed on the plane selection before egress
+       credit and the plane occupancy, before the first-cycle check was
+       added.
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
        does not take, so the pass adds nothing to the depth estimate.
@@ -1142,8 +1150,9 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 32 rows: 24 killed by their tests; M14, M22, M32, M39, M44 and M47
-       proved equivalent; M45 waived, because it changes only which VC takes
+     - 32 rows: 24 killed by their tests; M22, M32, M39, M44 and M47
+       proved equivalent; M14 equivalent by reasoning, its proof on the
+       current RTL undecided; M45 waived, because it changes only which VC takes
        the odd header of the NP room, which the Interface document leaves
        free; M46 survives (known issue)
      - ``make mutants``, ``scripts/mutants.py equiv``
