@@ -178,7 +178,12 @@ rules. All unit tests run in ``make test``.
        9-cell writes from every port to one leaf that move to new egress
        ports, where no rebind may take a plane that another stream holds
        while a free plane exists and two streams may share a plane in at
-       most 1% of the cycles after the first 400 of each round
+       most 1% of the cycles after the first 400 of each round. Every
+       test also checks that a stream whose plane another stream holds is
+       refused while it has writes in flight and a free plane would be
+       found, and that it leaves the plane once drained. Only
+       ``plsel_random_p8_s1`` reaches that hold in a form the bench can
+       judge (known issue ``plsel_shared_hold_unchecked``)
      - ``plsel_random_p8_s1``, ``plsel_random_p8_s2``,
        ``plsel_random_p2_s1``, ``plsel_random_p2_s2``,
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
@@ -196,8 +201,8 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
-     - ``plsel_random_p8_s2`` and ``plsel_reset_p8`` fail (known issues),
-       the others pass
+     - all pass in the last run of these tests, ``plsel_reset_p8``
+       included, which is still listed as a known issue
 
 Top-level environment
 ---------------------
