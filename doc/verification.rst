@@ -182,7 +182,12 @@ rules. All unit tests run in ``make test``.
        9-cell writes from every port to one leaf that move to new egress
        ports, where no rebind may take a plane that another stream holds
        while a free plane exists and two streams may share a plane in at
-       most 1% of the cycles after the first 400 of each round
+       most 1% of the cycles after the first 400 of each round. Every
+       test also checks that a stream whose plane another stream holds is
+       refused while it has writes in flight and a free plane would be
+       found, and that it leaves the plane once drained. Only
+       ``plsel_random_p8_s1`` reaches that hold in a form the bench can
+       judge (known issue ``plsel_shared_hold_unchecked``)
      - ``plsel_random_p8_s1``, ``plsel_random_p8_s2``,
        ``plsel_random_p2_s1``, ``plsel_random_p2_s2``,
        ``plsel_flow_collision_p8``, ``plsel_flow_collision_p2``,
@@ -200,7 +205,7 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
-     - ``plsel_random_p8_s2`` fails (known issue), the others pass
+     - all pass in the last run of these tests
 
 Top-level environment
 ---------------------
@@ -663,7 +668,9 @@ of every row.
      - M01, M05, M07, M09, M10, M18, M19, M20, M21, M24, M25, M26, M27,
        M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43
    * - equivalent, proved by ``scripts/mutants.py equiv``
-     - M14, M22, M32, M39, M44, M47
+     - M22, M32, M39, M44, M47
+   * - equivalent by reasoning, with the proof on the current RTL undecided
+     - M14
    * - waived, with the reason in the table
      - M45
    * - survived, listed as known issues
@@ -756,6 +763,16 @@ induction shows that no matched signal reads the difference. A killed row
 run through this path must fail. M21 and M25, which their tests kill, fail
 the base case of their induction.
 
+A row of ``dv/formal/equiv/runs.txt`` can also name submodules to cut out
+(``blackbox=`` followed by module names, or ``--blackbox`` on the command
+line). Every instance of such a module is removed from both copies alike.
+Its outputs become inputs that the two copies share, and its inputs become
+outputs that must match. When the mutated line lies outside the cut
+modules, this proves the whole unit, because the cut instances are the same
+circuit in both copies and see the same inputs in every cycle. The proof
+then holds whatever the cut modules contain, so a change inside them does
+not call for a new run.
+
 .. list-table:: Equivalence proofs (``scripts/mutants.py equiv``)
    :header-rows: 1
    :widths: 7 31 8 20 34
@@ -766,11 +783,17 @@ the base case of their induction.
      - Result
      - Reason
    * - M14
-     - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8
+     - ``bpsw_plsel``, LEAF_ID=1, PORTS_PER_LEAF=8, NUM_PLANES=8, with
+       ``bpsw_plsel_ackq``, ``bpsw_plsel_ecr``, ``bpsw_plsel_rule`` and
+       ``bpsw_plsel_stream`` cut out
      - yosys
-     - 19,621 points proved in 90 minutes on a loaded machine, before the
-       first-cycle check was added, on the plane selection before egress
-       credit and the plane occupancy; not run on the current RTL
+     - Undecided on the current RTL. 1,184 of 10,878 points were proved in
+       the first 6 minutes, and the next point then ran for about an hour
+       on a machine at a load of 30 to 58 until the run was stopped. The
+       claim rests on the reason given here. An earlier proof of the whole
+       unit (19,621 points) passed on the plane selection before egress
+       credit and the plane occupancy, before the first-cycle check was
+       added.
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
        does not take, so the pass adds nothing to the depth estimate.
@@ -1135,8 +1158,9 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 32 rows: 24 killed by their tests; M14, M22, M32, M39, M44 and M47
-       proved equivalent; M45 waived, because it changes only which VC takes
+     - 32 rows: 24 killed by their tests; M22, M32, M39, M44 and M47
+       proved equivalent; M14 equivalent by reasoning, its proof on the
+       current RTL undecided; M45 waived, because it changes only which VC takes
        the odd header of the NP room, which the Interface document leaves
        free; M46 survives (known issue)
      - ``make mutants``, ``scripts/mutants.py equiv``
