@@ -1195,7 +1195,11 @@ rounded up. The read ports hold no cell storage, because a refused cell is
 read again from the buffer. The arrays of a unit that no row names, such as
 the receive port's context pipeline, are printed as a row of their own with a
 cap of zero. A flop that synthesis copies to share out a heavy load counts
-with the register whose input it shares.
+with the register whose input it shares. A flop that synthesis leaves
+without a name is placed by the source line of the process that writes it.
+It counts outside the arrays when none of the registers written there could
+pass 64 bits with it, and the count fails otherwise. The staging flops that
+sit beside the tx register files count in the staging row.
 
 The leaf and the spine keep no output register. A granted cell is read from
 its input register or downlink buffer in the next cycle and leaves through

@@ -34,7 +34,8 @@ INSTANCES = {
 EGRESS_CREDIT = r"(^|[._])ec[rg]"
 STORAGE_TABLE = (
     ("Leaf buffer SRAM, 4 x 128 KiB", 4_194_304, (("bpsw_buf", "macro", None),)),
-    ("Tx staging SRAM, 32 x 2 KiB", 524_288, (("bpsw_tx", "macro", None),)),
+    ("Tx staging SRAM, 32 x 2 KiB", 524_288,
+     (("bpsw_tx", "macro", None), ("bpsw_tx", "flops", r"(^|\.)u_stage\."))),
     ("Buffer unit links, nullify marks and free lists", 73_728, (("bpsw_buf", "flops", None),)),
     ("Fabric input buffers, 64 x 10 cells", 176_000,
      (("bpsw_leaf", "flops", r"(^|\.)u_inbuf\."), ("bpsw_spine", "flops", r"(^|\.)u_inbuf\."))),
@@ -86,12 +87,24 @@ def sequential_cells(lib_dir):
     return names
 
 
+def source_keys(src):
+    """Source locations of a Yosys src attribute, each from its rtl/ folder on."""
+    keys = set()
+    for part in (src or "").split("|"):
+        part = part.strip()
+        if "rtl/" in part:
+            keys.add("rtl/" + part.rsplit("rtl/", 1)[1].split("-")[0])
+    return keys
+
+
 def read_netlist(netlist, top, sequential):
     """Macro counts and flop instances under the top module, through every level, each flop
-    with its instance path and the net on its D pin."""
+    with its instance path, the net on its D pin and its source locations."""
     modules = {}
     current = None
     instance = None
+    src = None
+    src_line = re.compile(r'^\s*\(\*.*\bsrc\s*=\s*"([^"]*)"')
     module_line = re.compile(r"^\s*module\s+(\S+)\s*\(")
     instance_line = re.compile(r"^\s*(\S+)\s+(\S+)\s*\($")
     d_pin = re.compile(r"^\s*\.D\((.*)\),?\s*$")
@@ -105,10 +118,15 @@ def read_netlist(netlist, top, sequential):
             if line.strip().startswith("endmodule"):
                 current = None
                 continue
+            match = src_line.match(line)
+            if match:
+                src = match.group(1)
+                continue
             match = instance_line.match(line.rstrip())
             if current is not None and match:
-                instance = [match.group(1).lstrip("\\"), match.group(2).lstrip("\\"), None]
+                instance = [match.group(1).lstrip("\\"), match.group(2).lstrip("\\"), None, src]
                 modules[current].append(instance)
+                src = None
                 continue
             match = d_pin.match(line)
             if instance is not None and match:
@@ -121,11 +139,11 @@ def read_netlist(netlist, top, sequential):
 
     # Walk the hierarchy, naming flops by their instance path
     def visit(module, prefix):
-        for kind, name, d_net in modules[module]:
+        for kind, name, d_net, src in modules[module]:
             if kind in macros:
                 macros[kind] += 1
             elif kind in sequential:
-                flops.append((prefix + name, prefix + (d_net or "")))
+                flops.append((prefix + name, prefix + (d_net or ""), source_keys(src)))
             elif kind in modules:
                 visit(kind, prefix + name + ".")
 
@@ -282,33 +300,65 @@ def register_bits(design, types):
                     names[net] = driver[bit]
     memories = {owner(cell["parameters"].get("MEMID", name).lstrip("\\"), types)
                 for name, cell in module["cells"].items() if cell["type"].startswith("$mem")}
-    return names, memories - {None}
+
+    # Registers written at each source location, for flops that synthesis left unnamed
+    by_source = {}
+    for cell in module["cells"].values():
+        if "dff" in cell["type"] or "dlatch" in cell["type"]:
+            for key in source_keys(cell.get("attributes", {}).get("src")):
+                for bit in cell["connections"]["Q"]:
+                    if isinstance(bit, int) and driver.get(bit):
+                        by_source.setdefault(key, set()).add(driver[bit])
+    return names, memories - {None}, by_source
 
 
-def netlist_arrays(flops, names, types):
+def netlist_arrays(flops, names, types, by_source):
     """Netlist flop bits per declared variable; arrays over the limit apart from the rest."""
     bits = {}
     unmatched = []
     by_input = {}
     unnamed = []
-    for instance, d_net in flops:
+    for instance, d_net, sources in flops:
         # Registers are named after the Verilog register plus the cell kind (reg[3]$_DFF_P_)
         name = re.sub(r"\$_[A-Z0-9_]+_$", "", instance)
         variable = names.get(name) or owner(name, types)
         if variable is None:
-            unnamed.append((instance, d_net))
+            unnamed.append((instance, d_net, sources))
             continue
         by_input.setdefault(d_net, variable)
         bits[variable] = bits.get(variable, 0) + 1
 
     # A flop that synthesis copied to split a load has the D net of its original, and
     # counts with it
-    for instance, d_net in unnamed:
+    unplaced = []
+    for instance, d_net, sources in unnamed:
         variable = by_input.get(d_net)
         if variable is None:
-            unmatched.append(instance)
+            unplaced.append((instance, sources))
             continue
         bits[variable] = bits.get(variable, 0) + 1
+
+    # A flop left with no name is placed by its source location. It counts outside the
+    # arrays only when no register written there could become an array over the limit
+    # with it, and otherwise fails the count.
+    groups = {}
+    for instance, sources in unplaced:
+        candidates = frozenset(set().union(*(by_source.get(key, set()) for key in sources)))
+        groups.setdefault(candidates, []).append(instance)
+    extra = {}
+    for candidates, instances in groups.items():
+        for variable in candidates:
+            extra[variable] = extra.get(variable, 0) + len(instances)
+    placed = {}
+    for candidates, instances in groups.items():
+        safe = bool(candidates) and all(
+            not is_array_type(types.get(variable, "?"))
+            or bits.get(variable, 0) + extra[variable] <= ARRAY_MIN_BITS
+            for variable in candidates)
+        if safe:
+            placed[f"unnamed flops of {' or '.join(sorted(candidates))}"] = (len(instances), "")
+        else:
+            unmatched.extend(instances)
     arrays, others = {}, {}
     for variable, count in bits.items():
         type_name = types.get(variable, "?")
@@ -316,6 +366,7 @@ def netlist_arrays(flops, names, types):
             arrays[variable] = (count, type_name)
         else:
             others[variable] = (count, type_name)
+    others.update(placed)
     return arrays, others, unmatched
 
 
@@ -351,12 +402,12 @@ def run_unit(args):
               f"write_json {rtl_file}")
     subprocess.run(["yosys", "-q", "-p", script], cwd=root, check=True, env=dict(os.environ, TMPDIR="/tmp"))
     with open(rtl_file) as handle:
-        names, memories = register_bits(json.load(handle), types)
+        names, memories, by_source = register_bits(json.load(handle), types)
 
     # Count macros and flops in the netlist
     print(f"storage: {args.unit} reading {os.path.basename(args.netlist)}", flush=True)
     macros, flops = read_netlist(args.netlist, args.unit, sequential_cells(lib_dir))
-    arrays, others, unmatched = netlist_arrays(flops, names, types)
+    arrays, others, unmatched = netlist_arrays(flops, names, types, by_source)
     stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
     result = {
         "unit": args.unit,
@@ -380,6 +431,9 @@ def run_unit(args):
         print(f"  {count:8d}  {kind:6s}  {name}  ({type_name})")
     print(f"storage: {args.unit} flop arrays over {ARRAY_MIN_BITS} bits: {result['array_bits']} "
           f"of {len(flops)} flop bits")
+    for name, (count, _) in sorted(others.items()):
+        if name.startswith("unnamed flops of "):
+            print(f"  {count:8d}  placed  {name} (none can pass {ARRAY_MIN_BITS} bits with them)")
     if unmatched:
         for instance in unmatched[:20]:
             print(f"  no declared variable: {instance}")
