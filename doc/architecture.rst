@@ -954,11 +954,12 @@ of the writer keeps the banks close to even. How often the rule holds back
 a grant has not been measured.
 
 Per port, ``make synth`` counts 16,384 bits of staging (ten
-``fakeregfile_32x46`` macros and 1,664 bits of flops) and 1,088 bits of
+``fakeregfile_32x46`` macros and 1,664 bits of flops) and 1,232 bits of
 per-TLP arrays over 64 bits: cell and class links (384), link data credits
 (384), the last cell written per lane and class (72), the ack queue (176)
-and the partner data credits used (72). The per-TLP arrays are 64 bits
-above the 1,024 bits a port of the storage table allows. The NP
+and the partner's data credit limit, used and available counts (72 each).
+The per-TLP arrays are 208 bits above the 1,024 bits a port of the storage
+table allows. The NP
 ingress-port queues (two of 40 bits, eight entries per VC, bounded by the NP
 allotment) and seven vectors of one bit per staging cell (448 bits: the
 link, end and nullify flags, the free map, the two P marks and the group
@@ -1105,11 +1106,11 @@ unit's own ``make synth`` then checks its share.
      - Need (ps)
      - Split (ps)
    * - Leaf status to read port (``o_start``, ``o_rp_crd``, ``o_rp_open``)
-     - not measured
+     - 1,162.0
      - 316.9
      - 1,350
    * - Leaf answer to read port (``o_rp_rsp_valid``, ``o_rp_rsp_grant``)
-     - not measured
+     - 103.1
      - 643.3
      - 1,020
    * - Read port to buffer read request (``o_rd_valid``, ``o_rd_ptr``, ``o_rd_skip``)
@@ -1121,18 +1122,27 @@ unit's own ``make synth`` then checks its share.
      - 969.0
      - 690
    * - Leaf uplink to spine input (``o_up_valid``, ``o_up_cell``)
-     - not measured
+     - 358.7
      - 890.3
      - 770
    * - Spine output to leaf downlink (``o_valid``, ``o_cell``)
      - 572.6
-     - not measured
+     - 972.1
      - 600
+   * - Leaf lanes to tx staging (``o_tx_valid``, ``o_tx_cell``)
+     - 753.1
+     - 1,076.9
+     - 780
 
-The measured figures are from ``make synth`` of ``bpsw_ordq`` and
-``bpsw_spine`` on the current RTL. The tx lanes from the leaf crossbar
-(``o_tx_valid``, ``o_tx_cell``) and the read-port cells into the leaf
-(``i_rp_valid``, ``i_rp_cell``) keep the 500 ps budgets.
+The measured figures are from ``make synth`` of ``bpsw_ordq``,
+``bpsw_spine``, ``bpsw_leaf`` and ``bpsw_tx``. Every leaf arrival and need
+in the table falls within the leaf's share. The tx lanes are the exception
+to the rule that a split leaves both sides their share. The leaf's arrival
+and the tx need add up to 1,830 ps, so no split meets both. The split
+follows the leaf, because its lanes leave the crossbar unregistered, and
+``bpsw_tx`` misses its share by 189.9 ps until its cell input is shortened.
+The read-port cells into the leaf (``i_rp_valid``, ``i_rp_cell``) keep the
+500 ps budgets.
 
 Storage
 -------

@@ -64,12 +64,13 @@ proc crossing { driver outputs receiver inputs split } {
 }
 
 # Leaf credit and start status into the read port, which registers it.
-# Read-port need 316.9 ps (i_start_stat).
+# Read-port need 316.9 ps (i_start_stat). Leaf arrival 1,162.0 ps (o_rp_crd).
 crossing bpsw_leaf {o_start[*] o_rp_crd[*] o_rp_open[*]} \
   bpsw_ordq {i_start_stat[*] i_lane_crd[*] i_lane_open[*]} 1350
 
 # Leaf answer to a read-port cell, which the read port passes on to the
 # next buffer read request. Read-port need 643.3 ps (i_cell_rsp_grant).
+# Leaf arrival 103.1 ps (o_rp_rsp_valid, o_rp_rsp_grant).
 crossing bpsw_leaf {o_rp_rsp_valid[*] o_rp_rsp_grant[*]} \
   bpsw_ordq {i_cell_rsp_valid i_cell_rsp_grant} 1020
 
@@ -86,11 +87,17 @@ crossing bpsw_plsel {o_rsp_valid[*] o_rsp[*]} \
   bpsw_ordq {i_ps_rsp_valid i_ps_rsp[*]} 690
 
 # Uplink cells from the leaf crossbar into a spine input buffer. Spine
-# need 890.3 ps (i_valid).
+# need 890.3 ps (i_valid). Leaf arrival 358.7 ps (o_up_cell).
 crossing bpsw_leaf {o_up_valid[*] o_up_cell[*]} \
   bpsw_spine {i_valid[*] i_cell[*]} 770
 
 # Downlink cells from the spine crossbar into a leaf downlink buffer. Spine
-# arrival 572.6 ps (o_cell).
+# arrival 572.6 ps (o_cell). Leaf need 972.1 ps (i_dn_cell).
 crossing bpsw_spine {o_valid[*] o_cell[*]} \
   bpsw_leaf {i_dn_valid[*] i_dn_cell[*]} 600
+
+# Leaf crossbar lanes into tx staging. Leaf arrival 753.1 ps (o_tx_cell).
+# The tx need of 1,076.9 ps (i_cell) leaves no split that both sides meet,
+# so the split follows the leaf, whose lanes leave the crossbar unregistered.
+crossing bpsw_leaf {o_tx_valid[*] o_tx_cell[*]} \
+  bpsw_tx {i_valid[*] i_cell[*]} 780
