@@ -53,10 +53,10 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the last run counted bpsw_spine at 85,952 bits and bpsw_route at none, and took bpsw_ordq (269,696 bits, over its line) from a run of the same RTL; bpsw_leaf did not finish synthesis, and bpsw_rx, bpsw_buf, bpsw_plsel, bpsw_tx, bpsw_cfg and bpsw_err were not synthesized in that run | `make synth` |
+| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_rx, bpsw_buf, bpsw_cfg and bpsw_err were not synthesized on the current RTL | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | with the crossing budgets of the Architecture document (Unit boundaries): bpsw_spine +6.7 ps (+248.1 ps with 500 ps on every port), bpsw_leaf not measured on the current RTL (-501.0 ps before the request tables and credit registers); with 500 ps on every port: bpsw_route +271.1 ps, bpsw_ordq +94.8 ps, and from earlier runs bpsw_tx +90.0 ps, bpsw_rx +370.8 ps, bpsw_err +140.0 ps, bpsw_buf +170.9 ps and bpsw_cfg +554.6 ps; bpsw_plsel not synthesized to completion on the current RTL (+66.6 ps before it changed) | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_leaf (-525.9 ps) and bpsw_tx (-189.9 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 6 noted equivalent, 1 waived (M45); the proofs of M22, M32, M39, M44 and M47 were run again on the current RTL, and M14's proof is from the plane selection before egress credit | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -88,6 +88,41 @@ beside its row of the storage table (Architecture document, Storage) and fails o
 negative slack or a total over 5,242,880 bits. `make pnr` lays out the units below, the four past 40,000 cells
 at a reduced size, and `syn/signoff.tcl` fails a unit on a missing report, an unrouted net, a router DRC
 violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
+
+The last synthesis figures are below, from `make synth` run one unit at a time (`syn/run.sh synth OUT UNIT`)
+with `NUM_CORES=2` on a shared machine. Slack is the worst setup slack at the slow corner with the budgets of
+the Architecture document (Unit boundaries), and storage is the unit's count times its instances. Rows marked
+as an earlier run were not synthesized again on the current RTL.
+
+| Unit | Instances | Cells | Worst setup slack (ps) | Worst path | Storage (bits) |
+|---|---|---|---|---|---|
+| bpsw_leaf | 4 | 369,737 | -525.9 | uplink credit return (`g_up[7].u_crd`, `ret_r`) through the allocator to a downlink lane register (`lane_r`) | 103,904 |
+| bpsw_tx | 32 | 46,474 | -189.9 (+90.0 with 500 ps on the leaf lanes) | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 |
+| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | stopped in technology mapping after 24 minutes, before it wrote a netlist | not counted |
+| bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
+| bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
+| bpsw_route | 4 | earlier run | +271.1 with 500 ps on every port | earlier run | 0 |
+| bpsw_rx | 32 | earlier run | +370.8 with 500 ps on every port | earlier run | not counted |
+| bpsw_buf | 4 | earlier run | +170.9 with 500 ps on every port | earlier run | not counted |
+| bpsw_cfg | 1 | earlier run | +554.6 with 500 ps on every port | earlier run | not counted |
+| bpsw_err | 4 | earlier run | +140.0 with 500 ps on every port | earlier run | not counted |
+
+The summary of `make synth` sorts the counted arrays into the rows of the storage table (Architecture
+document, Storage). The figures below are those of the units counted so far, so a row whose units were not
+all counted is incomplete.
+
+| Row of the storage table | Line (bits) | Counted (bits) | Units counted |
+|---|---|---|---|
+| Leaf buffer SRAM | 4,194,304 | not counted | none (bpsw_buf) |
+| Tx staging SRAM, with the flops beside the register files | 524,288 | 524,288 | bpsw_tx |
+| Buffer unit links, nullify marks and free lists | 73,728 | not counted | none (bpsw_buf) |
+| Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 (earlier run) |
+| Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
+| Egress credit | 12,000 | 3,840 | bpsw_tx (bpsw_plsel not counted) |
+| Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 269,696, over | bpsw_ordq (earlier run) |
+| Plsel stream and flow tables | 40,960 | not counted | none (bpsw_plsel) |
+| Error logs and queues, configuration arrays | 12,000 | not counted | none (bpsw_err, bpsw_cfg) |
+| Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none (earlier run) |
 
 | Unit | Layout size |
 |---|---|
