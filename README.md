@@ -53,7 +53,7 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_rx, bpsw_buf, bpsw_cfg and bpsw_err were not synthesized on the current RTL | `make synth` |
+| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_plsel, bpsw_buf, bpsw_cfg and bpsw_err were not counted on the current RTL | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_leaf (-525.9 ps) and bpsw_tx (-189.9 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
@@ -102,7 +102,7 @@ as an earlier run were not synthesized again on the current RTL.
 | bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
 | bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
 | bpsw_route | 4 | earlier run | +271.1 with 500 ps on every port | earlier run | 0 |
-| bpsw_rx | 32 | earlier run | +370.8 with 500 ps on every port | earlier run | not counted |
+| bpsw_rx | 32 | 22,966 | +370.8 | configuration input (`i_cfg`) to a data credit register (`u_credit`, `open_data_r`) | 26,048 |
 | bpsw_buf | 4 | earlier run | +170.9 with 500 ps on every port | earlier run | not counted |
 | bpsw_cfg | 1 | earlier run | +554.6 with 500 ps on every port | earlier run | not counted |
 | bpsw_err | 4 | earlier run | +140.0 with 500 ps on every port | earlier run | not counted |
@@ -123,6 +123,7 @@ all counted is incomplete.
 | Plsel stream and flow tables | 40,960 | not counted | none (bpsw_plsel) |
 | Error logs and queues, configuration arrays | 12,000 | not counted | none (bpsw_err, bpsw_cfg) |
 | Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none (earlier run) |
+| Arrays outside the storage table | 0 | 26,048, over | bpsw_rx (context pipeline 646 and two credit arrays of 84 a port) |
 
 | Unit | Layout size |
 |---|---|
