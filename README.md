@@ -103,7 +103,7 @@ as an earlier run were not synthesized again on the current RTL.
 | bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
 | bpsw_route | 4 | earlier run | +271.1 with 500 ps on every port | earlier run | 0 |
 | bpsw_rx | 32 | 22,966 | +370.8 | configuration input (`i_cfg`) to a data credit register (`u_credit`, `open_data_r`) | 26,048 |
-| bpsw_buf | 4 | earlier run | +170.9 with 500 ps on every port | earlier run | not counted |
+| bpsw_buf | 4 | not finished | not measured (+170.9 with 500 ps on every port in an earlier run) | stopped in technology mapping after 15 minutes, before it wrote a netlist | not counted |
 | bpsw_cfg | 1 | earlier run | +554.6 with 500 ps on every port | earlier run | not counted |
 | bpsw_err | 4 | earlier run | +140.0 with 500 ps on every port | earlier run | not counted |
 
