@@ -50,6 +50,10 @@ class bpsw_rx_bfm;
   int current_data[NUM_VCS][NUM_CLASSES];
   longint current_since[NUM_VCS][NUM_CLASSES];
   bit flagged_view;
+
+  // First cycle checked after a restart, and the first with nonzero VC0 limits
+  longint up_cycle;
+  longint step_cycle;
   int idle_percent;
   bit pace;
   int pace_budget;
@@ -82,6 +86,8 @@ class bpsw_rx_bfm;
     flagged_down = 0;
     down_zero = 0;
     flagged_view = 0;
+    up_cycle = -1;
+    step_cycle = -1;
   endfunction
 
   // Forget the current limits of one VC, so that the next sample starts them afresh
@@ -214,6 +220,8 @@ class bpsw_rx_bfm;
         previous_hdr[v][c] = hdr;
         previous_data[v][c] = data;
       end
+      if (checking && up_cycle < 0) up_cycle = cycle;
+      if (checking && any_nonzero && v == 0 && step_cycle < 0) step_cycle = cycle;
       if (checking && any_nonzero) begin
         awaiting_step[v] = 0;
         have_previous[v] = 1;

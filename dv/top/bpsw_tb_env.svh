@@ -119,6 +119,7 @@ class bpsw_env;
       end
       if (cycle % 16 == 0) sb.credit_waits(tx, np_stalled, pc_stalled);
       if (rst_n && np_stalled && !pc_stalled) advance_stall_clocks();
+      if (rst_n && cycle % 16 == 0) progress_step(16);
       if (cycle % 64 == 0) sb.check_bound();
     end
   endtask
@@ -132,6 +133,20 @@ class bpsw_env;
         if (tx[e].has_credit(v, CLS_CPL)) sb.stall_clock[e][v][CLS_CPL]++;
       end
     end
+  endfunction
+
+  // Advance the progress bound with the partner credits and links of this cycle
+  function void progress_step(int cycles);
+    bit credit[][NUM_VCS][NUM_CLASSES];
+    bit link_ok[];
+    credit = new[num_ports];
+    link_ok = new[num_ports];
+    for (int e = 0; e < num_ports; e++) begin
+      link_ok[e] = link[e] && link_age[e] == 0;
+      for (int v = 0; v < NUM_VCS; v++)
+        for (int c = 0; c < NUM_CLASSES; c++) credit[e][v][c] = tx[e].has_credit(v, c);
+    end
+    sb.progress_waits(credit, link_ok, cycles);
   endfunction
 
   task wait_cycles(int count);
@@ -759,8 +774,20 @@ class bpsw_env;
     tlp.fill();
     tlp.addr = address_for(dst, addr64, 4 * dw);
     if (kind != TK_MWR) take_tag10(tlp);
-    else {tlp.tag_hi, tlp.tag} = 10'($urandom);
+    else number_posted(tlp, src);
     return tlp;
+  endfunction
+
+  // Posted requests carry a running number per source port in their Tag field, which the switch
+  // forwards unchanged and does not interpret. Two writes of equal address and payload then
+  // still differ, so the scoreboard sees a swap of them.
+  int next_posted_number[int];
+
+  function void number_posted(bpsw_tlp tlp, int src);
+    void'($urandom);
+    if (!next_posted_number.exists(src)) next_posted_number[src] = 0;
+    {tlp.tag_hi, tlp.tag} = 10'(next_posted_number[src]);
+    next_posted_number[src]++;
   endfunction
 
   // Configuration access from the host

@@ -23,6 +23,17 @@ class bpsw_scoreboard;
   longint stall_clock[][NUM_VCS][NUM_CLASSES];
   longint longest_stall;
 
+  // The progress bound also runs in every test. It counts, for each posted TLP and completion,
+  // the cycles in which an earlier NP request of its ingress port waits for partner credits, no
+  // earlier P or Cpl of that port does, and its own egress has partner credits, whatever else
+  // the egress carries. The count restarts whenever a P or Cpl of its ingress port and VC leaves.
+  longint longest_progress_wait;
+  int progress_flags;
+
+  // A probe scoreboard of a self-test keeps its failures out of the log and the test's count
+  bit probe;
+  string caught[$];
+
   // Statistics; ordering_checks counts earlier TLPs still pending when a later one left
   int delivered;
   int delivered_port[];
@@ -45,6 +56,10 @@ class bpsw_scoreboard;
   endfunction
 
   function void fail(string what);
+    if (probe) begin
+      caught.push_back(what);
+      return;
+    end
     failed++;
     if (messages < max_messages) $display("[%0d] FAIL %s", now, what);
     else if (messages == max_messages) $display("[%0d] further failures not printed", now);
@@ -69,6 +84,7 @@ class bpsw_scoreboard;
     item.in_cycle = now;
     item.vc = model.vc_of(egress, tlp.tc);
     item.stall_start = stall_clock[egress][item.vc][tlp.cls()];
+    if (ingress >= 0) item.in_vc = model.vc_of(ingress, tlp.tc);
     if (ingress >= 0) begin
       item.ro_honored = tlp.ro && model.port[ingress].ro_en();
       item.ido_honored = tlp.ido &&
@@ -168,6 +184,18 @@ class bpsw_scoreboard;
         break;
       end
     end
+
+    // Look for a second equal prediction of the same stream
+    if (found >= 0) begin
+      for (int i = found + 1; i < pending[egress].size(); i++) begin
+        bpsw_expect candidate;
+        candidate = pending[egress][i];
+        if (candidate.ingress != pending[egress][found].ingress || !quick_equal(candidate.tlp, tlp))
+          continue;
+        if (candidate.tlp.same(tlp, candidate.data_mask) && fixed_between(egress, found, i))
+          ambiguous++;
+      end
+    end
     if (found < 0) begin
       fail($sformatf("port %0d delivered a TLP that was not expected there (or twice): %s", egress,
                      tlp.describe()));
@@ -198,7 +226,8 @@ class bpsw_scoreboard;
     // Check order against earlier TLPs of the same ingress and TC. Arrival order is the order
     // of the first beats, which is the order of the pending list. The partner model picks
     // among its class queues, so the serial numbers of two classes need not follow it.
-    if (item.ingress >= 0 && !item.optional && item.group == 0) cover_cells(egress, found, item);
+    if (!probe && item.ingress >= 0 && !item.optional && item.group == 0)
+      cover_cells(egress, found, item);
     if (item.ingress >= 0) begin
       for (int i = 0; i < found; i++) begin
         bpsw_expect earlier;
@@ -215,8 +244,95 @@ class bpsw_scoreboard;
       end
       pass();
     end
+    if (item.ingress >= 0 && item.tlp.cls() != CLS_NP) restart_progress(item.ingress, item.in_vc);
     pending[egress].delete(found);
     return item;
+  endfunction
+
+  // Two equal predictions of one stream that the ordering table keeps in order, with another
+  // TLP of the stream between them, cannot be told apart at the port. Such a swap would go
+  // unseen, so it is counted. The tests number their posted requests to avoid it.
+  int ambiguous;
+
+  function bit fixed_between(int egress, int first, int second);
+    bpsw_expect a;
+    bpsw_expect b;
+    a = pending[egress][first];
+    b = pending[egress][second];
+    if (a.optional || b.optional || a.group != 0 || b.group != 0 || a.ingress < 0) return 0;
+    if (a.ingress != b.ingress || a.tlp.tc != b.tlp.tc || forbidden(b, a) == "") return 0;
+    for (int i = first + 1; i < second; i++) begin
+      bpsw_expect other;
+      other = pending[egress][i];
+      if (other.ingress == a.ingress && other.tlp.tc == a.tlp.tc && !other.optional) return 1;
+    end
+    return 0;
+  endfunction
+
+  static function bit quick_equal(bpsw_tlp a, bpsw_tlp b);
+    return a.kind == b.kind && a.len_dw == b.len_dw && a.tc == b.tc && a.req_id == b.req_id &&
+        a.tag == b.tag && a.tag_hi == b.tag_hi && a.addr == b.addr;
+  endfunction
+
+  // A P or Cpl of an ingress port and VC left, so its later ones start counting afresh
+  function void restart_progress(int ingress, int in_vc);
+    for (int e = 0; e < num_ports; e++)
+      foreach (pending[e][i])
+        if (pending[e][i].ingress == ingress && pending[e][i].in_vc == in_vc)
+          pending[e][i].progress_wait = 0;
+  endfunction
+
+  // Advance the progress bound by some cycles, given the partner credits and links of the ports
+  function void progress_waits(bit credit[][NUM_VCS][NUM_CLASSES], bit link_ok[], int cycles);
+    longint np_first[];
+    longint pc_first[];
+    np_first = new[num_ports];
+    pc_first = new[num_ports];
+    foreach (np_first[p]) begin
+      np_first[p] = -1;
+      pc_first[p] = -1;
+    end
+
+    // First entry of each ingress port's NP, and of its P and Cpl, that waits for credits
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (pending[e][i]) begin
+        bpsw_expect item;
+        int p;
+        item = pending[e][i];
+        p = item.ingress;
+        if (item.optional || item.group != 0 || p < 0) continue;
+        if (item.tlp.cls() == CLS_NP) begin
+          if (!credit[e][item.vc][CLS_NP] && (np_first[p] < 0 || item.in_cycle < np_first[p]))
+            np_first[p] = item.in_cycle;
+        end else if (!credit[e][item.vc][item.tlp.cls()] || p_throttled[e] || !link_ok[e]) begin
+          if (pc_first[p] < 0 || item.in_cycle < pc_first[p]) pc_first[p] = item.in_cycle;
+        end
+      end
+    end
+
+    // Count for every P and Cpl behind a stalled NP with nothing of its own kind stalled ahead
+    for (int e = 0; e < num_ports; e++) begin
+      if (p_throttled[e] || !link_ok[e]) continue;
+      foreach (pending[e][i]) begin
+        bpsw_expect item;
+        int p;
+        item = pending[e][i];
+        p = item.ingress;
+        if (item.optional || item.group != 0 || p < 0 || item.tlp.cls() == CLS_NP) continue;
+        if (np_first[p] < 0 || np_first[p] >= item.in_cycle) continue;
+        if (pc_first[p] >= 0 && pc_first[p] <= item.in_cycle) continue;
+        item.progress_wait += cycles;
+        if (item.progress_wait > longest_progress_wait)
+          longest_progress_wait = item.progress_wait;
+        if (stall_bound > 0 && item.progress_wait > stall_bound && !item.bound_flagged) begin
+          item.bound_flagged = 1;
+          progress_flags++;
+          fail($sformatf("posted TLP or completion held %0d cycles with partner credits behind a stalled NP request of its ingress port, while nothing of port %0d's VC%0d P or Cpl left (bound %0d), at port %0d -> %0d: %s",
+                         item.progress_wait, p, item.in_vc, stall_bound, p, e,
+                         item.tlp.describe()));
+        end
+      end
+    end
   endfunction
 
   // Settle a group of alternatives on the side that arrived

@@ -64,7 +64,8 @@ class bpsw_tests;
       tlp.fill();
     end
     tlp.req_id = env.requester(src);
-    {tlp.tag_hi, tlp.tag} = 10'($urandom);
+    if (tlp.cls() == CLS_P) env.number_posted(tlp, src);
+    else {tlp.tag_hi, tlp.tag} = 10'($urandom);
     case (tlp.kind)
       TK_MRD, TK_MWR: tlp.addr = env.address_for(dst, tlp.addr64, 4 * tlp.length_dw());
       TK_FETCHADD, TK_SWAP, TK_CAS: tlp.addr = env.address_for(dst, tlp.addr64, 64) & ~64'h3f;
@@ -159,12 +160,17 @@ class bpsw_tests;
       "top_plsel_wait_slots": plsel_wait_slots();
       "top_plsel_conflict_room": plsel_conflict_room(1);
       "top_plsel_conflict_control": plsel_conflict_room(0);
+      "top_linkup_ur_held": linkup_ur_held();
+      "top_sb_swap_check": sb_swap_check();
+      "top_sb_progress_check": sb_progress_check();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
     env.sb.final_check();
-    $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles (bound %0d)",
-             env.cycle, env.sb.longest_stall, env.sb.stall_bound);
+    $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles, longest without progress of the ingress port %0d cycles (bound %0d)",
+             env.cycle, env.sb.longest_stall, env.sb.longest_progress_wait, env.sb.stall_bound);
+    $display("[%0d] equal predictions of one stream with another TLP between them: %0d", env.cycle,
+             env.sb.ambiguous);
   endtask
 
   // One write and one read across leaves
@@ -3174,4 +3180,356 @@ class bpsw_tests;
     tag_for_entry(tlp, target, requester_port, entry, in_entry);
     env.send(requester_port, tlp);
   endfunction
+
+  // Writes and reads among the ports other than two, until stop_load is set
+  int background_sent;
+
+  task background_load(int skip_a, int skip_b, int gap);
+    stop_load = 0;
+    background_sent = 0;
+    fork
+      begin
+        while (!stop_load) begin
+          int src;
+          int dst;
+          do src = $urandom_range(num_ports - 1); while (src == skip_a || src == skip_b);
+          do dst = $urandom_range(num_ports - 1);
+          while (dst == src || dst == skip_a || dst == skip_b);
+          env.send(src, write(src, dst, 1 + $urandom_range(63)));
+          if ($urandom_range(3) == 0) env.send(src, read(src, dst, 1 + $urandom_range(31)));
+          background_sent++;
+          throttle(src, 8);
+          env.wait_cycles(gap);
+        end
+      end
+    join_none
+  endtask
+
+  // TLPs that left the ports other than two
+  function longint delivered_besides(int skip_a, int skip_b);
+    longint total;
+    total = 0;
+    for (int p = 0; p < num_ports; p++)
+      if (p != skip_a && p != skip_b) total += env.sb.delivered_port[p];
+    return total;
+  endfunction
+
+  // Wait until a port's partner has sent nothing for a while with requests still queued
+  task wait_port_stalled(int port, int quiet_cycles, string what);
+    longint last_sent;
+    longint still;
+    longint start;
+    last_sent = -1;
+    still = 0;
+    start = env.cycle;
+    while (still < quiet_cycles) begin
+      if (env.rx[port].sent == last_sent) still += 16;
+      else still = 0;
+      last_sent = env.rx[port].sent;
+      if (env.cycle - start > 40000) begin
+        env.fail($sformatf("%s: port %0d kept sending for 40000 cycles", what, port));
+        return;
+      end
+      env.wait_cycles(16);
+    end
+    env.check(env.rx[port].queued() != 0, $sformatf(
+              "%s: port %0d sent every queued request, so the switch never refused one", what,
+              port));
+  endtask
+
+  // UR completions still predicted for requests of a port
+  function int ur_pending(int port, bit serials[int]);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[port][i]) begin
+      bpsw_expect item;
+      item = env.sb.pending[port][i];
+      if (item.ingress < 0 && item.tlp.is_cpl() && item.tlp.status == CPL_UR &&
+          serials.exists(item.serial))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Take a link down for some cycles, with a write from another port entering in the first
+  // cycle of the link-up, and return the cycles from the link-up to the step of the limits
+  task cycle_link(int port, int sender, int down_cycles, bit serials[int], output longint delay);
+    bpsw_tlp probe;
+    longint up;
+    longint start;
+    int dropped;
+
+    // Bring the link up at one phase of the 16-cycle top-up rounds in every call
+    while ((env.cycle + 1 + down_cycles) % 16 != 0) env.wait_cycles(1);
+    env.set_link(port, 0);
+
+    // Completions of the old link are never sent on the new one
+    dropped = 0;
+    for (int i = env.sb.pending[port].size() - 1; i >= 0; i--) begin
+      bpsw_expect item;
+      item = env.sb.pending[port][i];
+      if (item.ingress < 0 && item.tlp.is_cpl() && serials.exists(item.serial)) begin
+        env.busy_tag.delete(env.txn_key(item.tlp));
+        env.sb.pending[port].delete(i);
+        dropped++;
+      end
+    end
+    env.wait_cycles(down_cycles);
+    probe = write(sender, port, 16);
+    env.send(sender, probe);
+    up = env.cycle + 1;
+    env.set_link(port, 1);
+    start = env.cycle;
+    while (env.rx[port].step_cycle < 0 && env.cycle - start < 1000) env.wait_cycles(1);
+    env.check(env.rx[port].step_cycle >= 0, $sformatf(
+              "port %0d: limits still zero 1000 cycles after the link-up with %0d UR completions dropped",
+              port, dropped));
+    env.check(env.rx[port].up_cycle == up, $sformatf(
+              "port %0d: link-up seen by the receive model at cycle %0d, not %0d", port,
+              env.rx[port].up_cycle, up));
+    env.wait_cycles(2);
+    env.check(probe.in_cycle == up, $sformatf(
+              "write from port %0d entered at cycle %0d, not in the first cycle of the link-up (%0d)",
+              sender, probe.in_cycle, up));
+    delay = env.rx[port].step_cycle < 0 ? -1 : env.rx[port].step_cycle - env.rx[port].up_cycle;
+    $display("[%0d] port %0d down for %0d cycles with %0d UR completions dropped: limits stepped %0d cycles after the link-up",
+             env.cycle, port, down_cycles, dropped, delay);
+  endtask
+
+  // A link taken down while UR completions of its port are held
+  task linkup_ur_held();
+    int port;
+    int sender;
+    int held;
+    bit serials[int];
+    longint delay_plain_short;
+    longint delay_plain_long;
+    longint delay_held_short;
+    longint delay_held_long;
+    longint delivered_before;
+    port = ppl + 1;
+    sender = 3 * ppl;
+    env.tx[port].init_hdr[0][CLS_CPL] = 0;
+    env.tx[port].init_data[0][CLS_CPL] = 0;
+    start();
+    env.enumerate();
+    env.tx[port].set_mode(0, CLS_CPL, PC_HOLD);
+    background_load(port, sender, num_ports > 8 ? 2 : 8);
+    env.wait_cycles(1000);
+
+    // Link-downs of one and of 400 cycles with nothing held
+    $display("[%0d] port %0d: link-downs with no UR completion held", env.cycle, port);
+    cycle_link(port, sender, 1, serials, delay_plain_short);
+    env.wait_cycles(500);
+    cycle_link(port, sender, 400, serials, delay_plain_long);
+    env.wait_cycles(500);
+
+    // Requests to the port's own window are answered with UR, which wait for Cpl credit
+    for (int n = 0; n < 200; n++) begin
+      bpsw_tlp tlp;
+      tlp = env.mem_request(TK_MRD, port, port, 1);
+      env.send(port, tlp);
+      serials[tlp.serial] = 1;
+    end
+    for (int round = 0; round < 2; round++) begin
+      int down;
+      longint delay;
+      down = round == 0 ? 1 : 400;
+      wait_port_stalled(port, 600, $sformatf("round %0d", round));
+      held = ur_pending(port, serials);
+      $display("[%0d] round %0d: port %0d holds %0d UR completions, %0d requests wait at its partner",
+               env.cycle, round, port, held, env.rx[port].queued());
+      env.check(held >= 8, $sformatf(
+                "round %0d: only %0d UR completions of port %0d held before the link-down", round,
+                held, port));
+      delivered_before = delivered_besides(port, sender);
+      cycle_link(port, sender, down, serials, delay);
+      if (round == 0) delay_held_short = delay;
+      else delay_held_long = delay;
+      env.wait_cycles(1000);
+      $display("[%0d] round %0d: %0d TLPs of other ports delivered in the 1000 cycles after the link-up",
+               env.cycle, round, delivered_besides(port, sender) - delivered_before);
+
+      // Credit for 16 completions on the new link, after which the rest are held again
+      env.tx[port].grant(0, CLS_CPL, 16, 0);
+    end
+
+    // The limits may step no later while held completions are dropped than with none held
+    if (delay_held_short >= 0)
+      env.check(delay_held_short > 1, $sformatf(
+                "port %0d: limits nonzero %0d cycles after a one-cycle link-down with UR completions held",
+                port, delay_held_short));
+    if (delay_held_long >= 0)
+      env.check(delay_held_long <= delay_plain_long, $sformatf(
+              "port %0d: limits stepped %0d cycles after a 400-cycle link-down with UR completions held, %0d with none held",
+              port, delay_held_long, delay_plain_long));
+    $display("[%0d] step after link-up: %0d and %0d cycles with nothing held (down 1 and 400 cycles), %0d and %0d with UR completions held",
+             env.cycle, delay_plain_short, delay_plain_long, delay_held_short, delay_held_long);
+
+    // Release the completions and check that the port carries traffic both ways
+    stop_load = 1;
+    env.tx[port].set_mode(0, CLS_CPL, PC_FINITE);
+    env.tx[port].grant(0, CLS_CPL, 64, 1024);
+    env.drain(40000, "UR completions on the new link");
+    for (int n = 0; n < 40; n++) begin
+      int other;
+      other = other_port(port);
+      env.send(other, write(other, port, 1 + $urandom_range(63)));
+      env.send(port, write(port, other, 1 + $urandom_range(63)));
+      if (n % 4 == 0) env.send(port, read(port, other, 8));
+    end
+    env.drain(40000, "traffic through the port after the link-ups");
+    $display("[%0d] %0d background rounds sent", env.cycle, background_sent);
+  endtask
+
+  // Scoreboard self-test: a swap of two writes of one stream with equal address and payload
+  task sb_swap_check();
+    bpsw_scoreboard probe;
+    bpsw_tlp first;
+    bpsw_tlp middle;
+    bpsw_tlp twin;
+    int src;
+    int dst;
+    start();
+    env.enumerate();
+    src = 1;
+    dst = ppl + 1;
+    for (int variant = 0; variant < 3; variant++) begin
+      probe = new(num_ports, env.model);
+      probe.probe = 1;
+      first = write(src, dst, 16);
+      middle = write(src, dst, 4);
+      twin = first.copy();
+
+      // Without the running number the twin cannot be told from the first write
+      if (variant != 2) env.number_posted(twin, src);
+      first.serial = 1;
+      middle.serial = 2;
+      twin.serial = 3;
+      probe.now = 100;
+      void'(probe.expect_at(first.copy(), dst, src, 1));
+      probe.now = 110;
+      void'(probe.expect_at(middle.copy(), dst, src, 2));
+      probe.now = 120;
+      void'(probe.expect_at(twin.copy(), dst, src, 3));
+      probe.now = 200;
+      if (variant == 0) begin
+        void'(probe.deliver(dst, first.copy()));
+        void'(probe.deliver(dst, middle.copy()));
+        void'(probe.deliver(dst, twin.copy()));
+      end else begin
+        void'(probe.deliver(dst, twin.copy()));
+        void'(probe.deliver(dst, middle.copy()));
+        void'(probe.deliver(dst, first.copy()));
+      end
+      probe.final_check();
+      foreach (probe.caught[i]) $display("[%0d] variant %0d, the probe reports: %s", env.cycle,
+                                         variant, probe.caught[i]);
+      case (variant)
+        0: env.check(probe.caught.size() == 0 && probe.ambiguous == 0, $sformatf(
+                     "writes in order: the probe reported %0d failures", probe.caught.size()));
+        1: begin
+          bit all_a2a;
+          all_a2a = 1;
+          foreach (probe.caught[i]) all_a2a &= probe.caught[i].substr(0, 3) == "A2a:";
+          env.check(probe.caught.size() == 3 && all_a2a, $sformatf(
+                    "numbered twin delivered first: the probe reported %0d failures, not three A2a",
+                    probe.caught.size()));
+        end
+        default: env.check(probe.caught.size() == 0 && probe.ambiguous == 1, $sformatf(
+                           "unnumbered twin: %0d failures and %0d ambiguous matches, expected 0 and 1",
+                           probe.caught.size(), probe.ambiguous));
+      endcase
+    end
+
+    // The same pattern through the switch, where the order must hold
+    for (int n = 0; n < 64; n++) begin
+      first = write(src, dst, 16);
+      twin = first.copy();
+      env.number_posted(twin, src);
+      env.send(src, first);
+      env.send(src, write(src, dst, 1 + $urandom_range(7)));
+      env.send(src, twin);
+      throttle(src, 8);
+    end
+    env.drain(20000, "numbered twins");
+    env.check(env.sb.ambiguous == 0, $sformatf("%0d ambiguous matches with numbered writes",
+                                               env.sb.ambiguous));
+  endtask
+
+  // Scoreboard self-test: a posted stream held behind a stalled read while its egress is busy
+  task sb_progress_check();
+    bpsw_scoreboard probe;
+    bit credit[][NUM_VCS][NUM_CLASSES];
+    bit link_ok[];
+    int src;
+    int np_dst;
+    int dst;
+    int other;
+    start();
+    env.enumerate();
+    src = 1;
+    np_dst = ppl + 1;
+    dst = 2 * ppl + 1;
+    other = 3 * ppl + 1;
+    credit = new[num_ports];
+    link_ok = new[num_ports];
+
+    // Variants: 0 held, 1 the stream makes progress, 2 the read has credit, 3 a write of the
+    // same port ahead lacks credit, 4 the old idle-cycle count alone
+    for (int variant = 0; variant < 5; variant++) begin
+      bpsw_tlp stalled_read;
+      bpsw_tlp held_write;
+      bpsw_tlp blocked_write;
+      int busy_delivered;
+      probe = new(num_ports, env.model);
+      probe.probe = 1;
+      foreach (credit[e, v, c]) credit[e][v][c] = 1;
+      foreach (link_ok[e]) link_ok[e] = 1;
+      credit[np_dst][0][CLS_NP] = variant == 2;
+      probe.now = 10;
+      if (variant == 3) begin
+        blocked_write = write(src, other, 8);
+        void'(probe.expect_at(blocked_write, other, src, 1));
+        credit[other][0][CLS_P] = 0;
+      end
+      probe.now = 20;
+      stalled_read = read(src, np_dst, 4);
+      void'(probe.expect_at(stalled_read, np_dst, src, 2));
+      probe.now = 30;
+      held_write = write(src, dst, 16);
+      void'(probe.expect_at(held_write, dst, src, 3));
+
+      // The egress carries writes of another port all the time
+      busy_delivered = 0;
+      for (int step = 0; step < 160; step++) begin
+        bpsw_tlp busy;
+        probe.now = 40 + 16 * step;
+        busy = write(other, dst, 8);
+        void'(probe.expect_at(busy, dst, other, 100 + step));
+        void'(probe.deliver(dst, busy.copy()));
+        busy_delivered++;
+        if (variant == 1 && step % 40 == 39) begin
+          bpsw_tlp moving;
+          moving = write(src, other, 4);
+          void'(probe.expect_at(moving, other, src, 1000 + step));
+          void'(probe.deliver(other, moving.copy()));
+        end
+        if (variant != 4) probe.progress_waits(credit, link_ok, 16);
+        probe.check_bound();
+      end
+      foreach (probe.caught[i]) $display("[%0d] variant %0d, the probe reports: %s", env.cycle,
+                                         variant, probe.caught[i]);
+      $display("[%0d] variant %0d: %0d writes of port %0d delivered at port %0d, longest count %0d",
+               env.cycle, variant, busy_delivered, other, dst, probe.longest_progress_wait);
+      if (variant == 0)
+        env.check(probe.caught.size() == 1 && probe.progress_flags == 1, $sformatf(
+                  "write held behind a stalled read at a busy egress: the probe reported %0d failures",
+                  probe.caught.size()));
+      else
+        env.check(probe.caught.size() == 0, $sformatf(
+                  "variant %0d: the probe reported %0d failures where none is due", variant,
+                  probe.caught.size()));
+    end
+  endtask
 endclass
