@@ -171,6 +171,9 @@ class bpsw_tests;
              env.cycle, env.sb.longest_stall, env.sb.longest_progress_wait, env.sb.stall_bound);
     $display("[%0d] equal predictions of one stream with another TLP between them: %0d", env.cycle,
              env.sb.ambiguous);
+    env.check(env.sb.ambiguous == 0, $sformatf(
+              "%0d deliveries matched one of two equal predictions that the ordering table keeps in order",
+              env.sb.ambiguous));
   endtask
 
   // One write and one read across leaves
