@@ -282,21 +282,53 @@ requests of every test draw 10-bit tags, stepping bits 9 and 8 fastest so
 that requests in a row differ only there. Completions of configuration
 requests with different tags may leave port 0 in any order.
 
+A delivered TLP is matched to the earliest equal prediction at its egress
+port. Two TLPs that are equal in every header field and payload byte cannot
+be told apart at the port, so a swap of them around a third TLP of their
+stream would go unseen. The memory writes and the random posted messages
+that the tests build therefore carry a running number of their source port
+in the Tag field, which the switch forwards unchanged and does not
+interpret. Two such writes of one stream with equal address and payload
+then still differ, and a swap of them is flagged like any other pass. Reads
+and AtomicOps are told apart by their transaction ID, and the completions
+of one transaction by their byte count. Where two equal predictions of one
+stream are still pending with another TLP of that stream between them and
+the ordering table keeps them in order, the scoreboard counts an ambiguous
+match. Every test prints that count at its end and fails unless it is zero.
+``top_sb_swap_check`` runs the scoreboard alone on a numbered and an
+unnumbered twin of a write delivered ahead of the write between them.
+
 Every test checks the posted bound of the Interface document (section
-"Ordering") by counting, for each posted TLP and completion in the switch,
-the cycles in which its egress link is idle and the partner holds credits
-of its VC and class for a 512-byte TLP. A cycle is counted only while some
-non-posted request waits for partner credits and no posted TLP or
-completion does. The test fails when the count passes 2,000. A test can
+"Ordering") with two counts for each posted TLP and completion in the
+switch. Each fails the test when it passes 2,000 cycles.
+
+* The idle count takes the cycles in which the TLP's egress link is idle
+  and the partner holds credits of its VC and class for a 512-byte TLP,
+  while some non-posted request waits for partner credits and no posted TLP
+  or completion does.
+* The progress count takes, in steps of 16 cycles, the cycles in which an
+  NP request that entered the same ingress port earlier waits for partner
+  credits, no P or Cpl that entered that port earlier (the TLP included)
+  waits for partner credits, and the TLP's egress link is up and not held
+  by the test. What the egress carries meanwhile does not matter. The count
+  restarts whenever a P or Cpl of the same ingress port and ingress VC
+  leaves the switch at any port, because round robin at the egress and the
+  port's own earlier TLPs can delay the TLP for as long as that port keeps
+  moving.
+
+The progress count therefore catches a posted stream held behind stalled
+requests while its egress is busy with other ports' traffic, which the idle
+count misses. ``top_sb_progress_check`` runs the scoreboard alone on a
+write held behind a read without NP credit while another port keeps the
+write's egress busy, and on four cases that must not be flagged. A test can
 also set an age bound, and a posted TLP or completion that has not left
 2,000 cycles after it entered is then reported too, except at an egress
 port whose partner credits the test holds. The tests that set the age bound
 keep the egress below its link rate (``top_np_credit_zero``,
 ``top_ord_local_np_zero``, ``top_bcast_vc1_held``, ``top_ord_b4_pass``,
-``top_ecr_np_zero``). Note that the count stops while the egress link is
-busy, so a stream held behind stalled requests while the egress carries
-other traffic is caught only by the age bound. Each test prints the
-longest count it saw. A test
+``top_ecr_np_zero``). Both counts take only TLPs that have entered the
+switch, so a posted TLP that waits at its partner for an advertisement is
+not counted. Each test prints the longest of each count it saw. A test
 that does not drain in time prints the TLPs still in the switch, and every
 TLP that a partner still holds with its class, the limits the BFM judged it
 against, the current limits and the cycle since which they hold.
@@ -610,6 +642,43 @@ meant to check.
        completions reach it on both VCs below its link rate. No NP may
        leave and the age bound applies.
      - E3
+   * - ``top_linkup_ur_held``, ``top_linkup_ur_held_full``
+     - A downstream port sends reads to its own window, which the switch
+       answers with UR, while its partner holds the Cpl credits of VC0 at
+       zero, until the switch refuses further reads. The link is then taken
+       down for one cycle and, in a second round, for 400 cycles, and
+       before that once for each length with nothing held. In every
+       link-up a write from a port of another leaf enters in the first
+       cycle of the link-up and must be delivered. Every link comes up at
+       the same phase of the 16-cycle top-up rounds. The limits must step
+       exactly to the minimum. After the one-cycle link-down they must read
+       zero in the cycle the link comes up and in the next one. After the
+       400-cycle link-down they must step no later than after the same
+       link-down with nothing held, because the held completions are gone
+       by then (Interface, Link down and link up). The Interface document
+       bounds the step only from the injection of the completion offered
+       at the link-down, which the ports do not show, so the test waits at
+       most 1,000 cycles for it, a limit of its own. No dropped UR
+       completion may leave on the new link, whose partner then returns Cpl
+       credits for 16 completions. Writes and reads among the other ports
+       run throughout and must all arrive in order.
+     -
+   * - ``top_sb_swap_check``
+     - The scoreboard alone, without the switch: a write, a smaller write
+       and a twin of the first with equal address and payload, delivered
+       in order, with the numbered twin first, and with an unnumbered twin
+       first. It must report nothing, three A2a passes, and one ambiguous
+       match. Then 64 such triples run through the switch.
+     -
+   * - ``top_sb_progress_check``
+     - The scoreboard alone, without the switch: a write held behind a read
+       that has no NP credit while another port's writes leave at the
+       write's egress, 16 cycles apart for 2,560 cycles. It must flag the
+       write once. It must flag nothing when a write of the same ingress
+       port leaves every 640 cycles, when the read has credit, when an
+       earlier write of the port lacks credit, and when only the idle
+       count runs.
+     -
    * - ``top_perf_uniform``
      - Egress utilization with uniform random destinations and 256-byte
        writes, target at least 92%.
@@ -1093,11 +1162,14 @@ Results
      - Every unit test passes
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 54 of 58 pass. ``top_ord_ro_atomic_pass``, ``top_bcast_cfg_wait``,
-       ``top_vc_weights`` and ``top_ecr_port0_hold`` fail and are listed
-       as known issues. ``top_ord_ro_atomic_pass`` now expects the NP
-       header wait that the Interface document allows and passes in a run
-       of the top-level ordering tests alone.
+     - 59 of 64 pass with the progress count, the numbered writes and the
+       ambiguous-match check. ``top_vc_weights``,
+       ``top_plsel_conflict_room``, ``top_plsel_conflict_control``,
+       ``top_vc0_stall_vc1_flow`` and ``top_linkup_ur_held`` fail and are
+       listed as known issues. ``top_vc0_stall_vc1_flow`` ran before the
+       ambiguous-match check was added, the other 63 after it. No test
+       reached the progress bound (the longest count was 304 cycles, in
+       ``top_np_credit_zero``) and no test had an ambiguous match.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
@@ -1108,7 +1180,7 @@ Results
        ``top_p2p_redirect_full`` and ``top_contained_np_injection_full``
        pass, ``top_bcast_cfg_wait_full``, ``top_ecr_np_zero_full`` and
        ``top_vc_weights_full`` fail and are listed as known issues, and the
-       other three have not run.
+       other three have not run. ``top_linkup_ur_held_full`` has not run.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
