@@ -325,6 +325,50 @@ probe counts the cycles in which it holds no granted packet, and per leaf
 the cycles in which two ports that dispatched in the last 32 cycles hold one
 plane.
 
+The probe also splits, per egress port and averaged over the window, the
+egress credit that the port's tx has lent out of its 64 staging cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Cells counted
+   * - ``free``, ``lent``
+     - Not lent, and lent (the lender's count of each internal VC, summed)
+   * - ``leaf0`` to ``leaf3``
+     - Unspent balances of each leaf's plane selection
+   * - ``network``
+     - A grant on its way to the leaf, and balances given back on their way
+       to the lender or in its input register
+   * - ``unstarted``
+     - Granted to TLPs whose start cell the leaf has not yet taken from the
+       read port
+   * - ``fabric``
+     - Granted to started TLPs and not yet written into staging
+   * - ``staged``
+     - Held in staging
+   * - ``asks_waiting``, ``cells_asked``
+     - Asks queued at the lender and the cells they ask for, which hold no
+       credit because an ask gives the leaf's balance back
+
+Balances, the networks, staging and the lent count are read from the design.
+The ``unstarted`` and ``fabric`` parts come from running totals since reset
+of the cells that plane selection spent, the start cells that the leaf took,
+the cells written into staging and the cells that tx returned for TLPs cut
+short. Every cycle from reset, whether or not a window is given, the probe
+checks that the parts add up to the lent count for every egress port, and
+the test fails at the first cycle in which they do not.
+
+The same table gives the mean cycles from a TLP's grant at plane selection
+to the leaf taking its start cell from the read port (``to_start``), to the
+start cell's write into staging (``to_stage``), and to its end cell's read
+out of staging (``to_leave``), over the events of the window. The probe
+matches each event to a grant in order per stream and internal VC, and at
+staging per egress port and internal VC, which is exact for ordered traffic
+such as the writes of the utilization tests and keeps the means of any
+other traffic. An event that finds no grant to match fails the test.
+
 Top-level tests
 ---------------
 

@@ -42,6 +42,23 @@ module bpsw_top_probe
   logic [NUM_LEAVES-1:0][PPL-1:0][PORT_W-1:0] ecr_short_port;
   logic [NUM_LEAVES-1:0][PPL-1:0] spend_tap;
   logic [NUM_LEAVES-1:0][PPL-1:0][CELL_CNT_W-1:0] spend_cells;
+  logic [NUM_LEAVES-1:0][PPL-1:0][IVC_W-1:0] spend_ivc;
+
+  // Egress credit taps by egress port: lent, balances, asks waiting, returns
+  localparam int SUM_W = ECR_W + 4;
+  logic [NUM_PORTS-1:0][SUM_W-1:0] lent_tap;
+  logic [NUM_LEAVES-1:0][NUM_PORTS-1:0][SUM_W-1:0] bal_tap;
+  logic [NUM_PORTS-1:0][SUM_W-1:0] tx_give_tap;
+  logic [NUM_PORTS-1:0][SUM_W-1:0] wait_ask_tap;
+  logic [NUM_PORTS-1:0][SUM_W-1:0] wait_cells_tap;
+  logic [NUM_PORTS-1:0][SUM_W-1:0] cut_tap;
+  logic [NUM_PORTS-1:0] leave_tap;
+  logic [NUM_PORTS-1:0][IVC_W-1:0] leave_ivc;
+
+  // Start cells that the leaf took from each read port, seen one cycle later with the answer
+  logic [NUM_PORTS-1:0] rp_start_r;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] rp_dst_r;
+  logic [NUM_PORTS-1:0][IVC_W-1:0] rp_ivc_r;
 
   // Counts over the window
   longint unsigned issued[NUM_PORTS];
@@ -65,6 +82,36 @@ module bpsw_top_probe
   longint unsigned ask_cycle[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
   longint unsigned tlp_grants[NUM_PORTS];
   longint unsigned tlp_cells[NUM_PORTS];
+
+  // Where the egress credit of each egress port sits, summed over the window
+  longint unsigned lent_sum[NUM_PORTS];
+  longint unsigned bal_sum[NUM_LEAVES][NUM_PORTS];
+  longint unsigned wire_sum[NUM_PORTS];
+  longint unsigned unstarted_sum[NUM_PORTS];
+  longint unsigned fabric_sum[NUM_PORTS];
+  longint unsigned wait_ask_sum[NUM_PORTS];
+  longint unsigned wait_cells_sum[NUM_PORTS];
+
+  // Cells spent, started, written and cut short since reset, by egress port
+  longint total_spent[NUM_PORTS];
+  longint total_started[NUM_PORTS];
+  longint total_written[NUM_PORTS];
+  longint total_cut[NUM_PORTS];
+  longint unsigned credit_mismatches;
+  longint unsigned unmatched;
+  string first_mismatch;
+
+  // Grant cycles of TLPs, matched in order per stream and internal VC, and the delays of the window
+  longint unsigned grant_q[NUM_PORTS*NUM_PORTS*NUM_IVCS][$];
+  int grant_cells_q[NUM_PORTS*NUM_PORTS*NUM_IVCS][$];
+  longint unsigned started_q[NUM_PORTS*NUM_PORTS*NUM_IVCS][$];
+  longint unsigned staged_q[NUM_PORTS*NUM_IVCS][$];
+  longint unsigned to_start_sum[NUM_PORTS];
+  longint unsigned to_start_count[NUM_PORTS];
+  longint unsigned to_stage_sum[NUM_PORTS];
+  longint unsigned to_stage_count[NUM_PORTS];
+  longint unsigned to_leave_sum[NUM_PORTS];
+  longint unsigned to_leave_count[NUM_PORTS];
 
   // Cycles in which two active ports of a leaf hold one plane
   longint unsigned leaf_shared[NUM_LEAVES];
@@ -127,6 +174,42 @@ module bpsw_top_probe
       assign spend_tap[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
           && bpsw_top.g_leaf[l].u_plsel.grant[i];
       assign spend_cells[l][i] = bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].cells;
+      assign spend_ivc[l][i] = ivc_index('{vc: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].dst_vc,
+                                           cls: bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].cls});
+
+      // Sum the lender's state of the egress port over its internal VCs
+      always_comb begin
+        lent_tap[P] = '0;
+        tx_give_tap[P] = '0;
+        wait_ask_tap[P] = '0;
+        wait_cells_tap[P] = '0;
+        cut_tap[P] = '0;
+        for (int c = 0; c < NUM_IVCS; c++) begin
+          lent_tap[P] += SUM_W'(bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.held_r[c]);
+          for (int s = 0; s < NUM_LEAVES; s++) begin
+            if (bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.pending_r[c][s]) begin
+              wait_ask_tap[P] += SUM_W'(1);
+              wait_cells_tap[P] += SUM_W'(bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.ask_r[c][s]);
+            end
+          end
+        end
+        for (int s = 0; s < NUM_LEAVES; s++) begin
+          if (bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.req_valid_r[s])
+            tx_give_tap[P] += SUM_W'(bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.req_r[s].give);
+        end
+        for (int k = 0; k < TX_LANES; k++) begin
+          if (bpsw_top.g_leaf[l].g_port[i].u_tx.cut_valid_r[k])
+            cut_tap[P] += SUM_W'(bpsw_top.g_leaf[l].g_port[i].u_tx.cut_cells_r[k]);
+        end
+      end
+      assign leave_tap[P] = bpsw_top.g_leaf[l].g_port[i].u_tx.rd_end;
+      assign leave_ivc[P] = bpsw_top.g_leaf[l].g_port[i].u_tx.free_ivc;
+
+      always @(posedge i_clk) begin
+        rp_start_r[P] <= bpsw_top.rp_valid[P] && bpsw_top.rp_cell[P].sop;
+        rp_dst_r[P] <= bpsw_top.rp_cell[P].sb.dst_port;
+        rp_ivc_r[P] <= ivc_index(bpsw_top.rp_cell[P].ivc);
+      end
 
       // Tap the remote grants and rebinds of plane selection
       assign bind_tap[P] = bpsw_top.g_leaf[l].u_plsel.s2_valid_r[i]
@@ -153,6 +236,13 @@ module bpsw_top_probe
             == bpsw_plsel_pkg::ECR_OUT;
       end
       assign ecr_out_tap[l][e] = |out;
+
+      // Sum the leaf's balances for the egress port
+      always_comb begin
+        bal_tap[l][e] = '0;
+        for (int c = 0; c < NUM_IVCS; c++)
+          bal_tap[l][e] += SUM_W'(bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_r[e*NUM_IVCS+c].bal);
+      end
     end
     for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_tap
       assign up_tap[l][k] = bpsw_top.up_valid[l][k];
@@ -185,6 +275,25 @@ module bpsw_top_probe
       tlp_cells[p] = 0;
     end
     foreach (ask_cycle[l, p, c]) ask_cycle[l][p][c] = 0;
+    foreach (lent_sum[p]) begin
+      lent_sum[p] = 0;
+      wire_sum[p] = 0;
+      unstarted_sum[p] = 0;
+      fabric_sum[p] = 0;
+      wait_ask_sum[p] = 0;
+      wait_cells_sum[p] = 0;
+      to_start_sum[p] = 0;
+      to_start_count[p] = 0;
+      to_stage_sum[p] = 0;
+      to_stage_count[p] = 0;
+      to_leave_sum[p] = 0;
+      to_leave_count[p] = 0;
+    end
+    foreach (bal_sum[l, p]) bal_sum[l][p] = 0;
+    credit_mismatches = 0;
+    unmatched = 0;
+    first_mismatch = "";
+    clear_totals();
     foreach (leaf_shared[l]) leaf_shared[l] = 0;
     foreach (rebinds[p]) begin
       rebinds[p] = 0;
@@ -233,6 +342,8 @@ module bpsw_top_probe
       end
     end
     if (enabled && cycle >= window_start && cycle < window_stop) count_planes();
+    if (enabled && !bpsw_top.i_rst_n) clear_totals();
+    else if (enabled) follow_credit(cycle >= window_start && cycle < window_stop);
     if (enabled && window_stop > window_start && cycle == window_stop) report();
   end
 
@@ -269,6 +380,156 @@ module bpsw_top_probe
       if (bpsw_top.ecg_valid[e]) begin
         ecr_grants[e]++;
         grant_delay[e] += cycle + 1 - ask_cycle[bpsw_top.ecg[e].leaf][e][bpsw_top.ecg[e].ivc];
+      end
+    end
+  endfunction
+
+
+  function automatic int stream_key(int src, int dst, int ivc);
+    return (src * NUM_PORTS + dst) * NUM_IVCS + ivc;
+  endfunction
+
+  function automatic void clear_totals();
+    foreach (total_spent[p]) begin
+      total_spent[p] = 0;
+      total_started[p] = 0;
+      total_written[p] = 0;
+      total_cut[p] = 0;
+    end
+    foreach (grant_q[k]) grant_q[k].delete();
+    foreach (grant_cells_q[k]) grant_cells_q[k].delete();
+    foreach (started_q[k]) started_q[k].delete();
+    foreach (staged_q[k]) staged_q[k].delete();
+  endfunction
+
+  // Credit on the request and grant networks: a grant leaving the lender,
+  // and a balance given back on its way to the lender or in its input register
+  function automatic longint wire_cells(int e);
+    longint cells;
+    cells = bpsw_top.ecg_valid[e] ? longint'(bpsw_top.ecg[e].cells) : 0;
+    cells += longint'(tx_give_tap[e]);
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      if (bpsw_top.ecr_valid[l][e/PPL] && int'(bpsw_top.ecr[l][e/PPL].dst_local) == e % PPL)
+        cells += longint'(bpsw_top.ecr[l][e/PPL].give);
+    end
+    return cells;
+  endfunction
+
+  // Split the credit that each egress port has lent and check that the parts
+  // add up. Balances, the networks and staging are read from the design; the
+  // credit of granted TLPs is what plane selection spent less what reached
+  // staging or came back cut short. Registers here hold the state that the
+  // events of earlier cycles made, so the check runs before this cycle's
+  // events are added.
+  function automatic void follow_credit(bit in_window);
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      longint balances;
+      longint granted;
+      longint staged;
+      longint parts;
+      balances = 0;
+      for (int l = 0; l < NUM_LEAVES; l++) balances += longint'(bal_tap[l][e]);
+      granted = total_spent[e] - total_written[e] - total_cut[e];
+      staged = longint'(stage_tap[e]);
+      parts = balances + wire_cells(e) + granted + staged;
+      if (parts != longint'(lent_tap[e]) || total_spent[e] < total_started[e]
+          || total_started[e] - total_written[e] - total_cut[e] < 0) begin
+        if (credit_mismatches == 0)
+          first_mismatch = $sformatf(
+              "cycle %0d port %0d: lent %0d, balances %0d, networks %0d, granted %0d (started %0d), staged %0d",
+              cycle, e, lent_tap[e], balances, wire_cells(e), granted,
+              total_started[e] - total_written[e] - total_cut[e], staged);
+        if (credit_mismatches == 0 && tb_bpsw_top.env != null)
+          tb_bpsw_top.env.fail({"egress credit does not add up at ", first_mismatch});
+        credit_mismatches++;
+      end
+      if (in_window) begin
+        lent_sum[e] += longint'(lent_tap[e]);
+        for (int l = 0; l < NUM_LEAVES; l++) bal_sum[l][e] += longint'(bal_tap[l][e]);
+        wire_sum[e] += longint'(wire_cells(e));
+        unstarted_sum[e] += longint'(total_spent[e] - total_started[e]);
+        fabric_sum[e] += longint'(total_started[e] - total_written[e] - total_cut[e]);
+        wait_ask_sum[e] += longint'(wait_ask_tap[e]);
+        wait_cells_sum[e] += longint'(wait_cells_tap[e]);
+      end
+    end
+
+    // Grants at plane selection
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      for (int i = 0; i < PPL; i++) begin
+        if (spend_tap[l][i]) begin
+          int e;
+          e = int'(ecr_short_port[l][i]);
+          total_spent[e] += longint'(spend_cells[l][i]);
+          grant_q[stream_key(l * PPL + i, e, int'(spend_ivc[l][i]))].push_back(cycle);
+          grant_cells_q[stream_key(l * PPL + i, e, int'(spend_ivc[l][i]))].push_back(
+              int'(spend_cells[l][i]));
+        end
+      end
+    end
+
+    // Start cells taken from the read ports, a cycle before their answer
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rp_start_r[p] && bpsw_top.rp_rsp_valid[p] && bpsw_top.rp_rsp_grant[p]) begin
+        int key;
+        int e;
+        e = int'(rp_dst_r[p]);
+        key = stream_key(p, e, int'(rp_ivc_r[p]));
+        if (grant_q[key].size() == 0) begin
+          unmatched++;
+        end else begin
+          longint unsigned granted_at;
+          granted_at = grant_q[key].pop_front();
+          started_q[key].push_back(granted_at);
+          // The grant's cells move from the unstarted part to the fabric part
+          total_started[e] += longint'(grant_cells_q[key].pop_front());
+          if (in_window) begin
+            to_start_sum[e] += cycle - 1 - granted_at;
+            to_start_count[e]++;
+          end
+        end
+      end
+    end
+
+    // Cells written into staging, start cells matched to their grant, and
+    // end cells leaving staging
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      for (int k = 0; k < TX_LANES; k++) begin
+        if (tx_in_tap[e][k]) begin
+          total_written[e]++;
+          if (bpsw_top.lane_cell[e][k].sop) begin
+            int key;
+            key = stream_key(int'(bpsw_top.lane_cell[e][k].sb.src_port), e,
+                             int'(ivc_index(bpsw_top.lane_cell[e][k].ivc)));
+            if (started_q[key].size() == 0) begin
+              unmatched++;
+            end else begin
+              longint unsigned granted_at;
+              granted_at = started_q[key].pop_front();
+              staged_q[e*NUM_IVCS+int'(ivc_index(bpsw_top.lane_cell[e][k].ivc))].push_back(
+                  granted_at);
+              if (in_window) begin
+                to_stage_sum[e] += cycle - granted_at;
+                to_stage_count[e]++;
+              end
+            end
+          end
+        end
+      end
+      total_cut[e] += longint'(cut_tap[e]);
+      if (leave_tap[e]) begin
+        int slot;
+        slot = e * NUM_IVCS + int'(leave_ivc[e]);
+        if (staged_q[slot].size() == 0) begin
+          unmatched++;
+        end else begin
+          longint unsigned granted_at;
+          granted_at = staged_q[slot].pop_front();
+          if (in_window) begin
+            to_leave_sum[e] += cycle - granted_at;
+            to_leave_count[e]++;
+          end
+        end
       end
     end
   endfunction
@@ -370,6 +631,63 @@ module bpsw_top_probe
     $display("perf: %4d %5d  %6.3f  %8.3f  %17.3f", leaf, plane, up_rate, down_rate, hol_rate);
   endfunction
 
+  // Print the egress credit places of the ports first to last - 1, averaged over them
+  function automatic void show_place(string name, int first, int last);
+    longint unsigned span;
+    longint unsigned lent;
+    longint unsigned leaf_bal[NUM_LEAVES];
+    longint unsigned network;
+    longint unsigned unstarted;
+    longint unsigned fabric;
+    longint unsigned staged;
+    longint unsigned asks;
+    longint unsigned asked;
+    longint unsigned start_total;
+    longint unsigned start_n;
+    longint unsigned stage_total;
+    longint unsigned stage_n;
+    longint unsigned leave_total;
+    longint unsigned leave_n;
+    span = (window_stop - window_start) * longint'(last - first);
+    lent = 0;
+    foreach (leaf_bal[l]) leaf_bal[l] = 0;
+    network = 0;
+    unstarted = 0;
+    fabric = 0;
+    staged = 0;
+    asks = 0;
+    asked = 0;
+    start_total = 0;
+    start_n = 0;
+    stage_total = 0;
+    stage_n = 0;
+    leave_total = 0;
+    leave_n = 0;
+    for (int p = first; p < last; p++) begin
+      lent += lent_sum[p];
+      for (int l = 0; l < NUM_LEAVES; l++) leaf_bal[l] += bal_sum[l][p];
+      network += wire_sum[p];
+      unstarted += unstarted_sum[p];
+      fabric += fabric_sum[p];
+      staged += stage_sum[p];
+      asks += wait_ask_sum[p];
+      asked += wait_cells_sum[p];
+      start_total += to_start_sum[p];
+      start_n += to_start_count[p];
+      stage_total += to_stage_sum[p];
+      stage_n += to_stage_count[p];
+      leave_total += to_leave_sum[p];
+      leave_n += to_leave_count[p];
+    end
+    $display(
+        "perf: %4s  %5.2f  %5.2f  %5.2f  %5.2f  %5.2f  %5.2f  %7.2f  %9.2f  %6.2f  %6.2f  %12.2f  %11.2f  %8.1f  %8.1f  %8.1f",
+        name, real'(STG_CELLS) - rate(lent, span), rate(lent, span), rate(leaf_bal[0], span),
+        rate(leaf_bal[1], span), rate(leaf_bal[2], span), rate(leaf_bal[3], span), rate(network, span),
+        rate(unstarted, span), rate(fabric, span), rate(staged, span), rate(asks, span),
+        rate(asked, span), rate(start_total, start_n), rate(stage_total, stage_n),
+        rate(leave_total, leave_n));
+  endfunction
+
   // Print the per-hop rates of the window
   task automatic report();
     longint unsigned span;
@@ -423,6 +741,26 @@ module bpsw_top_probe
     $display("perf: mean  %5.3f  %6.2f  %8.3f  %9.3f", rate(sum_empty, span * NUM_PORTS),
              rate(sum_stage, span * NUM_PORTS), rate(sum_ecr_wait, span * NUM_PORTS),
              rate(sum_ecr_short, span * NUM_PORTS));
+
+    // Where the lent egress credit sits, and the cycles from a grant at plane selection
+    $display("perf: egress credit by place, mean cells of the %0d-cell pool, and mean cycles from a grant",
+             STG_CELLS);
+    $display(
+        "perf: port  free   lent  leaf0  leaf1  leaf2  leaf3  network  unstarted  fabric  staged  asks_waiting  cells_asked  to_start  to_stage  to_leave");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      show_place($sformatf("%4d", p), p, p + 1);
+    end
+    show_place("mean", 0, NUM_PORTS);
+    if (credit_mismatches != 0)
+      $display("perf: egress credit does not add up in %0d port cycles, first at %s",
+               credit_mismatches, first_mismatch);
+    else
+      $display("perf: egress credit adds up in every cycle and port since reset");
+    if (unmatched != 0) begin
+      $display("perf: %0d start or end events found no earlier grant of their stream", unmatched);
+      if (tb_bpsw_top.env != null)
+        tb_bpsw_top.env.fail($sformatf("%0d probe events found no grant of their stream", unmatched));
+    end
 
     // Uplinks and downlinks
     $display("perf: leaf plane  uplink  downlink  downlink_hol_wait");
