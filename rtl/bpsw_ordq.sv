@@ -79,6 +79,7 @@ module bpsw_ordq
   logic bcast_free_valid;
   logic [DESC_IDX_W-1:0] bcast_free_desc;
   logic [NUM_IVCS-1:0][RDP_ROOM_W-1:0] ivc_room;
+  logic [NUM_IVCS-1:0] ivc_full;
   logic walk_valid;
   buf_ptr_t walk_head;
   logic [CELL_CNT_W-1:0] walk_cells;
@@ -123,6 +124,7 @@ module bpsw_ordq
       .o_start           (start),
       .o_start_desc      (start_desc),
       .i_ivc_room        (ivc_room),
+      .i_ivc_full        (ivc_full),
       .i_desc_idx        (desc_idx),
       .o_desc_head       (desc_head),
       .o_desc_cells      (desc_cells),
@@ -156,6 +158,7 @@ module bpsw_ordq
       .i_start           (start),
       .i_start_desc      (start_desc),
       .o_ivc_room        (ivc_room),
+      .o_ivc_full        (ivc_full),
       .o_desc_idx        (desc_idx),
       .i_desc_head       (desc_head),
       .i_desc_cells      (desc_cells),

@@ -16,6 +16,7 @@ module bpsw_ordq_rdp
     input  rdp_pkt_t                                  i_start,
     input  logic     [DESC_IDX_W-1:0]                 i_start_desc,
     output logic     [  NUM_IVCS-1:0][RDP_ROOM_W-1:0] o_ivc_room,
+    output logic     [  NUM_IVCS-1:0]                 o_ivc_full,
 
     // Descriptors, held until the read port frees them
     output logic     [DESC_IDX_W-1:0] o_desc_idx,
@@ -74,6 +75,8 @@ module bpsw_ordq_rdp
   localparam int QD = RDP_WAIT_DEPTH + 1;
   localparam int QI_W = $clog2(QD);
   localparam int QP_W = QI_W + 1;
+  localparam int RDP_HOLD_CELLS = 18;
+  localparam int HELD_CELLS_W = $clog2(QD * MAX_TLP_CELLS + 1);
   localparam int SRC = NUM_IVCS + 1;
   localparam int SRC_W = $clog2(SRC);
   localparam int WALKER = NUM_IVCS;
@@ -898,6 +901,20 @@ module bpsw_ordq_rdp
 
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_room
     logic [QP_W-1:0] used;
+    logic [HELD_CELLS_W-1:0] held_r;
+
+    // Count the cells of the packets held, until each end cell is granted
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) held_r <= '0;
+      else
+        held_r <= held_r
+            + (i_start_valid && ivc_index(i_start.ivc) == IVC_W'(c) ? HELD_CELLS_W'(i_start.cells) : '0)
+            - (rsp_grant && s3_r.ctx == IVC_W'(c) && s3_r.eop ? HELD_CELLS_W'(s3_r.cells) : '0);
+    end
+
+    // Ask for no new packet while long packets fill the queue. Each queued packet holds its
+    // egress credit until it starts, so queueing more than the port can soon issue starves others.
+    assign o_ivc_full[c] = held_r >= HELD_CELLS_W'(RDP_HOLD_CELLS);
     assign used = ptr_dist(q_rd_r[c], q_wr_r[c]);
     assign o_ivc_room[c] = (used == '0) ? RDP_ROOM_W'(RDP_WAIT_DEPTH) : RDP_ROOM_W'(QD - int'(used));
   end

@@ -31,6 +31,7 @@ module bpsw_ordq_sched
     output rdp_pkt_t                                  o_start,
     output logic     [DESC_IDX_W-1:0]                 o_start_desc,
     input  logic     [  NUM_IVCS-1:0][RDP_ROOM_W-1:0] i_ivc_room,
+    input  logic     [  NUM_IVCS-1:0]                 i_ivc_full,
     input  logic     [DESC_IDX_W-1:0]                 i_desc_idx,
     output buf_ptr_t                                  o_desc_head,
     output logic     [CELL_CNT_W-1:0]                 o_desc_cells,
@@ -396,7 +397,7 @@ module bpsw_ordq_sched
     for (int k = 1; k <= PS_LAT; k++) begin
       if (track_r[k].valid) ivc_asked[track_r[k].ivc] = ivc_asked[track_r[k].ivc] + RDP_ROOM_W'(1);
     end
-    for (int c = 0; c < NUM_IVCS; c++) ivc_ok[c] = ivc_asked[c] < i_ivc_room[c];
+    for (int c = 0; c < NUM_IVCS; c++) ivc_ok[c] = ivc_asked[c] < i_ivc_room[c] && !i_ivc_full[c];
   end
 
   // Read each candidate's length beside the pick, so that the pick selects it last

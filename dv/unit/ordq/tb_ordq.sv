@@ -123,6 +123,7 @@ module tb_ordq;
       .o_start(start),
       .o_start_desc(start_desc),
       .i_ivc_room(ivc_room),
+      .i_ivc_full('0),
       .i_desc_idx(desc_idx),
       .o_desc_head(desc_head),
       .o_desc_cells(desc_cells),
