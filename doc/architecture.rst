@@ -935,6 +935,15 @@ Once staged cells drain and idle leaves release their balances, every P and
 Cpl class can reach 36 cells, two 17-cell TLPs. An NP class that stalls at
 its link never holds any of the remainder.
 
+While VC1 is enabled, a P or Cpl class whose partner shows no header
+credit is granted only while the P and Cpl classes of its VC keep at most
+18 cells of the remainder (``ECR_SHARED`` less ``ECR_ASK_MAX`` plus
+``ECR_RESERVE``). This is a choice of what to lend and not part of the fit
+above. A VC whose partner holds its header credits at zero therefore takes
+no more than 18 cells of the remainder, and the other VC can still reach
+an 18-cell ask. A class that took more of the remainder while it was
+sending keeps it if it stalls later, until its cells drain.
+
 Credit comes back to the pool when a staged cell leaves staging (sent,
 dropped or nullified), a cycle after it is freed. For every TLP tx counts
 the cells granted for it by ``tlp_cells`` of its start cell's header, the

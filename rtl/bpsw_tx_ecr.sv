@@ -17,6 +17,8 @@ module bpsw_tx_ecr
     input  logic       [  TX_LANES-1:0][     IVC_W-1:0] i_cut_ivc,
     input  logic       [  TX_LANES-1:0][CELL_CNT_W-1:0] i_cut_cells,
     input  logic       [ STG_BANKS-1:0][BANK_CNT_W-1:0] i_bank_used,
+    input  logic                                        i_vc1_en,
+    input  logic       [  NUM_IVCS-1:0]                 i_hdr_none,
     output logic                                        o_ecg_valid,
     output ecr_grant_t                                  o_ecg
 );
@@ -25,6 +27,7 @@ module bpsw_tx_ecr
   localparam int HELD_W = ECR_W;
   localparam int SUM_W = HELD_W + 3;
   localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
+  localparam int VC_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -45,6 +48,7 @@ module bpsw_tx_ecr
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
+  logic [NUM_IVCS-1:0] capped;
   logic [NUM_IVCS-1:0] least_r;
   logic [NUM_IVCS-1:0] least;
   logic granted_r;
@@ -55,6 +59,7 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] held_total;
   logic [SUM_W-1:0] shared_used;
+  logic [NUM_VCS-1:0][SUM_W-1:0] vc_shared_used;
   logic [SUM_W-1:0] bank_gap;
   logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
@@ -77,10 +82,14 @@ module bpsw_tx_ecr
   always_comb begin
     held_total  = '0;
     shared_used = '0;
+    vc_shared_used = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       held_total = held_total + SUM_W'(held_r[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE))
+      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE)) begin
         shared_used = shared_used + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
+        vc_shared_used[c/NUM_CLASSES] = vc_shared_used[c/NUM_CLASSES]
+            + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
+      end
     end
   end
 
@@ -107,6 +116,14 @@ module bpsw_tx_ecr
       over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else fits[c] = shared_used + over_after - over_before <= SUM_W'(ECR_SHARED);
+
+      // Lend a class whose partner shows no header credit only while its VC keeps less of the
+      // remainder than the largest ask leaves over. The partner can hold one VC's credits at
+      // zero for good, and lent credit never comes back early, so the other VC would otherwise
+      // find the remainder gone and never reach a grant. This stays out of the fit, because the
+      // header credit can run out between a registered fit and its grant.
+      capped[c] = c % NUM_CLASSES != int'(CLS_NP) && i_vc1_en && i_hdr_none[c]
+          && vc_shared_used[c/NUM_CLASSES] + over_after - over_before > SUM_W'(VC_SHARED);
       fits[c] = fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
     end
@@ -117,9 +134,9 @@ module bpsw_tx_ecr
   // TLPs and leave the faster class one TLP at a time, with a gap after each.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      least[c] = fits[c];
+      least[c] = fits[c] && !capped[c];
       for (int d = 0; d < NUM_IVCS; d++) begin
-        if (d != c && fits[d] && held_r[d] < held_r[c]) least[c] = 1'b0;
+        if (d != c && fits[d] && !capped[d] && held_r[d] < held_r[c]) least[c] = 1'b0;
       end
     end
   end

@@ -18,7 +18,8 @@ module bpsw_tx_fc
     input  logic [    IVC_W-1:0]                                 i_refund_ivc,
     input  logic [FC_DATA_W-1:0]                                 i_refund_data,
     input  logic [ NUM_IVCS-1:0][  FC_DATA_W-1:0]                i_need_data,
-    output logic [ NUM_IVCS-1:0]                                 o_ok
+    output logic [ NUM_IVCS-1:0]                                 o_ok,
+    output logic [ NUM_IVCS-1:0]                                 o_hdr_none
 );
 
   logic [NUM_IVCS-1:0][FC_HDR_W-1:0] limit_hdr_r;
@@ -118,6 +119,7 @@ module bpsw_tx_fc
       logic [FC_DATA_W-1:0] left_data;
       left_hdr = avail_hdr_r[c] - FC_HDR_W'(1);
       left_data = avail_data_r[c] - i_need_data[c];
+      o_hdr_none[c] = vc_up_r[c/NUM_CLASSES] && !inf_hdr_r[c] && avail_hdr_r[c] == '0;
       o_ok[c] = vc_up_r[c/NUM_CLASSES] && !(cons_valid_r && cons_ivc_r == IVC_W'(c)) &&
           (inf_hdr_r[c] || left_hdr <= FC_HDR_W'(1 << (FC_HDR_W - 1))) &&
           (inf_data_r[c] || left_data <= FC_DATA_W'(1 << (FC_DATA_W - 1)));
