@@ -116,13 +116,14 @@ rules. All unit tests run in ``make test``.
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
-       busy, TLPs cut short, and after every test the whole pool lent and
-       nothing beyond it
+       busy, VC0 P held at zero while it asks for more than the pool and
+       eight 17-cell VC1 writes must leave within 4,000 cycles, TLPs cut
+       short, and after every test the whole pool lent and nothing beyond it
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
-       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``,
+       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_vc_stall``, ``tx_ecr_cut``,
        ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``, ``tx_vc_weights_idle``
      - passes
    * - ``bpsw_ordq``

@@ -1722,6 +1722,48 @@ module tb_tx;
     wait_done(MAX_CYCLES);
   endtask
 
+  // The partner holds VC0 P credits at zero while VC0 P asks for more than the pool holds, and
+  // 17-cell VC1 writes must still be granted and sent
+  task automatic run_vc_stall();
+    int p0;
+    longint start;
+    p0 = ivc_of(0, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
+    set_window(p0, FC_HOLD, 0, 0);
+    partner_restart();
+    for (int k = 0; k < 24; k++) begin
+      Tlp t;
+      t = make_sized(0, CLS_P, 2);
+      queue_tlp(t);
+    end
+    for (int n = 0; n < 1000; n++) step();
+    $display("[%0d] VC0 P holds %0d cells with its partner credits at zero", cycle,
+             u_dut.u_ecr.held_r[p0]);
+
+    // Send VC1 writes past the stalled class
+    start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      Tlp t;
+      t = make_sized(1, CLS_P, MAX_TLP_CELLS);
+      queue_tlp(t);
+    end
+    while (!vc1_p_done() && cycle - start < 4000) step();
+    $display("[%0d] VC1 writes %s %0d cycles after they were queued", cycle,
+             vc1_p_done() ? "delivered" : "still waiting", cycle - start);
+    check(vc1_p_done(), "VC1 writes sent while VC0 P is held at zero");
+
+    // Release VC0 P
+    fc_mode[p0] = FC_NORMAL;
+    limit_hdr[p0] += 64;
+    limit_data[p0] += 2000;
+    wait_done(MAX_CYCLES);
+  endtask
+
+  function automatic bit vc1_p_done();
+    foreach (tlps[i]) if (tlps[i].vc == 1 && tlps[i].cls == CLS_P && !tlps[i].delivered) return 0;
+    return 1;
+  endfunction
+
   // TLPs cut short by a synthetic or early end cell, granted by their headers
   task automatic run_cut();
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
@@ -1908,6 +1950,7 @@ module tb_tx;
     else if (test_name == "four") run_four();
     else if (test_name == "release") run_release();
     else if (test_name == "np_stall") run_np_stall();
+    else if (test_name == "vc_stall") run_vc_stall();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
