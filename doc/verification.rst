@@ -102,6 +102,18 @@ rules. All unit tests run in ``make test``.
      - ``leaf_named_p8``, ``leaf_named_p2``
      - passes
    * - ``bpsw_leaf``
+     - The rate of one internal VC carrying packets of one to four cells,
+       at least L/5 cells a cycle for L-cell packets (one start per VC in a
+       fabric input buffer, five-cycle credit loop), from a read port through
+       an uplink into the testbench's spine buffer and from a downlink buffer
+       to the tx lanes. The rate from a read port to the tx lanes is
+       reported only.
+     - ``leaf_short_rate_l1_p8``, ``leaf_short_rate_l2_p8``,
+       ``leaf_short_rate_l3_p8``, ``leaf_short_rate_l4_p8``,
+       ``leaf_short_rate_l1_p2``, ``leaf_short_rate_l2_p2``,
+       ``leaf_short_rate_l3_p2``, ``leaf_short_rate_l4_p2``
+     - passes
+   * - ``bpsw_leaf``
      - Credit exported to plane selection while one VC's lane 0 holds 40
        tx credits, more than the export width shows, so it must saturate
      - ``leaf_deep_p8``, ``leaf_deep_p2``

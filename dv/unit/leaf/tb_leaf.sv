@@ -75,6 +75,8 @@ module tb_leaf;
   // Options
   int seed = 1;
   bit rate_mode = 0;
+  int short_len = 0;
+  int rate_len = MAX_TLP_CELLS;
   bit race_mode = 0;
   bit directed = 0;
   bit tx_frozen = 0;
@@ -461,15 +463,15 @@ module tb_leaf;
     int remote;
     remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
     if (rp_id[0][0] == 0) begin
-      rp_id[0][0]  = new_packet(MAX_TLP_CELLS, 0, remote, LEAF_ID * PPL, 0);
+      rp_id[0][0]  = new_packet(rate_len, 0, remote, LEAF_ID * PPL, 0);
       rp_idx[0][0] = 0;
     end
     if (rp_id[1][3] == 0) begin
-      rp_id[1][3]  = new_packet(MAX_TLP_CELLS, 3, LEAF_ID * PPL + 1, LEAF_ID * PPL + 1, 0);
+      rp_id[1][3]  = new_packet(rate_len, 3, LEAF_ID * PPL + 1, LEAF_ID * PPL + 1, 0);
       rp_idx[1][3] = 0;
     end
     if (dn_id[0][2] == 0) begin
-      dn_id[0][2]  = new_packet(MAX_TLP_CELLS, 2, LEAF_ID * PPL, remote, 0);
+      dn_id[0][2]  = new_packet(rate_len, 2, LEAF_ID * PPL, remote, 0);
       dn_idx[0][2] = 0;
     end
   endtask
@@ -825,6 +827,13 @@ module tb_leaf;
     void'($value$plusargs("dn_delay=%d", dn_delay));
     void'($value$plusargs("reset_at=%d", reset_at));
     rate_mode = $test$plusargs("rate");
+
+    // Short packets run the rate flows with packets of that many cells
+    void'($value$plusargs("short_len=%d", short_len));
+    if (short_len > 0) begin
+      rate_mode = 1'b1;
+      rate_len  = short_len;
+    end
     contend_mode = $test$plusargs("contend");
     share_mode = $test$plusargs("share");
     fair_mode = $test$plusargs("fair");
@@ -1007,13 +1016,31 @@ module tb_leaf;
       check(total >= RATE_WINDOW * 95 / 100, $sformatf("downlink 0 carried only %0d cells", total));
     end
 
-    if (rate_mode) begin
+    if (rate_mode && short_len == 0) begin
       string names[3] = '{"read port to uplink", "read port to tx lanes", "downlink to tx lanes"};
       for (int f = 0; f < 3; f++) begin
         real rate;
         rate = real'(rate_cells[f]) / real'(RATE_WINDOW);
         $display("rate %s: %0.3f cells a cycle", names[f], rate);
         check(rate >= 0.99, $sformatf("%s below one cell a cycle", names[f]));
+      end
+    end
+
+    // A VC sends a start only once its last start has left the fabric input buffer, so with a
+    // credit loop of five cycles a stream of L-cell packets keeps at least L/5 cells a cycle
+    // through the uplink into the spine buffer and through the downlink buffer. The tx lanes
+    // have no such buffer and are only reported.
+    if (short_len > 0) begin
+      string names[3] = '{"read port to uplink", "read port to tx lanes", "downlink to tx lanes"};
+      real bound;
+      bound = (short_len < 5) ? real'(short_len) / 5.0 : 1.0;
+      for (int f = 0; f < 3; f++) begin
+        real rate;
+        rate = real'(rate_cells[f]) / real'(RATE_WINDOW);
+        $display("rate %s, %0d-cell packets: %0.3f cells a cycle (bound %0.3f)", names[f],
+                 short_len, rate, bound);
+        if (f != 1) check(rate >= bound - 0.01, $sformatf("%s below %0.3f cells a cycle", names[f],
+                                                          bound));
       end
     end
 
