@@ -102,6 +102,18 @@ rules. All unit tests run in ``make test``.
      - ``leaf_named_p8``, ``leaf_named_p2``
      - passes
    * - ``bpsw_leaf``
+     - The rate of one internal VC carrying packets of one to four cells,
+       at least L/5 cells a cycle for L-cell packets (one start per VC in a
+       fabric input buffer, five-cycle credit loop), from a read port through
+       an uplink into the testbench's spine buffer and from a downlink buffer
+       to the tx lanes. The rate from a read port to the tx lanes is
+       reported only.
+     - ``leaf_short_rate_l1_p8``, ``leaf_short_rate_l2_p8``,
+       ``leaf_short_rate_l3_p8``, ``leaf_short_rate_l4_p8``,
+       ``leaf_short_rate_l1_p2``, ``leaf_short_rate_l2_p2``,
+       ``leaf_short_rate_l3_p2``, ``leaf_short_rate_l4_p2``
+     - passes
+   * - ``bpsw_leaf``
      - Credit exported to plane selection while one VC's lane 0 holds 40
        tx credits, more than the export width shows, so it must saturate
      - ``leaf_deep_p8``, ``leaf_deep_p2``
@@ -116,17 +128,20 @@ rules. All unit tests run in ``make test``.
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
-       busy, TLPs cut short, a 17-cell ask granted within 400 cycles while
-       9-cell asks of three other classes arrive faster than the link drains
-       them (also with two ports per leaf), and after every test the whole
-       pool lent and nothing beyond it
+       busy, VC0 P held at zero while it asks for more than the pool and
+       eight 17-cell VC1 writes must leave within 4,000 cycles, TLPs cut
+       short, a 17-cell ask granted within 400 cycles while 9-cell asks of
+       three other classes arrive faster than the link drains them (also
+       with two ports per leaf), and after every test the whole pool lent
+       and nothing beyond it
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
-       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_cut``,
-       ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``, ``tx_vc_weights_idle``,
-       ``tx_ecr_shared_wait``, ``tx_ecr_shared_wait_p2``
+       ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_vc_stall``,
+       ``tx_ecr_cut``, ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``,
+       ``tx_vc_weights_idle``, ``tx_ecr_shared_wait``,
+       ``tx_ecr_shared_wait_p2``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts

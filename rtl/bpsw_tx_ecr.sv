@@ -17,6 +17,8 @@ module bpsw_tx_ecr
     input  logic       [  TX_LANES-1:0][     IVC_W-1:0] i_cut_ivc,
     input  logic       [  TX_LANES-1:0][CELL_CNT_W-1:0] i_cut_cells,
     input  logic       [ STG_BANKS-1:0][BANK_CNT_W-1:0] i_bank_used,
+    input  logic                                        i_vc1_en,
+    input  logic       [  NUM_IVCS-1:0]                 i_hdr_none,
     output logic                                        o_ecg_valid,
     output ecr_grant_t                                  o_ecg
 );
@@ -27,6 +29,7 @@ module bpsw_tx_ecr
   localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
   localparam int CLAIM_WAIT = 32;
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
+  localparam int VC_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -60,6 +63,7 @@ module bpsw_tx_ecr
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
+  logic [NUM_IVCS-1:0] capped;
   logic [NUM_IVCS-1:0] least_r;
   logic [NUM_IVCS-1:0] least;
   logic granted_r;
@@ -70,6 +74,7 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] held_total;
   logic [SUM_W-1:0] shared_used;
+  logic [NUM_VCS-1:0][SUM_W-1:0] vc_shared_used;
   logic [SUM_W-1:0] bank_gap;
   logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
@@ -92,10 +97,14 @@ module bpsw_tx_ecr
   always_comb begin
     held_total  = '0;
     shared_used = '0;
+    vc_shared_used = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       held_total = held_total + SUM_W'(held_r[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE))
+      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE)) begin
         shared_used = shared_used + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
+        vc_shared_used[c/NUM_CLASSES] = vc_shared_used[c/NUM_CLASSES]
+            + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
+      end
     end
   end
 
@@ -123,6 +132,14 @@ module bpsw_tx_ecr
       extra[c] = over_after - over_before;
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else fits[c] = shared_used + extra[c] <= SUM_W'(ECR_SHARED);
+
+      // Lend a class whose partner shows no header credit only while its VC keeps less of the
+      // remainder than the largest ask leaves over. The partner can hold one VC's credits at
+      // zero for good, and lent credit never comes back early, so the other VC would otherwise
+      // find the remainder gone and never reach a grant. This stays out of the fit, because the
+      // header credit can run out between a registered fit and its grant.
+      capped[c] = c % NUM_CLASSES != int'(CLS_NP) && i_vc1_en && i_hdr_none[c]
+          && vc_shared_used[c/NUM_CLASSES] + extra[c] > SUM_W'(VC_SHARED);
       fits[c] = fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
     end
@@ -139,7 +156,7 @@ module bpsw_tx_ecr
       short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
       long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
-      allowed[c] = fits[c];
+      allowed[c] = fits[c] && !capped[c];
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
