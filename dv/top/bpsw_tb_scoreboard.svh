@@ -10,6 +10,11 @@ class bpsw_scoreboard;
   int failed;
   int max_messages = 40;
   int messages;
+
+  // Two equal predictions of one stream that the ordering table keeps in order, with another
+  // TLP of the stream between them, cannot be told apart at the port. Such a swap would go
+  // unseen, so it is counted. The tests number their posted requests to avoid it.
+  int ambiguous;
   longint now;
 
   // Posted bound behind stalled non-posted requests. The age bound counts every
@@ -248,11 +253,6 @@ class bpsw_scoreboard;
     pending[egress].delete(found);
     return item;
   endfunction
-
-  // Two equal predictions of one stream that the ordering table keeps in order, with another
-  // TLP of the stream between them, cannot be told apart at the port. Such a swap would go
-  // unseen, so it is counted. The tests number their posted requests to avoid it.
-  int ambiguous;
 
   function bit fixed_between(int egress, int first, int second);
     bpsw_expect a;
