@@ -794,17 +794,15 @@ of every row.
      - Rows
    * - killed
      - M01, M05, M07, M09, M10, M18, M19, M20, M21, M24, M25, M26, M27,
-       M28, M29, M33, M35, M36, M37, M38, M40, M41, M42, M43
+       M28, M29, M33, M35, M36, M37, M38, M41, M42, M46
    * - equivalent, proved by ``scripts/mutants.py equiv``
      - M22, M32, M39, M44, M47
-   * - equivalent by reasoning, with the proof on the current RTL undecided
-     - M14
    * - waived, with the reason in the table
-     - M45
+     - M14 (its proof on the current RTL is undecided), M45
    * - survived, listed as known issues
-     - M46
+     - none
    * - left the table because a rework removed their line
-     - M03, M04, M06, M08, M12, M23, M30, M31, M34
+     - M03, M04, M06, M08, M12, M23, M30, M31, M34, M40, M43
    * - dropped because they do not build
      - M02, M11, M13, M15, M16, M17
 
@@ -915,10 +913,11 @@ not call for a new run.
        ``bpsw_plsel_ackq``, ``bpsw_plsel_ecr``, ``bpsw_plsel_rule`` and
        ``bpsw_plsel_stream`` cut out
      - yosys
-     - Undecided on the current RTL. 1,184 of 10,878 points were proved in
-       the first 6 minutes, and the next point then ran for about an hour
-       on a machine at a load of 30 to 58 until the run was stopped. The
-       claim rests on the reason given here. An earlier proof of the whole
+     - Undecided on the current RTL, so the row is waived. 1,184 of 10,878
+       points were proved in the first 6 minutes, and the next point then
+       ran for about an hour on a machine at a load of 30 to 58 until the
+       run was stopped. A run with the eqy engine (14,667 partitions) did
+       not finish in the time available. An earlier proof of the whole
        unit (19,621 points) passed on the plane selection before egress
        credit and the plane occupancy, before the first-cycle check was
        added.
@@ -1289,11 +1288,11 @@ Results
      - five models pass, eleven planted faults caught
      - ``make model``
    * - Mutants
-     - 32 rows: 24 killed by their tests; M22, M32, M39, M44 and M47
-       proved equivalent; M14 equivalent by reasoning, its proof on the
-       current RTL undecided; M45 waived, because it changes only which VC takes
+     - 30 rows: 23 killed by their tests; M22, M32, M39, M44 and M47
+       proved equivalent; M14 waived, because its proof on the current RTL
+       is undecided; M45 waived, because it changes only which VC takes
        the odd header of the NP room, which the Interface document leaves
-       free; M46 survives (known issue)
+       free; none survives
      - ``make mutants``, ``scripts/mutants.py equiv``
    * - Formal proof
      - four tasks pass; pinning and waits bounded at depth 14

@@ -58,7 +58,7 @@ target and feature that does not work yet, with its reason.
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_leaf (-525.9 ps) and bpsw_tx (-189.9 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
-| Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 6 noted equivalent, 1 waived (M45); the proofs of M22, M32, M39, M44 and M47 were run again on the current RTL, and M14's proof is from the plane selection before egress credit | `make mutants`, `scripts/mutants.py equiv` |
+| Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
 
