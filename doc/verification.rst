@@ -916,8 +916,10 @@ not call for a new run.
      - Undecided on the current RTL, so the row is waived. 1,184 of 10,878
        points were proved in the first 6 minutes, and the next point then
        ran for about an hour on a machine at a load of 30 to 58 until the
-       run was stopped. A run with the eqy engine (14,667 partitions) did
-       not finish in the time available. An earlier proof of the whole
+       run was stopped. A run with the eqy engine proved 11,637 of 14,667
+       partitions, and three partitions of the plane occupancy's
+       next-state logic then ran undecided for about 40 minutes until the
+       run was stopped. An earlier proof of the whole
        unit (19,621 points) passed on the plane selection before egress
        credit and the plane occupancy, before the first-cycle check was
        added.
