@@ -47,8 +47,8 @@ target and feature that does not work yet, with its reason.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Zero-load cut-through latency across leaves | at most 36 cycles | 30 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 59.0%, missed | `make test` (`top_perf_uniform`) |
-| Egress utilization, next-leaf permutation | at least 85% | 86.3% | `make test` (`top_perf_perm`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.5%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, next-leaf permutation | at least 85% | 85.9% | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
