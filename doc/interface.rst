@@ -945,11 +945,11 @@ and the known-issues list gives the per-hop counters of each miss.
    * - Egress utilization, uniform random destinations, 256-byte posted
        writes, unlimited partner credits, 20,000 cycles after warm-up
      - at least 92%
-     - 47.5%, target missed (``make test``, ``top_perf_uniform``)
+     - 61.5%, target missed (``make test``, ``top_perf_uniform``)
    * - Egress utilization, every port sending to the same index on the next
        leaf, 20,000 cycles after warm-up
      - at least 85%
-     - 79.2%, target missed (``make test``, ``top_perf_perm``)
+     - 85.9% (``make test``, ``top_perf_perm``)
    * - Zero-load cut-through latency across leaves, first header beat in to
        first beat out
      - at most 36 cycles
@@ -957,5 +957,6 @@ and the known-issues list gives the per-hop counters of each miss.
    * - Total storage, SRAM macros and flop arrays over 64 bits, reported by
        ``make synth``
      - at most 5 Mbit (5,242,880 bits)
-     - at least 5,353,216 bits, target missed (partly counted from the
-       elaborated RTL, see the Architecture document)
+     - not yet counted from every unit's netlist; the units counted so far
+       put the tx per-TLP arrays, the ordering queues and the other leaf
+       and spine arrays over their lines (``make synth``)
