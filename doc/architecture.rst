@@ -770,9 +770,9 @@ state shared between the two paths. The cost is one round trip on the
 first TLP to an egress port after an idle period. The unit bench measures
 it with a tx model that grants three cycles after it receives the ask
 (``plsel_ecr_latency_p8``): a request is granted 8 cycles after it is first
-asked when it must ask, against 2 cycles from a balance. The 6 extra cycles
-bring the last measured zero-load latency across leaves (26 cycles) to 32,
-within the 36-cycle limit, provided the tx answers within three cycles.
+asked when it must ask, against 2 cycles from a balance, provided the tx
+answers within three cycles. The last measured zero-load latency across
+leaves is 30 cycles (``top_perf_latency``), within the 36-cycle limit.
 
 A window ask would not shorten the loop of a flow that keeps sending,
 because with one ask outstanding per entry the ask for its next TLP must

@@ -953,7 +953,7 @@ and the known-issues list gives the per-hop counters of each miss.
    * - Zero-load cut-through latency across leaves, first header beat in to
        first beat out
      - at most 36 cycles
-     - 26 cycles
+     - 30 cycles (``make test``, ``top_perf_latency``)
    * - Total storage, SRAM macros and flop arrays over 64 bits, reported by
        ``make synth``
      - at most 5 Mbit (5,242,880 bits)
