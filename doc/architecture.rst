@@ -808,8 +808,16 @@ owners are combined from registers ahead of the cell, which then only
 selects among the results. They are tabulated per output lane and VC code,
 so a read-port cell reaches the allocator through a target compare and a
 VC code select. Each credit counter registers the sends and returns of a
-cycle and counts them in the next, when its offer is taken from the
-registered counts stepped by them, so a grant ends at a flop.
+cycle and counts them in the next, so a grant ends at a flop. Its offer
+does not wait for that count. In each cycle the counter applies the returns
+of the cycle and registers, per VC, whether the VC could send in the next
+cycle after a send of its own, after a send of another VC that takes a
+shared cell, and after neither. The registered send then selects one of the
+three. A downlink packet continues only on a tx lane, so its continuation
+looks only at the lane credits, never at an uplink counter. The bookkeeping
+of a grant (open packets, their lanes, held lanes and the registered
+starts and refusals) is prepared per input and VC before the grant, which
+then only selects it.
 
 A downlink chooses its VC one cycle ahead, so the choice is not on the
 allocator's path. It judges each VC for the next cycle from registered state,

@@ -53,6 +53,7 @@ module bpsw_leaf
   localparam int NUM_TGT = PPL + NUM_PLANES;
   localparam int IN_W = $clog2(NUM_IN);
   localparam int OUT_W = $clog2(NUM_OUT);
+  localparam int LANE_W = $clog2(NUM_LANES);
   localparam int LOCAL_BITS = $clog2(PPL);
   localparam int SLOT_W = $clog2(FAB_BUF_CELLS);
   localparam int TX_CRD_W = $clog2(TX_LANE_CRD_INIT + 1);
@@ -89,6 +90,7 @@ module bpsw_leaf
   logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                 lane_crd_r;
   logic  [ NUM_LANES-1:0][  TX_CRD_W-1:0]                 lane_crd_nxt;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 out_can;
+  logic  [ NUM_LANES-1:0]                                 lane_can;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 out_ret;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0][ FAB_CRD_W-1:0] out_pub;
   logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 up_can;
@@ -164,9 +166,12 @@ module bpsw_leaf
   logic  [   NUM_OUT-1:0][      IN_W-1:0]                 out_in;
   logic  [   NUM_OUT-1:0][     IVC_W-1:0]                 out_ivc;
   logic  [   NUM_OUT-1:0]                                 out_sop;
-  logic  [   NUM_OUT-1:0]                                 out_eop;
   logic  [    NUM_IN-1:0]                                 gnt_sop;
   logic  [    NUM_IN-1:0]                                 gnt_eop;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 gnt_open;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 gnt_close;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 gnt_start;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_if_gnt;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 take;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started_r;
@@ -230,9 +235,12 @@ module bpsw_leaf
   // one count that all internal VCs share.
   always_comb begin
     for (int o = 0; o < NUM_LANES; o++) begin
+      lane_can[o] = lane_crd_r[o] != '0;
+    end
+    for (int o = 0; o < NUM_LANES; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         logic [TX_CRD_W:0] sum;
-        out_can[o][v] = lane_crd_r[o] != '0;
+        out_can[o][v] = lane_can[o];
         out_can_start[o][v] = out_can[o][v];
         out_ret[o][v] = i_tx_crd[o/TX_LANES][o%TX_LANES];
         sum = (TX_CRD_W + 1)'(lane_crd_r[o]) + (TX_CRD_W + 1)'(out_ret[o][v]);
@@ -249,7 +257,9 @@ module bpsw_leaf
     end
   end
 
-  // Choose the lane a start takes: lane 0 when it is free with credit, else lane 1
+  // Choose the lane a start takes: lane 0 when it is free with credit, else lane 1. The
+  // readiness of a start is taken from the two lanes directly rather than through the
+  // chosen lane number.
   always_comb begin
     for (int t = 0; t < NUM_TGT; t++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
@@ -260,10 +270,15 @@ module bpsw_leaf
         if (t >= PPL) begin
           tgt_free[t][v] = !held_r[lane0][v] && up_start_pub[t-PPL][v];
           tgt_lane[t][v] = lane0;
+          start_ok[t][v] = !held_r[lane0][v] && out_can_start[lane0][v];
         end else begin
+          logic first;
+          first = !held_r[lane0][v] && (out_can[lane0][v] || held_r[lane1][v]
+              || !out_can[lane1][v]);
           tgt_free[t][v] = !held_r[lane0][v] || !held_r[lane1][v];
-          tgt_lane[t][v] = (!held_r[lane0][v] && (out_can[lane0][v] || held_r[lane1][v]
-              || !out_can[lane1][v])) ? lane0 : lane1;
+          tgt_lane[t][v] = first ? lane0 : lane1;
+          start_ok[t][v] = first ? out_can_start[lane0][v]
+              : !held_r[lane1][v] && out_can_start[lane1][v];
         end
       end
     end
@@ -273,14 +288,16 @@ module bpsw_leaf
   // among results. The tables are indexed by the raw VC code, which avoids the index
   // arithmetic on the cell's path.
   always_comb begin
-    for (int t = 0; t < NUM_TGT; t++) begin
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        start_ok[t][v] = !held_r[tgt_lane[t][v]][v] && out_can_start[tgt_lane[t][v]][v];
-      end
-    end
-    for (int i = 0; i < NUM_IN; i++) begin
+    for (int i = 0; i < PPL; i++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         cont_ok[i][v] = out_can[lane_r[i][v]][v];
+      end
+    end
+
+    // A downlink packet continues on a tx lane only, so its lane selects among those
+    for (int d = 0; d < NUM_PLANES; d++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        cont_ok[PPL+d][v] = lane_can[lane_r[PPL+d][v][LANE_W-1:0]];
       end
     end
 
@@ -454,6 +471,7 @@ module bpsw_leaf
         logic sop;
         logic [LOCAL_BITS-1:0] port;
         logic [OUT_W-1:0] lane0;
+        logic [OUT_W-1:0] open_lane;
         logic turn;
 
         valid = dn_head_valid[d][v] || (write_now && (write_vc == IVC_W'(v)));
@@ -462,8 +480,9 @@ module bpsw_leaf
             : i_dn_cell[d].sb.dst_port[LOCAL_BITS-1:0];
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         turn = !named_r[port][v] || (next_r[port][v] == IN_W'(PPL + d));
+        open_lane = OUT_W'(lane_r[PPL+d][v][LANE_W-1:0]);
         if (open_r[PPL+d][v]) begin
-          dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[lane_r[PPL+d][v]];
+          dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[open_lane];
         end else begin
           dn_ahead_kept[d][v] = valid && sop && turn
               && ((!held_r[lane0][v] && lane_crd_one[lane0])
@@ -576,7 +595,8 @@ module bpsw_leaf
         out_req[o][i] = rp_req_out[i][o];
       end
       for (int d = 0; d < NUM_PLANES; d++) begin
-        out_req[o][PPL+d] = in_valid[PPL+d] && (in_out[PPL+d] == OUT_W'(o));
+        out_req[o][PPL+d] = (o < NUM_LANES) && in_valid[PPL+d]
+            && (in_out[PPL+d][LANE_W-1:0] == LANE_W'(o));
       end
     end
   end
@@ -600,58 +620,53 @@ module bpsw_leaf
   always_comb begin
     out_ivc = '0;
     out_sop = '0;
-    out_eop = '0;
     for (int o = 0; o < NUM_OUT; o++) begin
       for (int i = 0; i < NUM_IN; i++) begin
         if (out_sel[o][i]) begin
           out_ivc[o] = out_ivc[o] | in_ivc[i];
           out_sop[o] = out_sop[o] | gnt_sop[i];
-          out_eop[o] = out_eop[o] | gnt_eop[i];
         end
+      end
+    end
+  end
+
+  // Decode each input's VC and cell kind beside the allocator, so the bookkeeping of a
+  // grant is a select between values prepared before it
+  always_comb begin
+    for (int v = 0; v < NUM_IVCS; v++) begin
+      for (int i = 0; i < NUM_IN; i++) begin
+        in_on_vc[v][i] = in_ivc[i] == IVC_W'(v);
+        gnt_open[i][v] = in_on_vc[v][i] && gnt_sop[i] && !gnt_eop[i];
+        gnt_close[i][v] = in_on_vc[v][i] && gnt_eop[i];
+        gnt_start[i][v] = in_on_vc[v][i] && gnt_sop[i];
+        open_if_gnt[i][v] = gnt_open[i][v] || (open_r[i][v] && !gnt_close[i][v]);
       end
     end
   end
 
   // Open and close packets at inputs
   always_comb begin
-    open_nxt = open_r;
-    lane_nxt = lane_r;
     for (int i = 0; i < NUM_IN; i++) begin
-      if (in_gnt[i]) begin
-        if (gnt_sop[i] && !gnt_eop[i]) begin
-          open_nxt[i][in_ivc[i]] = 1'b1;
-          lane_nxt[i][in_ivc[i]] = in_out[i];
-        end
-        if (gnt_eop[i]) begin
-          open_nxt[i][in_ivc[i]] = 1'b0;
-        end
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        open_nxt[i][v] = in_gnt[i] ? open_if_gnt[i][v] : open_r[i][v];
+        lane_nxt[i][v] = (in_gnt[i] && gnt_open[i][v]) ? in_out[i] : lane_r[i][v];
       end
     end
   end
 
-  // Decode each input's VC beside the allocator, so a credit take needs only the grant
+  // Take credit, and hold and release lanes
   always_comb begin
-    for (int v = 0; v < NUM_IVCS; v++) begin
-      for (int i = 0; i < NUM_IN; i++) begin
-        in_on_vc[v][i] = in_ivc[i] == IVC_W'(v);
-      end
-    end
-  end
-
-  // Hold and release lanes
-  always_comb begin
-    held_nxt = held_r;
     for (int o = 0; o < NUM_OUT; o++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
+        logic [NUM_IN-1:0] opens;
+        logic [NUM_IN-1:0] closes;
+        for (int i = 0; i < NUM_IN; i++) begin
+          opens[i]  = gnt_open[i][v];
+          closes[i] = gnt_close[i][v];
+        end
         take[o][v] = (out_sel[o] & in_on_vc[v]) != '0;
-      end
-      if (out_gnt[o]) begin
-        if (out_sop[o] && !out_eop[o]) begin
-          held_nxt[o][out_ivc[o]] = 1'b1;
-        end
-        if (out_eop[o]) begin
-          held_nxt[o][out_ivc[o]] = 1'b0;
-        end
+        held_nxt[o][v] = ((out_sel[o] & opens) != '0)
+            || (held_r[o][v] && ((out_sel[o] & closes) == '0));
       end
     end
   end
@@ -662,7 +677,7 @@ module bpsw_leaf
   always_comb begin
     for (int i = 0; i < NUM_IN; i++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        started[i][v] = in_gnt[i] && (in_ivc[i] == IVC_W'(v)) && gnt_sop[i];
+        started[i][v] = in_gnt[i] && gnt_start[i][v];
       end
     end
   end
@@ -767,7 +782,7 @@ module bpsw_leaf
       next_r  <= next_nxt;
       for (int i = 0; i < NUM_IN; i++) begin
         for (int v = 0; v < NUM_IVCS; v++) begin
-          refused_r[i][v] <= start_ask[i][v] && !(in_gnt[i] && (in_ivc[i] == IVC_W'(v)));
+          refused_r[i][v] <= start_ask[i][v] && !(in_gnt[i] && in_on_vc[v][i]);
         end
       end
       lane_crd_r <= lane_crd_nxt;
@@ -981,6 +996,17 @@ module bpsw_leaf
     a_no_downlink_to_uplink :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         out_gnt[NUM_LANES+k] |-> int'(out_in[NUM_LANES+k]) < PPL);
+  end
+
+  for (genvar d = 0; d < NUM_PLANES; d++) begin : g_dn_lane_check
+    a_downlink_lane_is_tx :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_valid[PPL+d] |-> int'(in_out[PPL+d]) < NUM_LANES);
+    for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc
+      a_downlink_open_lane_is_tx :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          open_r[PPL+d][v] |-> int'(lane_r[PPL+d][v]) < NUM_LANES);
+    end
   end
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
