@@ -803,7 +803,10 @@ input chooses its VC in rotation among the VCs that have a cell and credit,
 and a VC that keeps waiting is passed over at most five times. A
 separable allocator matches inputs to output lanes every cycle. A read port
 offers one cell a cycle, so only the downlinks choose an internal VC before
-each output picks an input in rotation. Lane credit, held lanes and named
+each output picks an input in rotation. The order of any two inputs at an
+output follows from the last winner alone, so it is known before the
+requests arrive, and an input wins when no input ahead of it asks for the
+same output. Lane credit, held lanes and named
 owners are combined from registers ahead of the cell, which then only
 selects among the results. They are tabulated per output lane and VC code,
 so a read-port cell reaches the allocator through a target compare and a

@@ -14,9 +14,6 @@ module bpsw_fab_alloc #(
     output logic [NUM_OUT-1:0][  IN_W-1:0] o_out_in
 );
 
-  logic [NUM_OUT-1:0][NUM_IN-1:0] upper_req;
-  logic [NUM_OUT-1:0][NUM_IN-1:0] upper_pre;
-  logic [NUM_OUT-1:0][NUM_IN-1:0] any_pre;
   logic [NUM_OUT-1:0][NUM_IN-1:0] mask_r;
   logic [NUM_OUT-1:0][NUM_IN-1:0] mask_nxt;
 
@@ -30,22 +27,29 @@ module bpsw_fab_alloc #(
     return acc;
   endfunction
 
-  // Pick round robin per output. The mask marks the inputs after the last winner, and an
-  // empty mask after the top input wins acts as a pointer at input 0. The prefix of a
-  // winner equals the prefix of its request vector, so the next mask reuses it.
+  // Pick round robin per output. The mask marks the inputs after the last winner, which
+  // go first in index order, and an empty mask after the top input wins acts as a pointer
+  // at input 0. The order between any two inputs depends on the mask alone, so it is
+  // settled before the requests arrive and a request meets one wide AND-OR only.
   always_comb begin
     for (int o = 0; o < NUM_OUT; o++) begin
-      upper_req[o] = i_out_req[o] & mask_r[o];
-      upper_pre[o] = prefix_or(upper_req[o]);
-      any_pre[o]   = prefix_or(i_out_req[o]);
-      o_out_gnt[o] = any_pre[o][NUM_IN-1];
-      if (upper_pre[o][NUM_IN-1]) begin
-        o_out_sel[o] = upper_req[o] & ~(upper_pre[o] << 1);
-        mask_nxt[o]  = upper_pre[o] << 1;
-      end else begin
-        o_out_sel[o] = i_out_req[o] & ~(any_pre[o] << 1);
-        mask_nxt[o]  = o_out_gnt[o] ? any_pre[o] << 1 : mask_r[o];
+      for (int i = 0; i < NUM_IN; i++) begin
+        logic [NUM_IN-1:0] ahead;
+        for (int j = 0; j < NUM_IN; j++) begin
+          if (j < i) begin
+            ahead[j] = mask_r[o][j] || !mask_r[o][i];
+          end else if (j > i) begin
+            ahead[j] = mask_r[o][j] && !mask_r[o][i];
+          end else begin
+            ahead[j] = 1'b0;
+          end
+        end
+        o_out_sel[o][i] = i_out_req[o][i] && ((i_out_req[o] & ahead) == '0);
       end
+      o_out_gnt[o] = i_out_req[o] != '0;
+
+      // Mark the inputs after the winner
+      mask_nxt[o]  = o_out_gnt[o] ? prefix_or(o_out_sel[o]) << 1 : mask_r[o];
     end
   end
 
@@ -72,7 +76,25 @@ module bpsw_fab_alloc #(
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_OUT-1:0][NUM_IN-1:0] ring_sel;
+
+  // Pick again by prefixes, the first upper request or else the first request
+  always_comb begin
+    for (int o = 0; o < NUM_OUT; o++) begin
+      logic [NUM_IN-1:0] upper_req;
+      logic [NUM_IN-1:0] upper_pre;
+      logic [NUM_IN-1:0] any_pre;
+      upper_req = i_out_req[o] & mask_r[o];
+      upper_pre = prefix_or(upper_req);
+      any_pre = prefix_or(i_out_req[o]);
+      ring_sel[o] = upper_pre[NUM_IN-1] ? upper_req & ~(upper_pre << 1)
+          : i_out_req[o] & ~(any_pre << 1);
+    end
+  end
+
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_check
+    a_same_as_prefix_pick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_sel[o] == ring_sel[o]);
     a_one_winner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_out_sel[o]));
     a_winner_requested :
