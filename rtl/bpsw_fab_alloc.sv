@@ -34,16 +34,12 @@ module bpsw_fab_alloc #(
   always_comb begin
     for (int o = 0; o < NUM_OUT; o++) begin
       for (int i = 0; i < NUM_IN; i++) begin
+        logic [NUM_IN-1:0] below;
+        logic [NUM_IN-1:0] above;
         logic [NUM_IN-1:0] ahead;
-        for (int j = 0; j < NUM_IN; j++) begin
-          if (j < i) begin
-            ahead[j] = mask_r[o][j] || !mask_r[o][i];
-          end else if (j > i) begin
-            ahead[j] = mask_r[o][j] && !mask_r[o][i];
-          end else begin
-            ahead[j] = 1'b0;
-          end
-        end
+        below = (NUM_IN'(1) << i) - NUM_IN'(1);
+        above = ~below & ~(NUM_IN'(1) << i);
+        ahead = mask_r[o][i] ? (mask_r[o] & below) : (below | (mask_r[o] & above));
         o_out_sel[o][i] = i_out_req[o][i] && ((i_out_req[o] & ahead) == '0);
       end
       o_out_gnt[o] = i_out_req[o] != '0;
