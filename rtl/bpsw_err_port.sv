@@ -61,7 +61,12 @@ module bpsw_err_port
     cpl_info_t info;
   } drain_entry_t;
 
-  localparam int UR_W = $bits(cpl_info_t);
+  typedef struct packed {
+    logic [LINK_GEN_W-1:0] gen;
+    cpl_info_t info;
+  } ur_entry_t;
+
+  localparam int UR_W = $bits(ur_entry_t);
   localparam int DRAIN_W = $bits(drain_entry_t);
 
   logic alive_r;
@@ -98,7 +103,8 @@ module bpsw_err_port
   logic ur_queued;
   logic [UR_COUNT_W-1:0] ur_count;
   logic [UR_W-1:0] ur_head_bits;
-  cpl_info_t ur_head;
+  ur_entry_t ur_new;
+  ur_entry_t ur_head;
 
   logic drain_push;
   logic drain_full;
@@ -237,35 +243,57 @@ module bpsw_err_port
   assign o_contained = contained_r;
   assign o_irq = |(status_r & ~mask_r);
 
+  // Count link-downs, as the port's tx does, to stamp each UR completion with its link
+  logic link_r;
+  logic [LINK_GEN_W-1:0] link_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_r <= 1'b0;
+      link_gen_r <= '0;
+    end else begin
+      link_r <= i_link_up;
+      if (link_r && !i_link_up) link_gen_r <= link_gen_r + 1'b1;
+    end
+  end
+
   // Queue UR completions for requests received here
   assign ur_push = i_rx_valid && (i_rx_ev.kind == EV_UR_NP || (i_rx_ev.kind == EV_SRC_VALID &&
       hdr_is_np(
       i_rx_ev.hdr[30], i_rx_ev.hdr[28:24]
   )));
+  assign ur_new.gen = link_gen_r;
+  assign ur_new.info = cpl_info(
+      i_rx_ev.hdr[23:19], i_rx_ev.hdr[13:12], i_rx_ev.hdr[63:48], i_rx_ev.hdr[47:40]
+  );
 
   bpsw_cfg_fifo #(
       .WIDTH(UR_W),
       .DEPTH(UR_QUEUE_DEPTH)
   ) u_ur_queue (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push(ur_push),
-      .i_data(cpl_info(
-          i_rx_ev.hdr[23:19], i_rx_ev.hdr[13:12], i_rx_ev.hdr[63:48], i_rx_ev.hdr[47:40]
-      )),
-      .i_pop(ur_pop),
+      .i_push (ur_push),
+      .i_data (ur_new),
+      .i_pop  (ur_pop),
       .o_valid(ur_queued),
-      .o_data(ur_head_bits),
-      .o_full(ur_full),
+      .o_data (ur_head_bits),
+      .o_full (ur_full),
       .o_count(ur_count)
   );
 
-  assign ur_head = cpl_info_t'(ur_head_bits);
-  assign o_ur_inj.dst_port = PORT_W'(PORT_ID);
-  assign o_ur_inj.dst_vc = tc_vc(i_vc1_map[PORT_ID], ur_head.tc);
-  assign o_ur_inj.cls = CLS_CPL;
-  assign o_ur_inj.dw_cnt = DW_CNT_NO_DATA;
-  assign o_ur_inj.data = {128'h0, cpl_hdr(ur_head, i_func_id, CPL_UR, 1'b0)};
+  // Build the completion with its link stamp. A completion offered when the link
+  // goes down is still injected, and its old stamp makes the port's tx drop it.
+  always_comb begin
+    ur_head = ur_entry_t'(ur_head_bits);
+    o_ur_inj.dst_port = PORT_W'(PORT_ID);
+    o_ur_inj.dst_vc = tc_vc(i_vc1_map[PORT_ID], ur_head.info.tc);
+    o_ur_inj.cls = CLS_CPL;
+    o_ur_inj.dw_cnt = DW_CNT_NO_DATA;
+    o_ur_inj.data = {128'h0, cpl_hdr(ur_head.info, i_func_id, CPL_UR, 1'b0)};
+    o_ur_inj.data[STAMP_VALID_BIT] = 1'b1;
+    o_ur_inj.data[STAMP_GEN_LSB+:LINK_GEN_W] = ur_head.gen;
+  end
 
   // Drop UR completions whose requests came over a link that has since gone
   // down, one a cycle, so they never hold the port's NP credit past a

@@ -403,6 +403,14 @@ package bpsw_pkg;
   // credits it may have outstanding on its link across both VCs
   localparam int UR_QUEUE_DEPTH = 8;
 
+  // Link stamp of a UR completion for a port's own request, in start-cell bits
+  // that a completion without data leaves unused. The port's tx drops such a
+  // completion once its link has gone down since the stamp, and clears the
+  // stamp before the link sees the cell.
+  localparam int LINK_GEN_W = 3;
+  localparam int STAMP_VALID_BIT = CELL_W - 1;
+  localparam int STAMP_GEN_LSB = STAMP_VALID_BIT - LINK_GEN_W;
+
   // Routing and control fields of one port function
   typedef struct packed {
     logic [7:0] pri_bus;

@@ -62,6 +62,8 @@ module bpsw_cfg_tb;
   inj_t seen_msg[$];
   int ur_done_count[NUM_PORTS];
   int ur_done_before_reset;
+  // Link-downs of each port since reset, the stamp that its UR completions must carry
+  int link_downs[NUM_PORTS];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -308,9 +310,20 @@ module bpsw_cfg_tb;
   endtask
 
   task automatic expect_ur_cpl(int inject_port, int dst, logic [15:0] requester, logic [9:0] tag,
-                               logic [2:0] tc, logic [1:0] attr, logic [15:0] completer, bit vc);
+                               logic [2:0] tc, logic [1:0] attr, logic [15:0] completer, bit vc,
+                               int stamp = -1);
     inj_t tlp;
     wait_inj(inject_port, tlp);
+
+    // Check the link stamp of a completion for the port's own request
+    if (inject_port == dst) begin
+      if (stamp < 0) stamp = link_downs[inject_port];
+      check("ur stamp valid", 64'(tlp.data[STAMP_VALID_BIT]), 1);
+      check("ur stamp", 64'(tlp.data[STAMP_GEN_LSB+:LINK_GEN_W]), 64'(stamp % (1 << LINK_GEN_W)));
+      check("ur rest of the cell", 64'(tlp.data[STAMP_GEN_LSB-1:128]), 0);
+    end else begin
+      check("drain cpl without stamp", 64'(tlp.data[255:128] != '0), 0);
+    end
     check("ur dst_port", 64'(tlp.dst_port), 64'(dst));
     check("ur dst_vc", 64'(tlp.dst_vc), 64'(vc));
     check("ur class", 64'(tlp.cls), 64'(CLS_CPL));
@@ -393,6 +406,7 @@ module bpsw_cfg_tb;
 
   task automatic set_link(int port, bit up);
     @(negedge clk);
+    if (link_up[port] && !up) link_downs[port]++;
     link_up[port] = up;
     if (!up) model_wires[port] = '0;
   endtask
@@ -875,7 +889,7 @@ module bpsw_cfg_tb;
       repeat (20) @(posedge clk);
       check("UR completions kept behind the offered one", 64'(ur_done_count[6] - done_before), 0);
       backpressure_pct = 0;
-      expect_ur_cpl(6, 6, 16'h0B00, 10'h40, 3'd0, 2'b00, port_id(6), 1'b0);
+      expect_ur_cpl(6, 6, 16'h0B00, 10'h40, 3'd0, 2'b00, port_id(6), 1'b0, link_downs[6] - 1);
       drop_cycles = 0;
       while (ur_done_count[6] - done_before < UR_QUEUE_DEPTH && drop_cycles < 100) begin
         @(posedge clk);
@@ -886,6 +900,10 @@ module bpsw_cfg_tb;
       expect_no_inj(6, 50, "no stale UR completion injected");
       check("every stale UR completion done", 64'(ur_done_count[6] - done_before),
             UR_QUEUE_DEPTH);
+
+      // A request of the new link is answered with the new stamp
+      error_event(0, 6, EV_UR_NP, mrd_header(16'h0B00, 10'h50, 3'd0, 2'b00), 6);
+      expect_ur_cpl(6, 6, 16'h0B00, 10'h50, 3'd0, 2'b00, port_id(6), 1'b0);
 
       // Requests routed while the link is down are dropped at once
       backpressure_pct = 100;
@@ -1129,6 +1147,7 @@ module bpsw_cfg_tb;
     req_valid <= 1'b0;
     repeat (4) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) seen[p].delete();
+    for (int p = 0; p < NUM_PORTS; p++) link_downs[p] = 0;
     seen_msi.delete();
     up_bus = 8'h00;
     up_dev = 5'h00;
