@@ -298,6 +298,16 @@ module bpsw_tx
   logic purging;
   logic flushing;
 
+  // UR completions for this port's own requests, and those from before the last link-down
+  logic link_fall;
+  logic [LINK_GEN_W-1:0] link_gen_r;
+  logic [TX_LANES-1:0] wr_own;
+  logic [TX_LANES-1:0] wr_stale;
+  logic [STG_CELLS-1:0] own_r;
+  logic [STG_CELLS-1:0] stale_r;
+  logic stale_any_r;
+  logic [NUM_IVCS-1:0] head_stale;
+
   // Drain queue room
   logic drain_ready_r;
   logic np_report_r;
@@ -348,6 +358,42 @@ module bpsw_tx
       payload = '0;
       if (dw0.fmt[1]) payload = dw0.length == '0 ? LEN_W'(1024) : LEN_W'(dw0.length);
       wr_need[l] = payload > mps_limit ? NEED_BAD : NEED_W'((payload + LEN_W'(3)) >> 2);
+
+      // Take the link stamp off a UR completion injected at this port
+      wr_own[l] = wr_start[l] && i_cell[l].ivc.cls == CLS_CPL && !dw0.fmt[1] &&
+          i_cell[l].sb.src_port == PORT_W'(PORT_ID) && i_cell[l].data[STAMP_VALID_BIT];
+      wr_stale[l] = wr_own[l] &&
+          (i_cell[l].data[STAMP_GEN_LSB+:LINK_GEN_W] != link_gen_r || link_fall);
+      if (wr_own[l]) wr_data[l][STAMP_VALID_BIT:STAMP_GEN_LSB] = '0;
+    end
+  end
+
+  // Mark the staged UR completions of this port stale at a link-down, and clear a cell's marks
+  // when it is freed
+  assign link_fall = link_up_r && !i_link_up;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_gen_r  <= '0;
+      own_r       <= '0;
+      stale_r     <= '0;
+      stale_any_r <= 1'b0;
+    end else begin
+      if (link_fall) begin
+        link_gen_r <= link_gen_r + 1'b1;
+        stale_r    <= stale_r | own_r;
+      end
+      if (free_valid) begin
+        own_r[free_addr]   <= 1'b0;
+        stale_r[free_addr] <= 1'b0;
+      end
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (wr_valid[l]) begin
+          own_r[wr_addr[l]]   <= wr_own[l];
+          stale_r[wr_addr[l]] <= wr_stale[l];
+        end
+      end
+      stale_any_r <= |stale_r;
     end
   end
 
@@ -461,10 +507,12 @@ module bpsw_tx
     for (int c = 0; c < NUM_IVCS; c++) begin
       head_next[c] = count_r[c] != '0 && !head_known_r[c] && !pick_valid_r && rd_busy_r &&
           rd_known_r && !rd_drop_r && cur_eop && next_link_r && rd_ivc_r == IVC_W'(c) &&
-          (c % NUM_CLASSES == int'(CLS_P) || !next_group);
+          (c % NUM_CLASSES == int'(CLS_P) || !next_group) &&
+          (c % NUM_CLASSES != int'(CLS_CPL) || !stale_any_r);
       head_ready[c] = head_valid[c] || head_next[c];
       head_addr[c] = head_known_r[c] ? head_addr_r[c] : cur_next;
       head_need[c] = head_known_r[c] ? head_need_r[c] : next_need_r;
+      head_stale[c] = c % NUM_CLASSES == int'(CLS_CPL) && head_valid[c] && stale_r[head_addr_r[c]];
     end
   end
 
@@ -843,10 +891,10 @@ module bpsw_tx
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       head_bad[c] = head_need[c] == NEED_BAD;
-      drop_ok[c]  = head_valid[c] && !blocked[c] && (drain || head_bad[c]);
+      drop_ok[c]  = head_valid[c] && !blocked[c] && (drain || head_bad[c] || head_stale[c]);
       if (drain && c % NUM_CLASSES == int'(CLS_NP)) drop_ok[c] = drop_ok[c] && np_room;
-      send_ok[c] = head_ready[c] && !drain && !head_bad[c] && (head_next[c] || !blocked[c]) &&
-          fc_ok[c];
+      send_ok[c] = head_ready[c] && !drain && !head_bad[c] && !head_stale[c] &&
+          (head_next[c] || !blocked[c]) && fc_ok[c];
       send_whole[c] = send_ok[c] && open_r[0][c] == 1'b0 && open_r[1][c] == 1'b0;
       drop_whole[c] = drop_ok[c] && open_r[0][c] == 1'b0 && open_r[1][c] == 1'b0;
     end
@@ -912,7 +960,7 @@ module bpsw_tx
       sel_drop = 1'b1;
       sel_ivc = drop_pick;
       drop_rr_nxt = drop_pick == IVC_W'(NUM_IVCS - 1) ? '0 : drop_pick + IVC_W'(1);
-      if (!drain) sel_event = EVENT_MPS;
+      if (!drain && head_bad[drop_pick]) sel_event = EVENT_MPS;
       else if (drop_pick == IVC_W'(CLS_NP) || drop_pick == IVC_W'(NUM_CLASSES + int'(CLS_NP)))
         sel_event = EVENT_NP;
     end else if (sel_free && |vc_ok && !purging) begin
@@ -1326,6 +1374,13 @@ module bpsw_tx
   a_send_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sel_valid && !sel_drop |-> send_ok[sel_ivc]);
+
+  // A UR completion from before a link-down is never sent
+  a_stale_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stale_r & ~own_r) == '0);
+  a_stale_not_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_valid && !sel_drop |-> !stale_r[head_addr[sel_ivc]]);
 
 
   // Link handshake

@@ -1949,6 +1949,118 @@ module tb_tx #(
     end
   endtask
 
+  // A UR completion that this port injected for its own request, with its link stamp
+  function automatic Tlp make_own_ur(int stamp);
+    Tlp t;
+    logic [31:0] hdr[4];
+    t = new();
+    t.id = tlps.size();
+    t.leaf = pick_leaf();
+    t.vc = 0;
+    t.cls = CLS_CPL;
+    t.req_id = 16'h0100;
+    t.tag = 8'(t.id);
+    t.src_port = PORT_W'(PORT_ID);
+    t.plane = PLANE_W'($urandom);
+    t.ack_req = ($urandom % 4) != 0;
+    t.ack_tag = ack_tag_t'($urandom);
+    hdr = '{default: '0};
+    hdr[0] = {FMT_3DW, TYP_CPL, 24'h0};
+    hdr[1] = {16'h0028, CPL_UR, 1'b0, 12'd4};
+    hdr[2] = {t.req_id, t.tag, 8'h00};
+    hdr[3] = {t.id[29:0], 2'b00};
+    pack_tlp(t, hdr, 0);
+
+    // The stamp is on the staged cell only, the link sees the cell without it
+    t.cells[0][STAMP_VALID_BIT] = 1'b1;
+    t.cells[0][STAMP_GEN_LSB+:LINK_GEN_W] = LINK_GEN_W'(stamp);
+    tlps.push_back(t);
+    return t;
+  endfunction
+
+  // UR completions of this port held for lack of partner Cpl credit across a one-cycle
+  // link-down. Those stamped before it, staged or arriving after it, are dropped without a
+  // report; those stamped after it are sent once the partner grants credit.
+  task automatic run_own_ur();
+    int cpl0;
+    int downs;
+    Tlp old_ones[$];
+    Tlp new_ones[$];
+    cpl0 = int'(CLS_CPL);
+    downs = 0;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(cpl0, FC_HOLD, 0, 0);
+    partner_restart();
+    for (int round = 0; round < 9; round++) begin
+      int staged_before;
+      int sent_before;
+      Tlp held[$];
+      Tlp fresh[$];
+
+      // Stage completions that the partner has no credit for
+      for (int k = 0; k < 8; k++) begin
+        Tlp t;
+        t = make_own_ur(downs);
+        queue_tlp(t);
+        old_ones.push_back(t);
+        held.push_back(t);
+      end
+      staged_before = 0;
+      for (int n = 0; n < 2000 && staged_before < 8; n++) begin
+        step();
+        staged_before = 0;
+        foreach (held[i]) if (held[i].arrived && !held[i].delivered) staged_before++;
+      end
+      check(staged_before >= 8, $sformatf("round %0d: %0d old completions staged", round,
+                                          staged_before));
+
+      // Take the link down for one cycle
+      foreach (old_ones[i]) old_ones[i].maybe_dropped = 1'b1;
+      link_up <= 1'b0;
+      step();
+      partner_restart();
+      return_credits();
+      link_up <= 1'b1;
+      downs++;
+
+      // Completions stamped before the link-down that arrive after it, mixed with new ones
+      for (int k = 0; k < 6; k++) begin
+        Tlp t;
+        t = make_own_ur(k % 2 == 0 ? downs - 1 : downs);
+        if (k % 2 == 0) begin
+          t.maybe_dropped = 1'b1;
+          old_ones.push_back(t);
+        end else begin
+          fresh.push_back(t);
+          new_ones.push_back(t);
+        end
+        queue_tlp(t);
+      end
+      for (int n = 0; n < 200; n++) step();
+
+      // Grant credit for exactly the new completions
+      sent_before = delivered_count;
+      limit_hdr[cpl0] += fresh.size();
+      for (int n = 0; n < 400; n++) step();
+      foreach (fresh[i])
+        check(fresh[i].delivered, $sformatf("round %0d: new completion %0d sent", round,
+                                            fresh[i].id));
+      check(delivered_count - sent_before == fresh.size(), $sformatf(
+            "round %0d: %0d completions sent for %0d new ones", round,
+            delivered_count - sent_before, fresh.size()));
+    end
+
+    // A completion from before a link-down is never sent, nor reported
+    foreach (old_ones[i])
+      check(!old_ones[i].delivered && !old_ones[i].dropped, $sformatf(
+            "old completion %0d neither sent nor reported", old_ones[i].id));
+    $display("%0d old completions dropped, %0d new ones sent over %0d link-downs", old_ones.size(),
+             new_ones.size(), downs);
+    set_window(cpl0, FC_NORMAL, 8, 256);
+    limit_hdr[cpl0] += 8;
+    limit_data[cpl0] += 256;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2015,6 +2127,7 @@ module tb_tx #(
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
     else if (test_name == "shared_wait") run_shared_wait();
+    else if (test_name == "own_ur") run_own_ur();
     else check(1'b0, $sformatf("unknown test %s", test_name));
     for (int n = 0; n < 200; n++) step();
     finish_checks();
