@@ -77,6 +77,13 @@ further cell carries 32 payload bytes. A TLP with L payload bytes takes
 17 for a 512-byte write. The DLL interfaces at the top level use the same
 layout, which the Interface document gives bit by bit.
 
+A UR completion that ``bpsw_err`` synthesizes for a port's own request has
+no payload, and its cell carries a link stamp in bits that the link never
+sees. Bit 255 (``STAMP_VALID_BIT``) marks the stamp, and bits 254 to 252
+hold the count of the port's link-downs, modulo eight, at the time the
+request was queued for its completion (``LINK_GEN_W``). The port's tx
+clears both fields as it stages the cell.
+
 Every internal link carries a ``cell_t``. The types are defined once in the
 package ``bpsw_pkg``, and the tables below give their fields from the most
 significant down.
@@ -892,6 +899,15 @@ the egress port's Max Payload Size. They are stored at the end cell of the
 TLP before it in its class, or in a register of the class while that end
 cell has not arrived, so the reader finds them together with the link and
 a new head loads in one step.
+
+Tx counts the link-downs of its port as ``bpsw_err`` does. A start cell
+whose link stamp differs from that count is marked stale as it is staged,
+and at every link-down every staged UR completion of the port is marked
+stale. The marks are two 64-bit flag vectors, one for the UR completions of
+the port and one for the stale ones, cleared as a cell is freed. A stale
+head is dropped whenever nothing older of its VC blocks it, without a
+report, and it is never offered to the link. While any cell is marked
+stale, a Cpl class is not offered ahead of its head load.
 
 Each lane has one credit counter in the leaf, shared by all internal VCs
 and starting at ``TX_LANE_CRD_INIT`` (4). Tx returns one credit a lane a

@@ -814,17 +814,27 @@ from there. VC1 steps with VC0, or later when it is enabled,
 and its limits drop to zero when it is disabled.
 
 UR completions for NPs that a port received before its link went down are
-not sent on the new link. Those still queued for injection when
-``i_link_up`` falls, and those queued while it is low, are dropped, one a
-cycle, and each returns its NP header to the UR limit as it goes. A
-completion that the switch is already offering for injection when the link
-goes down is injected first and then dropped at the port's transmit side,
-and the ones behind it wait for that. Held UR completions therefore delay
-the step after a link-up by at most eight cycles beyond that injection,
-and not at all once the link has been down for eight cycles after it. The
-injection of such a completion waits only for the port's own injection
-reserve of two TLPs, which frees once the injected TLPs already queued for
-the down link have left the packet buffer.
+not sent on the new link, however short the link-down was. Those still
+queued for injection when ``i_link_up`` falls, and those queued while it is
+low, are dropped, one a cycle, and each returns its NP header to the UR
+limit as it goes. A completion that the switch is already offering for
+injection when the link goes down is injected first, and the ones behind it
+wait for that. It is dropped at the port's transmit side, as is every UR
+completion of the old link that was injected earlier, whether it is staged
+for the port or still on its way there. Such a drop is not an error and is
+not logged. Held UR completions therefore delay the step after a link-up by
+at most eight cycles beyond that injection, and not at all once the link
+has been down for eight cycles after it. The injection of such a completion
+waits only for the port's own injection reserve of two TLPs, which frees
+once the injected TLPs already queued for the port have left the packet
+buffer, and the old completions staged for the port are dropped from the
+link-up on to make room for them.
+
+The transmit side tells the completions of the old link apart by a count of
+the port's link-downs, three bits wide, that each UR completion carries
+inside the switch. A completion that has not yet reached the transmit side
+after eight further link-downs of its port is therefore taken as one of the
+new link and sent.
 
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
 once and leaves nullified or is not sent. If a port's link goes down while

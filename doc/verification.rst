@@ -37,8 +37,10 @@ rules. All unit tests run in ``make test``.
      - passes
    * - ``bpsw_cfg``
      - Register reset values, access types and writes, completions, with
-       and without back-pressure on the completion path, and UR answers
-       dropped at a link-down behind the one offered for injection
+       and without back-pressure on the completion path, UR answers
+       dropped at a link-down behind the one offered for injection, and the
+       link stamp of every UR answer (the offered one keeps the stamp of
+       the old link)
      - ``cfg_registers_ppl2``, ``cfg_registers_ppl8``,
        ``cfg_registers_stall_ppl8``
      - passes
@@ -142,6 +144,14 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_cut``, ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``,
        ``tx_vc_weights_idle``, ``tx_ecr_shared_wait``,
        ``tx_ecr_shared_wait_p2``
+     - passes
+   * - ``bpsw_tx``
+     - UR completions of the port's own requests held for lack of partner
+       Cpl credit across nine one-cycle link-downs. Those stamped before a
+       link-down, whether staged at it or arriving after it, must be neither
+       sent nor reported. Those stamped after it must be sent, with the
+       stamp cleared, once the partner grants credit for exactly them.
+     - ``tx_own_ur_linkdown``, ``tx_own_ur_linkdown_p2``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
@@ -1254,7 +1264,10 @@ Results
        listed as known issues. ``top_vc0_stall_vc1_flow`` ran before the
        ambiguous-match check was added, the other 63 after it. No test
        reached the progress bound (the longest count was 304 cycles, in
-       ``top_np_credit_zero``) and no test had an ambiguous match.
+       ``top_np_credit_zero``) and no test had an ambiguous match. Since
+       the link stamp of UR completions, ``top_linkup_ur_held`` passes and
+       ``top_smoke`` still passes. The other top-level tests have not run
+       with the link stamp.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
