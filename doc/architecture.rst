@@ -868,9 +868,12 @@ ended one, so the start flag is kept only in the head registers. Each
 buffer then holds 10 x 256 data bits, 10 x 6 control bits and 6 x 21
 sideband bits, 2,746 bits in all, and the 64 buffers hold 175,744 bits. The
 rule costs throughput only for packets shorter than the five-cycle credit
-loop, so one internal VC carries a stream of packets of L cells at L/5
-cells a cycle for L below 5. Each VC queue is a list threaded through the slots, and the
-head of every queue is kept in registers, so the allocator does not wait
+loop, so one internal VC carries a stream of packets of L cells at no less
+than L/5 cells a cycle for L below 5. Through leaf, spine and leaf such a
+stream measured L/4 cells a cycle, and 9-cell packets one cell a cycle
+(``make test``, ``spine_short_rate_l1_p2`` to ``spine_short_rate_l9_p2``).
+Each VC queue is a list threaded through the slots, and the head of every
+queue is kept in registers, so the allocator does not wait
 for a slot read. A granted cell frees its slot at once and leaves its queue
 at the next edge. In the cycle between, the buffer shows the cell behind
 it, which is also held in registers, so a VC can be granted every cycle

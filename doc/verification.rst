@@ -115,6 +115,17 @@ rules. All unit tests run in ``make test``.
        ``leaf_short_rate_l1_p2``, ``leaf_short_rate_l2_p2``,
        ``leaf_short_rate_l3_p2``, ``leaf_short_rate_l4_p2``
      - passes
+   * - ``bpsw_leaf``, ``bpsw_spine``
+     - The rate of one internal VC carrying packets of one to four cells and
+       of nine cells through the fabric bench's leaves and spines, at least
+       L/5 cells a cycle (1 for nine cells) into a spine input buffer, out of
+       the spine into a downlink buffer and on to the tx lanes
+     - ``spine_short_rate_l1_p8``, ``spine_short_rate_l2_p8``,
+       ``spine_short_rate_l3_p8``, ``spine_short_rate_l4_p8``,
+       ``spine_short_rate_l9_p8``, ``spine_short_rate_l1_p2``,
+       ``spine_short_rate_l2_p2``, ``spine_short_rate_l3_p2``,
+       ``spine_short_rate_l4_p2``, ``spine_short_rate_l9_p2``
+     - passes at two ports per leaf, not yet run at eight
    * - ``bpsw_leaf``
      - Credit exported to plane selection while one VC's lane 0 holds 40
        tx credits, more than the export width shows, so it must saturate

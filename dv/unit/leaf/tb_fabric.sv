@@ -120,6 +120,8 @@ module tb_fabric;
   bit tx_frozen = 0;
   int gen_cycles = 10000;
   int tx_min = 0;
+  int short_len = 0;
+  int rate_len = MAX_TLP_CELLS;
 
   // Scoreboard
   int unsigned next_id = 1;
@@ -159,6 +161,8 @@ module tb_fabric;
   int rx_rate[NUM_OUT];
 
   int rate_cells[2];
+  int spine_in_cells[2];
+  int spine_out_cells[2];
   localparam int SHARE_HOLD = 100;
   int share_cells[2];
 
@@ -356,11 +360,11 @@ module tb_fabric;
   // Two single-VC flows across the planes
   task automatic rate_flows();
     if (rp_id[0][0] == 0) begin
-      rp_id[0][0]  = new_packet(MAX_TLP_CELLS, 0, PPL, 0, 0);
+      rp_id[0][0]  = new_packet(rate_len, 0, PPL, 0, 0);
       rp_idx[0][0] = 0;
     end
     if (rp_id[2*PPL+1][5] == 0) begin
-      rp_id[2*PPL+1][5]  = new_packet(MAX_TLP_CELLS, 5, 3 * PPL + 1, 2 * PPL + 1, NPL - 1);
+      rp_id[2*PPL+1][5]  = new_packet(rate_len, 5, 3 * PPL + 1, 2 * PPL + 1, NPL - 1);
       rp_idx[2*PPL+1][5] = 0;
     end
   endtask
@@ -454,6 +458,14 @@ module tb_fabric;
       end
     end
 
+    // Count the rate flows into and out of their spines
+    if (rate_mode && cycle >= RATE_WARMUP && cycle < RATE_WARMUP + RATE_WINDOW) begin
+      if (sp_in_valid[0][0] && ivc_index(sp_in_cell[0][0].ivc) == 0) spine_in_cells[0]++;
+      if (sp_out_valid[0][1] && ivc_index(sp_out_cell[0][1].ivc) == 0) spine_out_cells[0]++;
+      if (sp_in_valid[NPL-1][2] && ivc_index(sp_in_cell[NPL-1][2].ivc) == 5) spine_in_cells[1]++;
+      if (sp_out_valid[NPL-1][3] && ivc_index(sp_out_cell[NPL-1][3].ivc) == 5) spine_out_cells[1]++;
+    end
+
     rx_drain();
     for (int o = 0; o < NUM_OUT; o++) begin
       tx_crd[o/(PPL*TX_LANES)][(o/TX_LANES)%PPL][o%TX_LANES] = tx_pulse[o][cycle%RING];
@@ -473,6 +485,13 @@ module tb_fabric;
     void'($value$plusargs("cycles=%d", gen_cycles));
     void'($value$plusargs("tx_min=%d", tx_min));
     rate_mode = $test$plusargs("rate");
+
+    // Short packets run the rate flows with packets of that many cells
+    void'($value$plusargs("short_len=%d", short_len));
+    if (short_len > 0) begin
+      rate_mode = 1'b1;
+      rate_len  = short_len;
+    end
     share_mode = $test$plusargs("share");
     directed = rate_mode || share_mode;
     if (directed) gen_cycles = RATE_WARMUP + RATE_WINDOW;
@@ -568,12 +587,33 @@ module tb_fabric;
       check(total >= RATE_WINDOW * 95 / 100, $sformatf("shared plane carried only %0d cells", total));
     end
 
-    if (rate_mode) begin
+    if (rate_mode && short_len == 0) begin
       for (int f = 0; f < 2; f++) begin
         real rate;
         rate = real'(rate_cells[f]) / real'(RATE_WINDOW);
         $display("rate leaf to spine to leaf, flow %0d: %0.3f cells a cycle", f, rate);
         check(rate >= 0.99, $sformatf("flow %0d below one cell a cycle", f));
+      end
+    end
+
+    // Every hop has a credit loop of at most five cycles and a buffer that holds one start
+    // cell per VC, so a stream of L-cell packets of one VC keeps at least L/5 cells a cycle
+    // into the spine input buffer, out of it into the downlink, and on to the tx lanes.
+    if (short_len > 0) begin
+      real bound;
+      bound = (short_len < 5) ? real'(short_len) / 5.0 : 1.0;
+      for (int f = 0; f < 2; f++) begin
+        real rate[3];
+        string names[3] = '{"into spine", "out of spine", "to tx lanes"};
+        rate[0] = real'(spine_in_cells[f]) / real'(RATE_WINDOW);
+        rate[1] = real'(spine_out_cells[f]) / real'(RATE_WINDOW);
+        rate[2] = real'(rate_cells[f]) / real'(RATE_WINDOW);
+        for (int h = 0; h < 3; h++) begin
+          $display("rate flow %0d %s, %0d-cell packets: %0.3f cells a cycle (bound %0.3f)", f,
+                   names[h], short_len, rate[h], bound);
+          check(rate[h] >= bound - 0.01, $sformatf("flow %0d %s below %0.3f cells a cycle", f,
+                                                   names[h], bound));
+        end
       end
     end
 
