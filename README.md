@@ -56,7 +56,7 @@ target and feature that does not work yet, with its reason.
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_plsel, bpsw_buf, bpsw_cfg and bpsw_err were not counted on the current RTL | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_tx (-189.9 ps), met by bpsw_leaf (+5.6 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_tx (-189.9 ps), met by bpsw_leaf (+5.6 ps) and bpsw_spine (+5.7 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -99,7 +99,7 @@ as an earlier run were not synthesized again on the current RTL.
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
 | bpsw_tx | 32 | 46,474 | -189.9 (+90.0 with 500 ps on the leaf lanes) | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 |
 | bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | stopped in technology mapping after 24 minutes, before it wrote a netlist | not counted |
-| bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
+| bpsw_spine | 8 | 79,385 | +5.7 | a register that synthesis left unnamed to the downlink cell output (`o_cell` bit 362) against the fabric link budget, and +81.7 from the uplink cell input (`i_cell`) to an input buffer's head registers | 85,952 |
 | bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
 | bpsw_route | 4 | earlier run | +271.1 with 500 ps on every port | earlier run | 0 |
 | bpsw_rx | 32 | 22,966 | +370.8 | configuration input (`i_cfg`) to a data credit register (`u_credit`, `open_data_r`) | 26,048 |
@@ -116,13 +116,13 @@ all counted is incomplete.
 | Leaf buffer SRAM | 4,194,304 | not counted | none (bpsw_buf) |
 | Tx staging SRAM, with the flops beside the register files | 524,288 | 524,288 | bpsw_tx |
 | Buffer unit links, nullify marks and free lists | 73,728 | not counted | none (bpsw_buf) |
-| Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 (earlier run) |
+| Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 |
 | Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
 | Egress credit | 12,000 | 3,840 | bpsw_tx (bpsw_plsel not counted) |
 | Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 269,696, over | bpsw_ordq (earlier run) |
 | Plsel stream and flow tables | 40,960 | not counted | none (bpsw_plsel) |
 | Error logs and queues, configuration arrays | 12,000 | not counted | none (bpsw_err, bpsw_cfg) |
-| Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none (earlier run) |
+| Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none |
 | Arrays outside the storage table | 0 | 26,048, over | bpsw_rx (context pipeline 646 and two credit arrays of 84 a port) |
 
 | Unit | Layout size |
