@@ -126,11 +126,6 @@ rules. All unit tests run in ``make test``.
        ``spine_short_rate_l2_p2``, ``spine_short_rate_l3_p2``,
        ``spine_short_rate_l4_p2``, ``spine_short_rate_l9_p2``
      - passes at two ports per leaf, not yet run at eight
-   * - ``bpsw_leaf``
-     - Credit exported to plane selection while one VC's lane 0 holds 40
-       tx credits, more than the export width shows, so it must saturate
-     - ``leaf_deep_p8``, ``leaf_deep_p2``
-     - passes
    * - ``bpsw_tx``
      - Two lanes of one class each at one cell a cycle, two start cells in
        one cycle, egress ordering across P, NP and Cpl, partner credit gating
@@ -858,10 +853,11 @@ No row was redrawn in place and no fault was rewritten. Rows followed their
 lines through reworks, and four rows were given another test: M07
 (``route_directed_ppl2``), M25 (``rx_directed``), M27 (``leaf_contend_p8``
 and later ``leaf_fair_p8``) and M45 (``rx_credit``). M46 survived M23's
-test ``leaf_random_p8_s1`` and survives ``leaf_deep_p8``, which takes one
-lane to 40 credits. The mutated cast keeps six bits, so it loses only a
-count of 64, which needs one lane of one class to hold the credit of all 64
-staging cells of its port. M47 survived ``ordq_random_p8_s1`` and is proved
+test ``leaf_random_p8_s1`` while a tx lane held up to 40 credits, because
+the mutated cast then kept six bits. A lane now holds at most four credits,
+so the cast keeps two bits and drops a lane that holds all four, and
+``leaf_random_p8_s1`` kills the row when it compares the exported credit
+with its own count after the drain. M47 survived ``ordq_random_p8_s1`` and is proved
 equivalent. Rows M31 to M45
 were drawn to bring the table back to 30 rows after rows that did not build
 or whose line was gone had left it.
