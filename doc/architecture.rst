@@ -871,7 +871,7 @@ rule costs throughput only for packets shorter than the five-cycle credit
 loop, so one internal VC carries a stream of packets of L cells at no less
 than L/5 cells a cycle for L below 5. Through leaf, spine and leaf such a
 stream measured L/4 cells a cycle, and 9-cell packets one cell a cycle
-(``make test``, ``spine_short_rate_l1_p2`` to ``spine_short_rate_l9_p2``).
+(``make test``, ``spine_short_rate_l1_p8`` to ``spine_short_rate_l9_p2``).
 Each VC queue is a list threaded through the slots, and the head of every
 queue is kept in registers, so the allocator does not wait
 for a slot read. A granted cell frees its slot at once and leaves its queue

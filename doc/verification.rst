@@ -125,7 +125,7 @@ rules. All unit tests run in ``make test``.
        ``spine_short_rate_l9_p8``, ``spine_short_rate_l1_p2``,
        ``spine_short_rate_l2_p2``, ``spine_short_rate_l3_p2``,
        ``spine_short_rate_l4_p2``, ``spine_short_rate_l9_p2``
-     - passes at two ports per leaf, not yet run at eight
+     - passes
    * - ``bpsw_tx``
      - Two lanes of one class each at one cell a cycle, two start cells in
        one cycle, egress ordering across P, NP and Cpl, partner credit gating
