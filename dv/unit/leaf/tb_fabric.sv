@@ -603,7 +603,7 @@ module tb_fabric;
       real bound;
       bound = (short_len < 5) ? real'(short_len) / 5.0 : 1.0;
       for (int f = 0; f < 2; f++) begin
-        real rate[3];
+        real   rate [3];
         string names[3] = '{"into spine", "out of spine", "to tx lanes"};
         rate[0] = real'(spine_in_cells[f]) / real'(RATE_WINDOW);
         rate[1] = real'(spine_out_cells[f]) / real'(RATE_WINDOW);
@@ -611,8 +611,8 @@ module tb_fabric;
         for (int h = 0; h < 3; h++) begin
           $display("rate flow %0d %s, %0d-cell packets: %0.3f cells a cycle (bound %0.3f)", f,
                    names[h], short_len, rate[h], bound);
-          check(rate[h] >= bound - 0.01, $sformatf("flow %0d %s below %0.3f cells a cycle", f,
-                                                   names[h], bound));
+          check(rate[h] >= bound - 0.01, $sformatf(
+                "flow %0d %s below %0.3f cells a cycle", f, names[h], bound));
         end
       end
     end
