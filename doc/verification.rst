@@ -467,6 +467,25 @@ meant to check.
        VC1 was checked. The three runs at two ports per leaf differ only in
        the seed.
      - R1, R2
+   * - ``top_stress_seed*``
+     - Mixed random traffic of every kind and TC on both VCs, with RO, IDO
+       and 10-bit tags, extra 512-byte and 1-DW writes and 4 KiB reads,
+       random partner credits and return delays, and VC weights other
+       than 1:1 at about half the ports. Beside the load, one partner
+       credit class of a random port and VC is held at a time for 50 to
+       3,000 cycles, and a held NP class for 3,000 to 10,000 cycles a third
+       of the time, so that its credits sit at zero. A random downstream
+       port's link goes down for 100 to 1,600 cycles twice in mid-traffic.
+       Every TLP in the switch must leave within 20,000 cycles of the later
+       of its entry and the end of the last stall or link-down at its
+       egress port, and within 2,000 cycles counted only while its egress
+       link is idle and up, with partner credits of all three classes of
+       its VC and nothing held. The stalls go on until the partners have
+       sent every queued TLP. After that, once every stall has ended, the
+       switch must drain within 80,000 cycles. The test sends 150 TLPs
+       a port unless ``+tlps`` gives another total. Each test differs only
+       in the seed, and every seed that failed is kept.
+     - R1, R2
    * - ``top_random_vc1``
      - As ``top_random``, but with the odd TCs mapped to VC1 on every port,
        and every port sending on TC0 to TC3 to two destinations, one on its
@@ -629,13 +648,13 @@ meant to check.
      - Two ports four devices apart assert and deassert the same INTx
        lines in random order.
      -
-   * - ``top_intx_contained``
+   * - ``top_intx_contained``, ``top_intx_contained_full``
      - A contained port discards Deassert_INTx, so its wire keeps the
        upstream line asserted and another port's INTx on that line sends
        nothing. The line falls with a Deassert sent after the release, or
        with a link-down of the contained port.
      -
-   * - ``top_vc1_enable_np_ceiling``
+   * - ``top_vc1_enable_np_ceiling``, ``top_vc1_enable_np_ceiling_full``
      - VC1 enabled while the VC0 NP class of a port holds its seven-header
        ceiling. VC1 must step to its minimum without VC0 traffic, and both
        VCs carry traffic afterwards.
@@ -1279,7 +1298,9 @@ Results
        ``top_p2p_redirect_full`` and ``top_contained_np_injection_full``
        pass, ``top_bcast_cfg_wait_full``, ``top_ecr_np_zero_full`` and
        ``top_vc_weights_full`` fail and are listed as known issues, and the
-       other three have not run. ``top_linkup_ur_held_full`` has not run.
+       other three have not run. ``top_linkup_ur_held_full``,
+       ``top_intx_contained_full`` and ``top_vc1_enable_np_ceiling_full``
+       have not run.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36

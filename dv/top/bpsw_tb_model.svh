@@ -290,6 +290,8 @@ class bpsw_expect;
   int in_vc;
   longint stall_start;
   longint progress_wait;
+  longint open_wait;
+  bit stress_flagged;
   bit optional;
   bit cpl_io_cfg;
   bit ro_honored;

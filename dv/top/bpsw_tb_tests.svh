@@ -163,6 +163,7 @@ class bpsw_tests;
       "top_linkup_ur_held": linkup_ur_held();
       "top_sb_swap_check": sb_swap_check();
       "top_sb_progress_check": sb_progress_check();
+      "top_stress": stress();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -3534,5 +3535,274 @@ class bpsw_tests;
                   "variant %0d: the probe reported %0d failures where none is due", variant,
                   probe.caught.size()));
     end
+  endtask
+
+  // Stress state: last stall or link-down end per egress, and ports kept out
+  longint stress_release[];
+  bit stress_excluded[];
+  int stress_open_bound = 2000;
+  int stress_age_bound = 20000;
+  int stress_seed;
+  longint stress_longest_open;
+  longint stress_longest_age;
+  string stress_longest_what;
+  int stress_stalls_made;
+  int stress_np_long;
+  int stress_links_cycled;
+  bit stress_links_busy;
+
+  // Random port other than the given one, outside the ports kept out of the load
+  function int stress_port(int avoid);
+    int p;
+    do p = $urandom_range(num_ports - 1);
+    while (p == avoid || stress_excluded[p]);
+    return p;
+  endfunction
+
+  // Mixed TLP: random kinds, with extra 512-byte and 1-DW writes and 4 KiB reads on any TC
+  function bpsw_tlp stress_tlp(int src, int dst);
+    bpsw_tlp tlp;
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 12) tlp = write(src, dst, 128, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    else if (pick < 24) tlp = write(src, dst, 1, $urandom_range(1), $urandom_range(1));
+    else if (pick < 28) tlp = read(src, dst, 1024, $urandom_range(1));
+    else tlp = random_tlp(src, dst);
+    if (pick < 28) begin
+      tlp.tc = 3'($urandom_range(7));
+      tlp.ro = pick < 24 ? tlp.ro : 1'($urandom_range(1));
+    end
+    return tlp;
+  endfunction
+
+  // Hold one partner credit class at a random port for a random span, again and again
+  task stress_stalls();
+    while (!stop_load) begin
+      int e;
+      int v;
+      int c;
+      int span;
+      env.wait_cycles(100 + $urandom_range(900));
+      e = $urandom_range(num_ports - 1);
+      v = $urandom_range(NUM_VCS - 1);
+      c = $urandom_range(NUM_CLASSES - 1);
+      if (stop_load || stress_excluded[e] || env.tx[e].mode[v][c] == PC_HOLD) continue;
+
+      // NP is held for long spans a third of the time, so its credits sit at zero
+      if (c == CLS_NP && $urandom_range(2) == 0) begin
+        span = 3000 + $urandom_range(7000);
+        stress_np_long++;
+      end else begin
+        span = 50 + $urandom_range(2950);
+      end
+      $display("[%0d] stress: port %0d vc%0d class %0d partner credits held for %0d cycles",
+               env.cycle, e, v, c, span);
+      env.tx[e].set_mode(v, c, PC_HOLD);
+      stress_stalls_made++;
+      fork
+        begin
+          automatic int port = e;
+          automatic int vc = v;
+          automatic int cls = c;
+          automatic int cycles = span;
+          env.wait_cycles(cycles);
+          if (env.tx[port].mode[vc][cls] == PC_HOLD) begin
+            env.tx[port].set_mode(vc, cls, PC_FINITE);
+            stress_release[port] = env.cycle;
+          end
+        end
+      join_none
+    end
+  endtask
+
+  // Take a downstream port's link down and up in mid-traffic, twice
+  task stress_links();
+    stress_links_busy = 1;
+    env.wait_cycles(1000 + $urandom_range(2000));
+    while (!stop_load && stress_links_cycled < 2) begin
+      int port;
+      int down;
+      port = 1 + $urandom_range(num_ports - 2);
+      down = 100 + $urandom_range(1500);
+
+      // Keep the port out of new stalls and off the load as a source while it cycles
+      stress_excluded[port] = 1;
+      env.wait_cycles(20 + $urandom_range(200));
+      $display("[%0d] stress: link of port %0d down for %0d cycles", env.cycle, port, down);
+      env.set_link(port, 0);
+      env.wait_cycles(down);
+      env.set_link(port, 1);
+      stress_release[port] = env.cycle;
+      stress_links_cycled++;
+      env.wait_cycles(300);
+      stress_excluded[port] = 0;
+      env.wait_cycles(3000 + $urandom_range(5000));
+    end
+    stress_links_busy = 0;
+  endtask
+
+  // Progress of every TLP in the switch, in steps of 4 cycles
+  task stress_monitor();
+    forever begin
+      env.wait_cycles(4);
+      if (!env.rst_n) continue;
+      for (int e = 0; e < num_ports; e++) begin
+        bit up;
+        bit idle;
+        bit held;
+        bit open[NUM_VCS];
+        up = env.link[e] && env.link_age[e] == 0;
+        idle = env.tx[e].idle();
+        held = 0;
+        foreach (env.tx[e].mode[v, c]) if (env.tx[e].mode[v][c] == PC_HOLD) held = 1;
+
+        // A VC is open when its link is up and the partner holds credits of all three classes
+        for (int v = 0; v < NUM_VCS; v++) begin
+          open[v] = up;
+          for (int c = 0; c < NUM_CLASSES; c++)
+            if (env.tx[e].mode[v][c] == PC_HOLD || !env.tx[e].has_credit(v, c)) open[v] = 0;
+        end
+        foreach (env.sb.pending[e][i]) begin
+          bpsw_expect item;
+          longint since;
+          longint age;
+          item = env.sb.pending[e][i];
+          if (item.optional || item.group != 0 || item.ingress < 0 || item.stress_flagged) continue;
+          if (open[item.vc] && idle) item.open_wait += 4;
+          age = 0;
+          if (!held && up) begin
+            since = item.in_cycle > stress_release[e] ? item.in_cycle : stress_release[e];
+            age = env.cycle - since;
+          end
+          if (item.open_wait > stress_longest_open) begin
+            stress_longest_open = item.open_wait;
+            stress_longest_what = $sformatf("port %0d -> %0d vc%0d class %0d: %s", item.ingress, e,
+                                            item.vc, item.tlp.cls(), item.tlp.describe());
+          end
+          if (age > stress_longest_age) stress_longest_age = age;
+          if (item.open_wait > stress_open_bound || age > stress_age_bound) begin
+            item.stress_flagged = 1;
+            env.fail($sformatf("stress seed %0d cycle %0d: port %0d -> %0d vc%0d class %0d, expected delivery of %s (entered at cycle %0d, egress free of stalls since cycle %0d), seen nothing after %0d cycles, %0d of them with the egress idle and its VC holding credits (bounds %0d and %0d)",
+                               stress_seed, env.cycle, item.ingress, e, item.vc, item.tlp.cls(),
+                               item.tlp.describe(), item.in_cycle, stress_release[e], age,
+                               item.open_wait, stress_age_bound, stress_open_bound));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Mixed random traffic under random partner stalls, link cycles and VC weights
+  task stress();
+    int total;
+    if (!$value$plusargs("seed=%d", stress_seed)) stress_seed = 1;
+    stress_release = new[num_ports];
+    stress_excluded = new[num_ports];
+
+    // Randomize partner credits, credit return delays and sending gaps
+    foreach (env.rx[p]) begin
+      env.rx[p].delay = 1 + $urandom_range(479);
+      env.rx[p].idle_percent = $urandom_range(40);
+      env.tx[p].return_delay = 10 + $urandom_range(200);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        env.tx[p].init_hdr[v][CLS_P] = 4 + $urandom_range(28);
+        env.tx[p].init_data[v][CLS_P] = 32 + $urandom_range(480);
+        env.tx[p].init_hdr[v][CLS_NP] = 1 + $urandom_range(15);
+        env.tx[p].init_data[v][CLS_NP] = 4 + $urandom_range(60);
+        env.tx[p].init_hdr[v][CLS_CPL] = 4 + $urandom_range(28);
+        env.tx[p].init_data[v][CLS_CPL] = 32 + $urandom_range(480);
+      end
+    end
+    start();
+    env.enumerate(1, 1, 2, 1);
+
+    // Set VC weights other than 1:1 at half the ports
+    for (int p = 0; p < num_ports; p++) begin
+      bit [31:0] value;
+      if ($urandom_range(1)) continue;
+      value = {20'h0, 4'($urandom_range(7)), 4'h0, 4'($urandom_range(7))};
+      env.cfg_write(p, CFG_VSEC_WEIGHT, value);
+      $display("[%0d] stress: port %0d VC weight fields %0d and %0d", env.cycle, p, value[3:0],
+               value[11:8]);
+    end
+
+    // Start the stalls, the link cycles and the progress monitor beside the load
+    stop_load = 0;
+    fork
+      stress_stalls();
+      stress_links();
+      stress_monitor();
+    join_none
+    if (!$value$plusargs("tlps=%d", total)) total = 150 * num_ports;
+    $display("[%0d] stress: %0d TLPs to send", env.cycle, total);
+    for (int n = 0; n < total; n++) begin
+      int src;
+      int dst;
+      src = stress_port(-1);
+      dst = stress_port(src);
+      env.send(src, stress_tlp(src, dst));
+      if (n % 8 == 7) begin
+        throttle(src, 24);
+        env.wait_cycles(1);
+      end
+      if (n % 512 == 511) $display("[%0d] stress: %0d TLPs queued", env.cycle, n + 1);
+
+      // Mix in configuration reads and broadcasts from port 0
+      if (n % 193 == 0) begin
+        bpsw_tlp tlp;
+        tlp = new();
+        tlp.kind = TK_CFGRD1;
+        tlp.len_dw = 1;
+        tlp.fill();
+        tlp.req_id = 16'h0000;
+        tlp.tag = env.take_tag(16'h0000);
+        tlp.tgt_id = env.function_id(1 + $urandom_range(num_ports - 2));
+        tlp.reg_num = 10'($urandom_range('h18c / 4));
+        env.send(0, tlp);
+        tlp = new();
+        tlp.kind = TK_MSGD;
+        tlp.len_dw = 11'(1 + $urandom_range(15));
+        tlp.fill();
+        tlp.msg_route = MRT_BCAST;
+        tlp.tc = 3'($urandom_range(7));
+        env.send(0, tlp);
+      end
+    end
+
+    // Keep the stalls going until the partners have sent every queued TLP
+    begin
+      longint queued_end;
+      queued_end = env.cycle;
+      while (env.held_at_partners() != 0 && env.cycle - queued_end < 50000) env.wait_cycles(16);
+      $display("[%0d] stress: partners sent their queued TLPs after %0d cycles", env.cycle,
+               env.cycle - queued_end);
+    end
+
+    // Stop the load, end every stall and check that the switch drains
+    stop_load = 1;
+    $display("[%0d] stress: load stopped", env.cycle);
+    while (stress_links_busy) env.wait_cycles(16);
+    foreach (env.tx[p]) begin
+      for (int v = 0; v < NUM_VCS; v++)
+        for (int c = 0; c < NUM_CLASSES; c++)
+          if (env.tx[p].mode[v][c] == PC_HOLD) begin
+            env.tx[p].set_mode(v, c, PC_FINITE);
+            stress_release[p] = env.cycle;
+          end
+    end
+    $display("[%0d] stress: every stall ended", env.cycle);
+    env.drain(80000, "stress");
+    $display("[%0d] stress: %0d stalls (%0d long NP), %0d link cycles, delivered %0d, passes examined %0d, %0d of them on VC1",
+             env.cycle, stress_stalls_made, stress_np_long, stress_links_cycled, env.sb.delivered,
+             env.sb.ordering_checks, env.sb.ordering_checks_vc1);
+    $display("[%0d] stress: longest wait with the egress idle and open %0d cycles (bound %0d), longest after the egress stall ended %0d cycles (bound %0d)",
+             env.cycle, stress_longest_open, stress_open_bound, stress_longest_age,
+             stress_age_bound);
+    $display("[%0d] stress: longest wait with the egress idle and open was %s", env.cycle,
+             stress_longest_what);
+    env.check(env.sb.ordering_checks_vc1 != 0, "no pass on VC1 was examined");
+    env.check(stress_stalls_made != 0 && stress_links_cycled != 0, $sformatf(
+              "stress stimulus incomplete: %0d stalls, %0d link cycles", stress_stalls_made,
+              stress_links_cycled));
   endtask
 endclass
