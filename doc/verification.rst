@@ -1289,6 +1289,18 @@ Results
        ``top_smoke`` still passes. The other top-level tests have not run
        with the link stamp.
      - ``make test`` (its runner, filtered to these tests)
+   * - Top-level stress tests at two ports per leaf
+     - Of 18 seeds (``top_stress_seed201`` to ``top_stress_seed218``),
+       only seed 204 passes. The other 17 fail and are listed as known
+       issues with their first case. In 14 of them TLPs, mostly
+       completions, wait over 2,000 cycles counted while their egress
+       port idles with partner credits. In 11 a broadcast copy reaches a
+       port whose link was down when the broadcast entered, and in one a
+       UR completion that the model does not expect leaves port 0. Every
+       seed drained after its load, and none reached the 20,000-cycle
+       bound or the posted bound (longest progress count 1,808 cycles).
+     - The ``top_small`` build of ``make test``, each seed run with the
+       arguments of its line in the test list
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
        every test, 14 passed, and ``top_perf_uniform`` and
