@@ -467,7 +467,7 @@ meant to check.
        VC1 was checked. The three runs at two ports per leaf differ only in
        the seed.
      - R1, R2
-   * - ``top_stress_seed*``
+   * - ``top_stress_seed*``, ``top_stress_short_seed*``
      - Mixed random traffic of every kind and TC on both VCs, with RO, IDO
        and 10-bit tags, extra 512-byte and 1-DW writes and 4 KiB reads,
        random partner credits and return delays, and VC weights other
@@ -483,8 +483,9 @@ meant to check.
        its VC and nothing held. The stalls go on until the partners have
        sent every queued TLP. After that, once every stall has ended, the
        switch must drain within 80,000 cycles. The test sends 150 TLPs
-       a port unless ``+tlps`` gives another total. Each test differs only
-       in the seed, and every seed that failed is kept.
+       a port unless ``+tlps`` gives another total, and the
+       ``top_stress_short_seed*`` tests send 400 TLPs in all. Each test
+       differs only in the seed, and every seed that failed is kept.
      - R1, R2
    * - ``top_random_vc1``
      - As ``top_random``, but with the odd TCs mapped to VC1 on every port,
@@ -1299,6 +1300,9 @@ Results
        UR completion that the model does not expect leaves port 0. Every
        seed drained after its load, and none reached the 20,000-cycle
        bound or the posted bound (longest progress count 1,808 cycles).
+       Four shorter runs of 400 TLPs (seeds 231 to 234) pass, and
+       ``top_stress_short_seed231`` and ``top_stress_short_seed232`` keep
+       two of them.
      - The ``top_small`` build of ``make test``, each seed run with the
        arguments of its line in the test list
    * - Top-level tests at full size
