@@ -1302,7 +1302,7 @@ Results
        bound or the posted bound (longest progress count 1,808 cycles).
        Four shorter runs of 400 TLPs (seeds 231 to 234) pass, and
        ``top_stress_short_seed231`` and ``top_stress_short_seed232`` keep
-       two of them.
+       two of them. No seed has run at full size.
      - The ``top_small`` build of ``make test``, each seed run with the
        arguments of its line in the test list
    * - Top-level tests at full size
