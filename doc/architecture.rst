@@ -911,6 +911,15 @@ TLP before it in its class, or in a register of the class while that end
 cell has not arrived, so the reader finds them together with the link and
 a new head loads in one step.
 
+The link writes of a cycle are registered and reach the link array one
+cycle later, because the class of a lane's cell arrives late in the cycle
+and its tail cannot also be decoded into a link entry. A link is therefore
+in place two cycles after its cell arrives. The reader cannot reach a cell
+sooner: a start cell that becomes a head is chosen at the earliest in the
+next cycle and read in the cycle after, and every other cell is reached
+through a link. A reader that catches up with a TLP still arriving
+follows it two cycles behind its cells.
+
 Tx counts the link-downs of its port as ``bpsw_err`` does. A start cell
 whose link stamp differs from that count is marked stale as it is staged,
 and at every link-down every staged UR completion of the port is marked
@@ -1210,16 +1219,16 @@ unit's own ``make synth`` then checks its share.
      - 600
    * - Leaf lanes to tx staging (``o_tx_valid``, ``o_tx_cell``)
      - 753.1
-     - 1,076.9
+     - 848.3
      - 780
 
 The measured figures are from ``make synth`` of ``bpsw_ordq``,
 ``bpsw_spine``, ``bpsw_leaf`` and ``bpsw_tx``. Every leaf arrival and need
-in the table falls within the leaf's share. The tx lanes are the exception
-to the rule that a split leaves both sides their share. The leaf's arrival
-and the tx need add up to 1,830 ps, so no split meets both. The split
-follows the leaf, because its lanes leave the crossbar unregistered, and
-``bpsw_tx`` misses its share by 189.9 ps until its cell input is shortened.
+in the table falls within the leaf's share. The leaf's arrival on its tx
+lanes and the tx need add up to 1,601.4 ps. The split follows the leaf,
+because its lanes leave the crossbar unregistered, and ``bpsw_tx`` meets
+its share with 38.7 ps to spare (the VC of a lane's cell to the class
+counts). The tx need of ``i_valid`` is 737.8 ps.
 The read-port cells into the leaf (``i_rp_valid``, ``i_rp_cell``) keep the
 500 ps budgets.
 

@@ -138,6 +138,19 @@ module bpsw_tx
   logic [TX_LANES-1:0] tail_we;
   logic [TX_LANES-1:0][ADDR_W-1:0] tail_addr;
 
+  // Link writes of the cycle before
+  logic [TX_LANES-1:0] wr_valid_r;
+  logic [TX_LANES-1:0][ADDR_W-1:0] wr_addr_r;
+  logic [TX_LANES-1:0][NEED_W-1:0] wr_need_r;
+  logic [TX_LANES-1:0] own_end_r;
+  logic [TX_LANES-1:0] own_link_r;
+  logic [TX_LANES-1:0][ADDR_W-1:0] own_next_r;
+  logic [TX_LANES-1:0][NEED_W-1:0] own_need_r;
+  logic [TX_LANES-1:0] prev_we_r;
+  logic [TX_LANES-1:0][ADDR_W-1:0] prev_addr_r;
+  logic [TX_LANES-1:0] tail_we_r;
+  logic [TX_LANES-1:0][ADDR_W-1:0] tail_addr_r;
+
   // Class tail state after this cycle's cells
   logic [NUM_IVCS-1:0] tail_lane_nxt;
   logic [NUM_IVCS-1:0] tail_whole_nxt;
@@ -449,24 +462,29 @@ module bpsw_tx
 
   // Allocate the lowest free cell of each bank for the next write. Cells freed this cycle are left
   // out, so the search does not wait on the reader. The bank counts and the lender see a freed
-  // cell a cycle later, when it can be allocated.
+  // cell a cycle later, when it can be allocated. Only the allocated cell of a bank can be written,
+  // so both outcomes are searched from the registers and the lane valids only choose between them.
   always_comb begin
-    logic [STG_CELLS-1:0] candidates;
-    free_nxt   = free_r;
-    candidates = free_r;
+    free_nxt = free_r;
     for (int l = 0; l < TX_LANES; l++) begin
-      if (wr_valid[l]) begin
-        free_nxt[wr_addr[l]]   = 1'b0;
-        candidates[wr_addr[l]] = 1'b0;
-      end
+      if (wr_valid[l]) free_nxt[wr_addr[l]] = 1'b0;
     end
     if (free_valid) free_nxt[free_addr] = 1'b1;
     for (int b = 0; b < STG_BANKS; b++) begin
-      alloc_nxt[b] = '0;
+      logic [STG_BANK_CELLS-1:0] bank_free;
+      logic [STG_BANK_CELLS-1:0] bank_rest;
+      logic [BANK_ADDR_W-1:0] keep_addr;
+      logic [BANK_ADDR_W-1:0] rest_addr;
+      bank_free = free_r[b*STG_BANK_CELLS+:STG_BANK_CELLS];
+      bank_rest = bank_free & ~(STG_BANK_CELLS'(1) << alloc_r[b]);
+      keep_addr = '0;
+      rest_addr = '0;
       for (int i = STG_BANK_CELLS - 1; i >= 0; i--) begin
-        if (candidates[b*STG_BANK_CELLS+i]) alloc_nxt[b] = BANK_ADDR_W'(i);
+        if (bank_free[i]) keep_addr = BANK_ADDR_W'(i);
+        if (bank_rest[i]) rest_addr = BANK_ADDR_W'(i);
       end
-      used_nxt[b] = used_r[b];
+      alloc_nxt[b] = bank_we[b] ? rest_addr : keep_addr;
+      used_nxt[b]  = used_r[b];
       for (int l = 0; l < TX_LANES; l++) begin
         if (wr_valid[l] && wr_bank[l] == 1'(b)) used_nxt[b] = used_nxt[b] + BANK_CNT_W'(1);
       end
@@ -616,15 +634,55 @@ module bpsw_tx
     end
   end
 
+  // Register the link writes. The class of a lane's cell arrives late, and its tail choice cannot
+  // also decode a link entry in the same cycle. A link is then seen two cycles after its cell
+  // arrives, which is still before the reader can reach the cell.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= '0;
+      prev_we_r  <= '0;
+      tail_we_r  <= '0;
+    end else begin
+      wr_valid_r <= wr_valid;
+      prev_we_r  <= prev_we;
+      tail_we_r  <= tail_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_addr_r   <= wr_addr;
+    wr_need_r   <= wr_need;
+    own_end_r   <= wr_end & ~wr_start;
+    own_link_r  <= own_link;
+    own_next_r  <= own_next;
+    own_need_r  <= own_need;
+    prev_addr_r <= prev_addr;
+    tail_addr_r <= tail_addr;
+  end
+
   // Write the links, lane 0 first, so that a link written by lane 1 in the same cycle wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_r <= '0;
     end else begin
       for (int l = 0; l < TX_LANES; l++) begin
-        if (wr_valid[l]) link_r[wr_addr[l]] <= own_link[l];
-        if (prev_we[l]) link_r[prev_addr[l]] <= 1'b1;
-        if (tail_we[l]) link_r[tail_addr[l]] <= 1'b1;
+        if (wr_valid_r[l]) link_r[wr_addr_r[l]] <= own_link_r[l];
+        if (prev_we_r[l]) link_r[prev_addr_r[l]] <= 1'b1;
+        if (tail_we_r[l]) link_r[tail_addr_r[l]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < TX_LANES; l++) begin
+      if (wr_valid_r[l] && own_end_r[l]) begin
+        next_r[wr_addr_r[l]] <= own_next_r[l];
+        need_r[wr_addr_r[l]] <= own_need_r[l];
+      end
+      if (prev_we_r[l]) next_r[prev_addr_r[l]] <= wr_addr_r[l];
+      if (tail_we_r[l]) begin
+        next_r[tail_addr_r[l]] <= wr_addr_r[l];
+        need_r[tail_addr_r[l]] <= wr_need_r[l];
       end
     end
   end
@@ -635,15 +693,6 @@ module bpsw_tx
         eop_r[wr_addr[l]] <= i_cell[l].eop;
         nul_r[wr_addr[l]] <= i_cell[l].nullify;
         chain_r[l][wr_ivc[l]] <= wr_addr[l];
-        if (wr_end[l] && !wr_start[l]) begin
-          next_r[wr_addr[l]] <= own_next[l];
-          need_r[wr_addr[l]] <= own_need[l];
-        end
-      end
-      if (prev_we[l]) next_r[prev_addr[l]] <= wr_addr[l];
-      if (tail_we[l]) begin
-        next_r[tail_addr[l]] <= wr_addr[l];
-        need_r[tail_addr[l]] <= wr_need[l];
       end
     end
   end

@@ -56,7 +56,7 @@ target and feature that does not work yet, with its reason.
 | Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_plsel, bpsw_buf, bpsw_cfg and bpsw_err were not counted on the current RTL | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_tx (-189.9 ps), met by bpsw_leaf (+5.6 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | met by bpsw_tx (+38.7 ps) and bpsw_leaf (+5.6 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -97,7 +97,7 @@ as an earlier run were not synthesized again on the current RTL.
 | Unit | Instances | Cells | Worst setup slack (ps) | Worst path | Storage (bits) |
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
-| bpsw_tx | 32 | 46,474 | -189.9 (+90.0 with 500 ps on the leaf lanes) | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 |
+| bpsw_tx | 32 | 49,010 | +38.7 | VC of the cell on lane 0 (`i_cell`) to a class count (`count_r`) | 567,552 |
 | bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | stopped in technology mapping after 24 minutes, before it wrote a netlist | not counted |
 | bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
 | bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
