@@ -981,10 +981,25 @@ internal VC can be granted, whole, and only when its class can take all the
 cells: an NP class within its allotment, a P or Cpl class from its reserve
 and then the shared remainder. A smaller later request never passes it.
 Among the internal VCs whose oldest request fits, the one whose class holds
-the fewest cells is granted, and ties go in round-robin order. Plain round
-robin would let the VC with the smaller weight fill the shared remainder with
-TLPs that wait for their turn, and the other VC would then have one TLP
-staged at a time and lose its turn in the gap after each.
+the fewest cells is granted, and ties go in round-robin order.
+
+The two VCs take turns at the shared remainder, weighted as on the link.
+While both VCs have a P or Cpl request pending, the VC with the turn is
+lent first. A P or Cpl class of the other VC is granted only if the
+remainder still covers, after its own request, the smallest part of the
+remainder that a pending P or Cpl request of the VC with the turn needs.
+The turn passes to the other VC after weight + 1 grants to the P and Cpl
+classes of the VC that holds it (the VC Weight fields of the port), at once
+when that VC has no P or Cpl request pending (a class held back by the
+header credit rule below does not count), or after 128 cycles
+(``TURN_WAIT``) without a grant to it. NP classes take no part in the
+turn. Without the turn, credit is split evenly whatever the weights. The
+VC with the smaller weight then keeps TLPs staged that leave only one turn
+in several, while the other VC has too little credit in flight to keep a
+TLP staged at each of its turns, and its rounds end early. With the turn,
+the credit of each VC follows its share of the link. The wait bounds the
+hold on the other VC when the cells that the VC with the turn needs cannot
+leave, for example because its partner holds its credits at zero.
 
 A large request must not wait behind smaller requests of other classes. An
 18-cell ask of a class that holds only its reserve needs 14 cells of the
@@ -996,7 +1011,10 @@ When the oldest request of a P or Cpl class has not fitted for 32 cycles
 takes the claim if it is free, the classes taking it in turn. While the
 claim stands, another P or Cpl class is granted only if the remainder still
 covers the claimant's request after its own, and the claimant is granted as
-soon as it fits, which drops the claim. The claimant needs at most 14 cells
+soon as it fits, which drops the claim. While both VCs have a P or Cpl
+request pending, only a class of the VC with the turn takes the claim, so
+that the VC with the smaller weight does not claim between its turns and
+hold off the other VC. The claimant needs at most 14 cells
 of the remainder, so it waits at most until that many staged cells of other
 classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
 request that would fit a few cycles later, as credit comes back, from

@@ -445,11 +445,11 @@ VC starts a cycle after the TLP before it in its class, and if the other VC
 has a TLP ready in that cycle the round ends early.
 
 The weighted share is promised only while both VCs have a TLP staged at the
-egress port. Traffic waiting for both VCs at the ingress ports does not
-ensure that, because a VC whose staged TLPs leave faster than its egress
-credit comes back (Architecture, Egress credit) runs out of staged TLPs, and
-each of its rounds then ends early. The share over a window is left open in
-that case.
+egress port. Tx lends its egress credit to the two VCs by the same weights
+(Architecture, Egress credit), so a VC with traffic waiting at the ingress
+ports normally keeps a TLP staged for its turns. A VC can still run out of
+staged TLPs, for example when its TLPs wait in the fabric, and its rounds
+then end early. The share over a window is left open in that case.
 
 Among the ingress ports that feed one egress port each stage of the fabric
 arbitrates round robin. No order between TLPs of different ingress ports is
@@ -480,6 +480,33 @@ share within 2 points of the weighted share.
      - 100%
      - 100%
      - 100%
+
+The next table gives the VC0 share of the egress bytes at one egress port
+of the switch at two ports per leaf, over 4,000 cycles, with 256-byte
+writes kept waiting for VC0 at two ingress ports and for VC1 at two others
+(``make test``, test ``top_vc_weights``). The test accepts a share within 5
+points of the weighted share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Weight fields (VC0, VC1)
+     - Weighted share
+     - Measured share
+     - Link use
+   * - 2, 0
+     - 75.0%
+     - 75.0%
+     - 99.6%
+   * - 1, 1
+     - 50.0%
+     - 50.0%
+     - 99.9%
+   * - 0, 2, VC1 idle
+     - 100%
+     - 100%
+     - 99.9%
 
 Ordering
 --------

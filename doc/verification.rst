@@ -125,7 +125,9 @@ rules. All unit tests run in ``make test``.
        one cycle, egress ordering across P, NP and Cpl, partner credit gating
        with the nullify refund, VC weights (each VC's share of a saturated
        link at fields 2 and 0 and at 0 and 0, within 2 points of the
-       weighted share, and an idle VC1 taking none), Max Payload Size drops, the
+       weighted share, also with granted TLPs held 20 cycles before they
+       reach the lanes as the read port and fabric hold them, and an idle
+       VC1 taking none), Max Payload Size drops, the
        containment drain, latency, rate, and reset with requests and grants
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
@@ -142,7 +144,8 @@ rules. All unit tests run in ``make test``.
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
        ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_vc_stall``,
        ``tx_ecr_cut``, ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``,
-       ``tx_vc_weights_idle``, ``tx_ecr_shared_wait``,
+       ``tx_vc_weights_idle``, ``tx_vc_weights_3to1_delay``,
+       ``tx_vc_weights_1to1_delay``, ``tx_ecr_shared_wait``,
        ``tx_ecr_shared_wait_p2``
      - passes
    * - ``bpsw_tx``
@@ -1268,7 +1271,13 @@ Results
        ``top_np_credit_zero``) and no test had an ambiguous match. Since
        the link stamp of UR completions, ``top_linkup_ur_held`` passes and
        ``top_smoke`` still passes. The other top-level tests have not run
-       with the link stamp.
+       with the link stamp. With the weighted lending turn of the egress
+       credit and the registered link writes of ``bpsw_tx``,
+       ``top_vc_weights`` passes (VC0 share 75.0% at 3:1), and
+       ``top_vc0_stall_vc1_flow``, ``top_ecr_port0_hold``,
+       ``top_ecr_mixed_sizes``, ``top_ecr_cut_short`` and
+       ``top_ecr_np_zero`` pass. The other top-level tests have not run with
+       those changes.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level tests at full size
      - Of the 16 tests that ran before the posted bound was checked in
@@ -1280,6 +1289,7 @@ Results
        pass, ``top_bcast_cfg_wait_full``, ``top_ecr_np_zero_full`` and
        ``top_vc_weights_full`` fail and are listed as known issues, and the
        other three have not run. ``top_linkup_ur_held_full`` has not run.
+       No full-size test has run with the weighted lending turn.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36

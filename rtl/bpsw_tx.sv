@@ -862,6 +862,7 @@ module bpsw_tx
       .i_bank_used (used_r),
       .i_vc1_en    (vc1_en_r),
       .i_hdr_none  (fc_hdr_none),
+      .i_weight    ({weight_r[1], weight_r[0]}),
       .o_ecg_valid (o_ecg_valid),
       .o_ecg       (o_ecg)
   );

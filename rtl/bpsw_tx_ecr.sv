@@ -7,20 +7,21 @@ module bpsw_tx_ecr
     parameter int PORT_ID = 0,
     parameter int PORTS_PER_LEAF = 8
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic       [NUM_LEAVES-1:0]                 i_ecr_valid,
-    input  ecr_req_t   [NUM_LEAVES-1:0]                 i_ecr,
-    input  logic                                        i_free_valid,
-    input  logic       [     IVC_W-1:0]                 i_free_ivc,
-    input  logic       [  TX_LANES-1:0]                 i_cut_valid,
-    input  logic       [  TX_LANES-1:0][     IVC_W-1:0] i_cut_ivc,
-    input  logic       [  TX_LANES-1:0][CELL_CNT_W-1:0] i_cut_cells,
-    input  logic       [ STG_BANKS-1:0][BANK_CNT_W-1:0] i_bank_used,
-    input  logic                                        i_vc1_en,
-    input  logic       [  NUM_IVCS-1:0]                 i_hdr_none,
-    output logic                                        o_ecg_valid,
-    output ecr_grant_t                                  o_ecg
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic       [NUM_LEAVES-1:0]                  i_ecr_valid,
+    input  ecr_req_t   [NUM_LEAVES-1:0]                  i_ecr,
+    input  logic                                         i_free_valid,
+    input  logic       [     IVC_W-1:0]                  i_free_ivc,
+    input  logic       [  TX_LANES-1:0]                  i_cut_valid,
+    input  logic       [  TX_LANES-1:0][      IVC_W-1:0] i_cut_ivc,
+    input  logic       [  TX_LANES-1:0][ CELL_CNT_W-1:0] i_cut_cells,
+    input  logic       [ STG_BANKS-1:0][ BANK_CNT_W-1:0] i_bank_used,
+    input  logic                                         i_vc1_en,
+    input  logic       [  NUM_IVCS-1:0]                  i_hdr_none,
+    input  logic       [   NUM_VCS-1:0][VC_WEIGHT_W-1:0] i_weight,
+    output logic                                         o_ecg_valid,
+    output ecr_grant_t                                   o_ecg
 );
 
   localparam int LOCAL = PORT_ID % PORTS_PER_LEAF;
@@ -30,6 +31,8 @@ module bpsw_tx_ecr
   localparam int CLAIM_WAIT = 32;
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
   localparam int VC_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
+  localparam int TURN_WAIT = 128;
+  localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -60,6 +63,15 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0] long_short;
   logic [NUM_IVCS-1:0] allowed;
   logic [NUM_IVCS-1:0][SUM_W-1:0] extra;
+
+  // Lending turn between the VCs
+  logic turn_vc_r;
+  logic [VC_WEIGHT_W-1:0] turn_count_r;
+  logic [TURN_WAIT_W-1:0] turn_wait_r;
+  logic turn_grant;
+  logic turn_pass;
+  logic [NUM_VCS-1:0] vc_asks;
+  logic [NUM_VCS-1:0][SUM_W-1:0] vc_need;
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
@@ -95,7 +107,7 @@ module bpsw_tx_ecr
 
   // Sum the credit held and the part of the shared remainder in use
   always_comb begin
-    held_total  = '0;
+    held_total = '0;
     shared_used = '0;
     vc_shared_used = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
@@ -145,10 +157,31 @@ module bpsw_tx_ecr
     end
   end
 
+  // Find the VCs with a P or Cpl head waiting, and the least of the shared remainder that one of
+  // those heads needs
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_asks[v] = 1'b0;
+      vc_need[v] = '1;
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        int c;
+        c = v * NUM_CLASSES + k;
+        if (k != int'(CLS_NP) && queued_r[c] != '0 && !capped[c]) begin
+          vc_asks[v] = 1'b1;
+          if (extra[c] < vc_need[v]) vc_need[v] = extra[c];
+        end
+      end
+    end
+  end
+
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
   // large head would otherwise wait for good while smaller heads of other classes take the cells
   // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
   // stalls at its link never claims cells that it holds itself.
+  //
+  // Likewise lend the VC without the turn only what the VC with the turn does not need. Credit
+  // then follows the VC weights, as the link does, and the VC with the larger weight keeps enough
+  // TLPs staged for its turns on the link.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
@@ -160,6 +193,39 @@ module bpsw_tx_ecr
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && vc_asks[turn_vc_r]
+          && shared_used + extra[c] + vc_need[turn_vc_r] > SUM_W'(ECR_SHARED))
+        allowed[c] = 1'b0;
+    end
+  end
+
+  // Pass the turn after weight + 1 grants to the VC that holds it, at once when it has nothing to
+  // ask, or after TURN_WAIT cycles without a grant. The wait bounds the hold on the other VC when
+  // the cells that the turn needs are stuck at the link.
+  always_comb begin
+    turn_grant = 1'b0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r)
+        turn_grant = 1'b1;
+    end
+    turn_pass = vc_asks[!turn_vc_r] && (!vc_asks[turn_vc_r] ||
+        turn_wait_r == TURN_WAIT_W'(TURN_WAIT) || turn_grant && turn_count_r >= i_weight[turn_vc_r]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_vc_r    <= 1'b0;
+      turn_count_r <= '0;
+      turn_wait_r  <= '0;
+    end else if (turn_pass) begin
+      turn_vc_r    <= !turn_vc_r;
+      turn_count_r <= '0;
+      turn_wait_r  <= '0;
+    end else begin
+      if (turn_grant && turn_count_r < i_weight[turn_vc_r])
+        turn_count_r <= turn_count_r + VC_WEIGHT_W'(1);
+      if (turn_grant || !vc_asks[turn_vc_r]) turn_wait_r <= '0;
+      else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
     end
   end
 
@@ -179,7 +245,8 @@ module bpsw_tx_ecr
   end
 
   // Take the claim for the next long-waiting head, rotating over the classes, and drop it at its
-  // grant
+  // grant. While both VCs ask, only a class of the VC with the turn claims, so the VC with the
+  // smaller weight cannot hold off the other between its turns.
   always_comb begin
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
@@ -188,7 +255,8 @@ module bpsw_tx_ecr
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;
-      if (!claim_valid_r && long_short[c]) begin
+      if (!claim_valid_r && long_short[c]
+          && (1'(c / NUM_CLASSES) == turn_vc_r || !vc_asks[turn_vc_r])) begin
         claim_valid_nxt = 1'b1;
         claim_ivc_nxt = IVC_W'(c);
         claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);

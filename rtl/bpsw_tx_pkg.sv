@@ -20,6 +20,9 @@ package bpsw_tx_pkg;
   localparam int ECR_RESERVE = 4;
   localparam int ECR_SHARED = STG_CELLS - NUM_VCS * ECR_NP_CELLS - NUM_VCS * 2 * ECR_RESERVE;
 
+  // VC arbitration weight field: weight + 1 TLPs a turn
+  localparam int VC_WEIGHT_W = 4;
+
   // Acks waiting for the ack network. Lane credits are withheld while ACKQ_HOLD or more wait,
   // which leaves room for every cell the lanes may still deliver.
   localparam int ACKQ_DEPTH = 8;

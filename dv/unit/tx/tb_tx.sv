@@ -132,6 +132,11 @@ module tb_tx #(
   int failed;
   Tlp tlps[$];
   int pending[NUM_IVCS][$];
+
+  // Granted TLPs on their way through the read port and the fabric
+  int fabric_delay;
+  int fabric_id[NUM_IVCS][$];
+  longint fabric_due[NUM_IVCS][$];
   int lane_tlp[TX_LANES][NUM_IVCS];
   int lane_pos[TX_LANES][NUM_IVCS];
   int lane_crd[TX_LANES];
@@ -384,13 +389,19 @@ module tb_tx #(
 
   function automatic int queued_count(int c);
     int n;
-    n = pending[c].size();
+    n = pending[c].size() + fabric_id[c].size();
     for (int s = 0; s < NUM_LEAVES; s++) n += waiting[s][c].size();
     return n;
   endfunction
 
   // Take grants, spend balances on waiting TLPs, and send one request or release a leaf a cycle
   task automatic ecr_model();
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      while (fabric_id[c].size() != 0 && fabric_due[c][0] <= cycle) begin
+        pending[c].push_back(fabric_id[c].pop_front());
+        void'(fabric_due[c].pop_front());
+      end
+    end
     if (ecg_valid) begin
       int s;
       int c;
@@ -419,7 +430,12 @@ module tb_tx #(
           if (balance[s][c] >= header_cells(t)) begin
             balance[s][c] -= header_cells(t);
             t.granted = header_cells(t);
-            pending[c].push_back(waiting[s][c].pop_front());
+            if (fabric_delay == 0) begin
+              pending[c].push_back(waiting[s][c].pop_front());
+            end else begin
+              fabric_id[c].push_back(waiting[s][c].pop_front());
+              fabric_due[c].push_back(cycle + longint'(fabric_delay));
+            end
           end else begin
             credit_wait[c]++;
           end
@@ -1368,6 +1384,8 @@ module tb_tx #(
     foreach (tlps[i]) if (!tlps[i].delivered && !tlps[i].dropped) tlps[i].reset_lost = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++) begin
       pending[c].delete();
+      fabric_id[c].delete();
+      fabric_due[c].delete();
       grant_order[c].delete();
       staged[c] = 0;
       lane_tlp[0][c] = -1;
@@ -1468,7 +1486,7 @@ module tb_tx #(
           if (balance[s][c] != 0 || asked[s][c] != 0 || waiting[s][c].size() != 0) idle = 1'b0;
         end
       end
-      for (int c = 0; c < NUM_IVCS; c++) if (pending[c].size() != 0) idle = 1'b0;
+      for (int c = 0; c < NUM_IVCS; c++) if (pending[c].size() + fabric_id[c].size() != 0) idle = 1'b0;
       for (int l = 0; l < TX_LANES; l++) if (flight[l].size() != 0) idle = 1'b0;
       if (idle && !tx_valid) break;
       step();
@@ -2065,6 +2083,7 @@ module tb_tx #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
+    if (!$value$plusargs("fabric_delay=%d", fabric_delay)) fabric_delay = 0;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 82;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("drain_pop=%d", drain_pop_base)) drain_pop_base = 30;
