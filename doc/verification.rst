@@ -133,7 +133,8 @@ rules. All unit tests run in ``make test``.
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
        busy, VC0 P held at zero while it asks for more than the pool and
-       eight 17-cell VC1 writes must leave within 4,000 cycles, TLPs cut
+       eight 17-cell VC1 writes must leave within 4,000 cycles (also with
+       only the data credits of VC0 P at zero), TLPs cut
        short, a 17-cell ask granted within 400 cycles while 9-cell asks of
        three other classes arrive faster than the link drains them (also
        with two ports per leaf), and after every test the whole pool lent
@@ -145,9 +146,10 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_vc_stall``,
        ``tx_ecr_cut``, ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``,
        ``tx_vc_weights_idle``, ``tx_vc_weights_3to1_delay``,
-       ``tx_vc_weights_1to1_delay``, ``tx_ecr_shared_wait``,
+       ``tx_vc_weights_1to1_delay``, ``tx_ecr_vc_stall_data``,
+       ``tx_ecr_shared_wait``,
        ``tx_ecr_shared_wait_p2``
-     - passes
+     - passes, except ``tx_ecr_vc_stall_data`` (known issue)
    * - ``bpsw_tx``
      - UR completions of the port's own requests held for lack of partner
        Cpl credit across nine one-cycle link-downs. Those stamped before a

@@ -1747,9 +1747,13 @@ module tb_tx #(
   task automatic run_vc_stall();
     int p0;
     longint start;
+    bit data_only;
     p0 = ivc_of(0, CLS_P);
+    data_only = $test$plusargs("data_only");
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
-    set_window(p0, FC_HOLD, 0, 0);
+
+    // Hold both credit types at zero, or only the data credits with headers to spare
+    set_window(p0, FC_HOLD, data_only ? 64 : 0, 0);
     partner_restart();
     for (int k = 0; k < 24; k++) begin
       Tlp t;
@@ -1757,8 +1761,8 @@ module tb_tx #(
       queue_tlp(t);
     end
     for (int n = 0; n < 1000; n++) step();
-    $display("[%0d] VC0 P holds %0d cells with its partner credits at zero", cycle,
-             u_dut.u_ecr.held_r[p0]);
+    $display("[%0d] VC0 P holds %0d cells with its partner %s at zero", cycle,
+             u_dut.u_ecr.held_r[p0], data_only ? "data credits" : "credits");
 
     // Send VC1 writes past the stalled class
     start = cycle;
