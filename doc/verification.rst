@@ -1260,7 +1260,9 @@ Results
      - Result
      - Measured by
    * - Unit tests
-     - Every unit test passes
+     - Every unit test passes except those listed as known issues
+       (``plsel_ecr_pool_p8``, ``plsel_ecr_np_stall_p8`` and
+       ``tx_ecr_vc_stall_data``)
      - ``make test``
    * - Top-level tests at two ports per leaf
      - 59 of 64 pass with the progress count, the numbered writes and the
