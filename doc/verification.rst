@@ -131,13 +131,16 @@ rules. All unit tests run in ``make test``.
        one cycle, egress ordering across P, NP and Cpl, partner credit gating
        with the nullify refund, VC weights (each VC's share of a saturated
        link at fields 2 and 0 and at 0 and 0, within 2 points of the
-       weighted share, and an idle VC1 taking none), Max Payload Size drops, the
+       weighted share, also with granted TLPs held 20 cycles before they
+       reach the lanes as the read port and fabric hold them, and an idle
+       VC1 taking none), Max Payload Size drops, the
        containment drain, latency, rate, and reset with requests and grants
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
        busy, VC0 P held at zero while it asks for more than the pool and
-       eight 17-cell VC1 writes must leave within 4,000 cycles, TLPs cut
+       eight 17-cell VC1 writes must leave within 4,000 cycles (also with
+       only the data credits of VC0 P at zero), TLPs cut
        short, a 17-cell ask granted within 400 cycles while 9-cell asks of
        three other classes arrive faster than the link drains them (also
        with two ports per leaf), and after every test the whole pool lent
@@ -148,9 +151,11 @@ rules. All unit tests run in ``make test``.
        ``tx_ack_burst``, ``tx_ecr_order``, ``tx_ecr_four_leaves``,
        ``tx_ecr_release``, ``tx_ecr_np_stall``, ``tx_ecr_vc_stall``,
        ``tx_ecr_cut``, ``tx_vc_weights_3to1``, ``tx_vc_weights_1to1``,
-       ``tx_vc_weights_idle``, ``tx_ecr_shared_wait``,
+       ``tx_vc_weights_idle``, ``tx_vc_weights_3to1_delay``,
+       ``tx_vc_weights_1to1_delay``, ``tx_ecr_vc_stall_data``,
+       ``tx_ecr_shared_wait``,
        ``tx_ecr_shared_wait_p2``
-     - passes
+     - passes, except ``tx_ecr_vc_stall_data`` (known issue)
    * - ``bpsw_tx``
      - UR completions of the port's own requests held for lack of partner
        Cpl credit across nine one-cycle link-downs. Those stamped before a
@@ -1282,7 +1287,9 @@ Results
      - Result
      - Measured by
    * - Unit tests
-     - Every unit test passes
+     - Every unit test passes except those listed as known issues
+       (``plsel_ecr_pool_p8``, ``plsel_ecr_np_stall_p8`` and
+       ``tx_ecr_vc_stall_data``)
      - ``make test``
    * - Top-level tests at two ports per leaf
      - 59 of 64 pass with the progress count, the numbered writes and the
@@ -1295,7 +1302,13 @@ Results
        ``top_np_credit_zero``) and no test had an ambiguous match. Since
        the link stamp of UR completions, ``top_linkup_ur_held`` passes and
        ``top_smoke`` still passes. The other top-level tests have not run
-       with the link stamp.
+       with the link stamp. With the weighted lending turn of the egress
+       credit and the registered link writes of ``bpsw_tx``,
+       ``top_vc_weights`` passes (VC0 share 75.0% at 3:1), and
+       ``top_vc0_stall_vc1_flow``, ``top_ecr_port0_hold``,
+       ``top_ecr_mixed_sizes``, ``top_ecr_cut_short`` and
+       ``top_ecr_np_zero`` pass. The other top-level tests have not run with
+       those changes.
      - ``make test`` (its runner, filtered to these tests)
    * - Top-level stress tests at two ports per leaf
      - Of 18 seeds (``top_stress_seed201`` to ``top_stress_seed218``),
@@ -1323,7 +1336,7 @@ Results
        ``top_vc_weights_full`` fail and are listed as known issues, and the
        other three have not run. ``top_linkup_ur_held_full``,
        ``top_intx_contained_full`` and ``top_vc1_enable_np_ceiling_full``
-       have not run.
+       have not run. No full-size test has run with the weighted lending turn.
      - ``make test``
    * - Zero-load latency across leaves
      - 26 cycles, target at most 36
