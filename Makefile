@@ -3,6 +3,8 @@
 SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR ?= /tmp
+# One object cache for every simulation build, the mutant copies' included
+export BPSW_CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint elab test coverage mutants model formal synth pnr netlist clean
 
@@ -26,7 +28,7 @@ coverage:
 # Runs every row of the table, also those noted equivalent or waived
 mutants:
 	python3 scripts/mutants.py check
-	python3 scripts/mutants.py run --out $(BUILD)/mutants
+	python3 scripts/mutants.py run --out $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	model/run.sh $(BUILD)/model

@@ -33,10 +33,30 @@ SIDE_NICE = 10
 # wall-clock limit, this many times longer, only stops a test that hangs
 # without using the CPU.
 WALL_FACTOR = 4
+# Compile through ccache where it is installed, with one cache in the build
+# folder, so that the Verilator runtime files that every build compiles with
+# the same flags are compiled once, and a build repeated in another folder
+# (such as a mutant copy's base build) takes every object from the cache.
+# The sloppiness settings let it cache the compiles that read Verilator's
+# precompiled headers.
+CACHE_DIR = os.environ.get("BPSW_CCACHE_DIR") or os.path.join(ROOT, "build", "ccache")
+CACHE_ENV = {"CCACHE_DIR": CACHE_DIR, "CCACHE_DEPEND": "1", "CCACHE_MAXSIZE": "4G",
+             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 BUILD_STAMP = "bpsw_build.json"
 DURATIONS = "durations.json"
 # Run times kept in the repository, so that a clean clone also starts its longest tests first
 SAVED_DURATIONS = os.path.join(ROOT, "dv", "test_durations.txt")
+
+
+def cores():
+    """Cores that this process may use, as nproc counts them, unless BPSW_JOBS gives a number."""
+    given = int(os.environ.get("BPSW_JOBS", 0) or 0)
+    if given > 0:
+        return given
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
 
 
 def parse_lists():
@@ -125,7 +145,7 @@ def build(name, spec, outdir, coverage=False, side=False):
     # output file. Grouping the output into as many files as build jobs,
     # Verilator's default, leaves a few huge files that take far longer than
     # the rest together.
-    jobs = int(os.environ.get("BPSW_BUILD_JOBS", 0)) or (os.cpu_count() or 2)
+    jobs = int(os.environ.get("BPSW_BUILD_JOBS", 0)) or cores()
     jobs = jobs if name.startswith("top_") else 2
     options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", str(jobs),
                "--output-groups", "0", *extra]
@@ -157,8 +177,12 @@ def build(name, spec, outdir, coverage=False, side=False):
                     kept += 1
             f.write(f"{kept} generated files unchanged\n")
             f.flush()
-            rc = subprocess.call(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS],
-                                       side), cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+            cache, env = [], None
+            if shutil.which("ccache"):
+                cache, env = ["OBJCACHE=ccache"], dict(os.environ, **CACHE_ENV)
+            rc = subprocess.call(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS,
+                                        *cache], side), cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
+                                 env=env)
     if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
         # Keep only the executable where disk is short; the next build starts afresh
         for entry in os.scandir(mdir):
@@ -240,8 +264,8 @@ def main():
     ap.add_argument("--save-durations", action="store_true",
                     help="write the run times known after this run to dv/test_durations.txt")
     opts = ap.parse_args()
-    build_jobs = opts.jobs or max(1, (os.cpu_count() or 2) // 2)
-    run_jobs = opts.jobs or (os.cpu_count() or 2)
+    build_jobs = opts.jobs or max(1, cores() // 2)
+    run_jobs = opts.jobs or cores()
     builds, tests = parse_lists()
     all_tests = tests
     tests = [t for t in tests if re.search(opts.filter, t[0])]
