@@ -1213,7 +1213,18 @@ machine the targets run in two chains.
 Each target reports its wall-clock time and the processor time that it and
 every process under it used. The summary adds up the processor time, which
 divided by two is the shortest run that a 2-core machine can achieve, and
-compares that with the 120-minute limit of the run.
+compares that with the 120-minute limit of the run. Its last line before the
+pass and fail counts gives the wall-clock time and processor time of the
+whole run and the number of cores.
+
+The job counts of the runner, lint, elaboration, the proofs and the mutants
+follow ``nproc``. Where ccache is installed (``.ci/run`` installs it), every
+simulation build compiles through one object cache in the build folder
+(``BPSW_CCACHE_DIR``, set by the Makefile). The Verilator runtime files,
+which every build compiles with the same flags, are then compiled once for
+each set of flags, and a build repeated in another folder takes every
+object from the cache. The cache never changes an object, so a test's
+result does not depend on it.
 
 The runner starts the builds and tests with the longest expected run first.
 It takes the expected times from an earlier run in its output folder, or
@@ -1226,7 +1237,7 @@ not stretch, and four times as long in wall-clock time. The proof tasks of
 
 Most of the run is C++ compilation. The unit benches whose tests run for
 seconds (the ``cfg``, ``fabric_p2``, ``leaf_p2``, ``rdp_p2``, ``route``,
-``rx_smoke`` and ``rxbuf`` builds) are therefore compiled without
+``rx_smoke``, ``rxbuf`` and ``tx`` builds) are therefore compiled without
 optimization (``-CFLAGS -O0`` on their build lines), which more than halves
 their compile time while their tests run several times slower. The
 full-size top level keeps module inlining, because the small top level
