@@ -77,8 +77,40 @@ target and feature that does not work yet, with its reason.
 
 The check command for continuous integration is `.ci/run`. It runs the six targets of the first row in three
 chains side by side on a machine with at least 8 cores and 20 GiB of available memory, and in two chains
-otherwise, and
-reports the wall-clock and processor time of each.
+otherwise, with job counts taken from `nproc`. It installs ccache where it is missing, and the simulation
+builds of `make test` and `make mutants` then compile through one object cache in `build/ccache`. At its end
+it prints the wall-clock and processor time of each target and of the whole run, with the core count.
+
+The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
+two cores, and it aims at half an hour on 8 cores. The last complete run of `.ci/run`, on 8 cores shared with
+other work, took 7,040 s and used 27,779 s of processor time (`make test` 20,881 s, `make mutants` 4,639 s,
+`make elab` 1,068 s, `make formal` 675 s, `make lint` 495 s, `make coverage` 21 s), which is at least
+13,889 s on two cores. It ran before the object cache and the job counts above, and neither aim is met
+(`ci_time` in `dv/known_issues.txt`).
+
+The figures below were measured one build at a time with the runner of `make test` (`scripts/run_tests.py`)
+at nice 10 on an 8-core machine at a load of 35 to 47, with coverage as `make test` builds them. The
+processor time of a build covers Verilator and the C++ compile, and that of the tests their simulation.
+Every test passed with the same check counts at both levels.
+
+| Build | C++ level | Build (s) | Tests | Tests (s) |
+|---|---|---|---|---|
+| `ordq_p8` | `-O1`, as built | 138 | `ordq_random_p8_s1`, `ordq_random_p8_s2`, `ordq_reset_p8`, `ordq_local_path_p8` | 9.7 |
+| `ordq_p8` | `-O2` | 218 | the same | 7.4 |
+| `rdp_p8` | `-O1`, as built | 768 | `rdp_random_p8_s1`, `rdp_cut_through_p8`, `rdp_stall_p8` | 53.8 |
+| `rdp_p8` | `-O0` | 238 | the same | 240.8 |
+| `tx_tb` | `-O1`, as built before | 220 | `tx_random_s1`, `tx_vc_weights_3to1`, `tx_ack_burst` | 6.1 |
+| `tx_tb` | `-O0`, as built now | 87 | the same | 33.5 |
+| `leaf_p8` | `-O0` | 165 | all 15 of its tests | 144.3 |
+| `route_ppl2` | `-O0`, empty cache | 50 with its tests | `route_directed_ppl2`, `route_random_ppl2` | included |
+| `route_ppl2` | `-O0`, second folder, cache filled | 7 with its tests | the same | included |
+
+The `rdp_p8` build stays at `-O1`, because its fourteen tests would lose more at `-O0` than its build gains.
+Most of its `-O1` compile is one generated file of 8.5 MB that holds a single initial block of the testbench.
+The tx benches are now built at `-O0`, because their 27 tests take seconds. A second build of `route_ppl8`
+beside `route_ppl2` took 5 of its 30 compiles, the Verilator runtime files, from the cache. The top-level
+builds were not measured at another level, because a two-port build did not get through its C++ compile on
+the loaded machine.
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
 (`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
