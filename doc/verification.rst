@@ -1236,9 +1236,9 @@ not stretch, and four times as long in wall-clock time. The proof tasks of
 ``make formal`` run side by side.
 
 Most of the run is C++ compilation. The unit benches whose tests run for
-seconds (the ``cfg``, ``fabric_p2``, ``leaf_p2``, ``rdp_p2``, ``route``,
-``rx_smoke``, ``rxbuf`` and ``tx`` builds) are therefore compiled without
-optimization (``-CFLAGS -O0`` on their build lines), which more than halves
+seconds (the ``cfg``, ``fabric_p2``, ``leaf_p2``, ``leaf_p8``, ``rdp_p2``,
+``route``, ``rx_smoke``, ``rxbuf`` and ``tx`` builds) are therefore compiled
+without optimization (``-CFLAGS -O0`` on their build lines), which more than halves
 their compile time while their tests run several times slower. The
 full-size top level keeps module inlining, because the small top level
 simulated markedly slower without it. No build uses ``--threads``, because

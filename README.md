@@ -91,7 +91,7 @@ other work, took 7,040 s and used 27,779 s of processor time (`make test` 20,881
 The figures below were measured one build at a time with the runner of `make test` (`scripts/run_tests.py`)
 at nice 10 on an 8-core machine at a load of 35 to 47, with coverage as `make test` builds them. The
 processor time of a build covers Verilator and the C++ compile, and that of the tests their simulation.
-Every test passed with the same check counts at both levels.
+Every test passed with the same check counts at every level and as in the last run of `make test`.
 
 | Build | C++ level | Build (s) | Tests | Tests (s) |
 |---|---|---|---|---|
@@ -101,16 +101,20 @@ Every test passed with the same check counts at both levels.
 | `rdp_p8` | `-O0` | 238 | the same | 240.8 |
 | `tx_tb` | `-O1`, as built before | 220 | `tx_random_s1`, `tx_vc_weights_3to1`, `tx_ack_burst` | 6.1 |
 | `tx_tb` | `-O0`, as built now | 87 | the same | 33.5 |
-| `leaf_p8` | `-O0` | 165 | all 15 of its tests | 144.3 |
+| `leaf_p8` | `-O1`, as built before | 309 | `leaf_random_p8_s1`, `leaf_reset_p8`, `leaf_rate_p8` | 11.1 |
+| `leaf_p8` | `-O0`, as built now | 165 | the same | 59.9 |
+| `leaf_p8` | `-O0`, as built now | | all 15 of its tests | 144.3 |
 | `route_ppl2` | `-O0`, empty cache | 50 with its tests | `route_directed_ppl2`, `route_random_ppl2` | included |
 | `route_ppl2` | `-O0`, second folder, cache filled | 7 with its tests | the same | included |
 
 The `rdp_p8` build stays at `-O1`, because its fourteen tests would lose more at `-O0` than its build gains.
 Most of its `-O1` compile is one generated file of 8.5 MB that holds a single initial block of the testbench.
-The tx benches are now built at `-O0`, because their 27 tests take seconds. A second build of `route_ppl8`
-beside `route_ppl2` took 5 of its 30 compiles, the Verilator runtime files, from the cache. The top-level
-builds were not measured at another level, because a two-port build did not get through its C++ compile on
-the loaded machine.
+The tx benches and `leaf_p8` are now built at `-O0`, because the build time that this saves is larger than
+the test time that it adds. Mutants M20 and M37 are still killed by `tx_random_s1` at that level
+(`python3 scripts/mutants.py run --id M20 --id M37`). A second build of `route_ppl8` beside `route_ppl2`
+took 5 of its 30 compiles, the Verilator runtime files, from the cache. The top-level builds were not
+measured at another level, because a two-port build did not get through its C++ compile on the loaded
+machine.
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
 (`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
