@@ -110,8 +110,8 @@ Every test passed with the same check counts at every level and as in the last r
 The `rdp_p8` build stays at `-O1`, because its fourteen tests would lose more at `-O0` than its build gains.
 Most of its `-O1` compile is one generated file of 8.5 MB that holds a single initial block of the testbench.
 The tx benches and `leaf_p8` are now built at `-O0`, because the build time that this saves is larger than
-the test time that it adds. Mutants M20 and M37 are still killed by `tx_random_s1` at that level
-(`python3 scripts/mutants.py run --id M20 --id M37`). A second build of `route_ppl8` beside `route_ppl2`
+the test time that it adds. Mutants M20 and M37 are still killed by `tx_random_s1` at that level, and M05 and M27 by
+`leaf_random_p8_s1` and `leaf_fair_p8` (`python3 scripts/mutants.py run` with their `--id`). A second build of `route_ppl8` beside `route_ppl2`
 took 5 of its 30 compiles, the Verilator runtime files, from the cache. The top-level builds were not
 measured at another level, because a two-port build did not get through its C++ compile on the loaded
 machine.
