@@ -104,19 +104,19 @@ Every test passed with the same check counts at every level and as in the last r
 | `leaf_p8` | `-O1`, as built before | 309 | `leaf_random_p8_s1`, `leaf_reset_p8`, `leaf_rate_p8` | 11.1 |
 | `leaf_p8` | `-O0`, as built now | 165 | the same | 59.9 |
 | `leaf_p8` | `-O0`, as built now | | all 15 of its tests | 144.3 |
-| `plsel_p8` | `-O0` | 232 | `plsel_random_p8_s1` | 125.0 |
+| `plsel_p8` | `-O1`, as built | 600 | `plsel_random_p8_s1` | 22.1 |
+| `plsel_p8` | `-O0` | 232 | the same | 125.0 |
 | `route_ppl2` | `-O0`, empty cache | 50 with its tests | `route_directed_ppl2`, `route_random_ppl2` | included |
 | `route_ppl2` | `-O0`, second folder, cache filled | 7 with its tests | the same | included |
 
-The `rdp_p8` and `plsel_p8` builds stay at `-O1`, because their tests would lose more at `-O0` than their
-builds gain (`plsel_random_p8_s1` took 80 s of wall-clock time at `-O1` in the last run of `make test`).
-Most of its `-O1` compile is one generated file of 8.5 MB that holds a single initial block of the testbench.
-The tx benches and `leaf_p8` are now built at `-O0`, because the build time that this saves is larger than
-the test time that it adds. Mutants M20 and M37 are still killed by `tx_random_s1` at that level, and M05 and M27 by
-`leaf_random_p8_s1` and `leaf_fair_p8` (`python3 scripts/mutants.py run` with their `--id`). A second build of `route_ppl8` beside `route_ppl2`
-took 5 of its 30 compiles, the Verilator runtime files, from the cache. The top-level builds were not
-measured at another level, because a two-port build did not get through its C++ compile on the loaded
-machine.
+The `rdp_p8` and `plsel_p8` builds stay at `-O1`, because their fourteen and nineteen tests would lose more
+at `-O0` than their builds gain. Most of the `-O1` compile of `rdp_p8` is one generated file of 8.5 MB that
+holds a single initial block of its testbench. The tx benches and `leaf_p8` are now built at `-O0`, because
+the build time that this saves is larger than the test time that it adds. Mutants M20 and M37 are still
+killed by `tx_random_s1` at that level, and M05 and M27 by `leaf_random_p8_s1` and `leaf_fair_p8`
+(`python3 scripts/mutants.py run` with their `--id`). A build of `route_ppl8` after `route_ppl2` took 5 of its
+30 compiles, the Verilator runtime files, from the cache. The top-level builds were not measured at another
+level, because a two-port build did not get through its C++ compile on the loaded machine.
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
 (`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
