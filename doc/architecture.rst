@@ -746,15 +746,18 @@ The asks of one cycle toward one leaf are taken in the rotating port order
 of the decision stage, and the others are refused and asked again by
 ordq. When a release and an ask want the same channel, they take turns.
 
-Ports that want the same entry take turns to ask. Each port keeps one
-record of the entry it waits to ask for, or last asked for. A port that
-needs to ask but cannot, because another port's ask is outstanding or
+Ports that want the same entry take turns to ask, in rounds. Each port
+keeps one record of the entry it waits to ask for, or last asked for. A port
+that needs to ask but cannot, because another port's ask is outstanding or
 held or because it lost the channel, records the entry as waiting. While
 any port waits for an entry, only waiting ports may ask for it, and a port
 that asks becomes served and may ask again only when no other port waits.
-Without the turns, the port asked again first after a grant is spent would
-win every time, and a port whose requests fall in the wrong cycles could
-wait without bound. A record that is not renewed within a tick period is
+The round ends when a port asks while no other port waits. The ports then
+served for that entry wait again from their next request that is short of
+credit, so every port that wants the entry asks once in each round. Without
+the rounds, the port asked again first after a grant is spent would win
+every time, and a port whose requests fall in the wrong cycles could wait
+without bound. A record that is not renewed within a tick period is
 dropped, so a port that stops asking holds off the others for at most 512
 cycles.
 

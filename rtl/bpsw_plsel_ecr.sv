@@ -54,8 +54,12 @@ module bpsw_plsel_ecr
   // Entry each port waits to ask for, or last asked for (served). A waiting
   // port asks before ports that do not wait, and a served port asks again
   // only when no other port waits, so the ports that want one entry take turns.
+  // When the last waiting port asks, the ports served for that entry are due to
+  // wait again at their next short request, which starts the next round.
   logic [PPL-1:0] rec_valid_r;
   logic [PPL-1:0] rec_served_r;
+  logic [PPL-1:0] rec_again_r;
+  logic [PPL-1:0] round_end;
   logic [PPL-1:0] rec_old_r;
   logic [PPL-1:0][ENTRY_W-1:0] rec_entry_r;
   logic [PPL-1:0] rec_same;
@@ -148,6 +152,7 @@ module bpsw_plsel_ecr
       own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
+      round_end[p] = o_ask_sent[p] && !rec_others[p];
       more_take[p] = i_chk_valid[p] && !i_spend[p] && own_pending[p] && rec_same[p]
           && i_chk_req[p].desc != ask_desc_r[p];
       keep_held[p] = pair_r[p] && pair_entry_r[p] == chk_entry[p]
@@ -208,10 +213,26 @@ module bpsw_plsel_ecr
         end else if (rec_take[p]) begin
           rec_valid_r[p] <= 1'b1;
           rec_old_r[p]   <= 1'b0;
-          if (!(rec_same[p] && rec_served_r[p])) rec_served_r[p] <= 1'b0;
+          if (!(rec_same[p] && rec_served_r[p] && !rec_again_r[p])) rec_served_r[p] <= 1'b0;
         end else if (tick) begin
           if (rec_old_r[p]) rec_valid_r[p] <= 1'b0;
           rec_old_r[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the served ports of an entry due to wait again when its round ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_again_r <= '0;
+    end else begin
+      for (int p = 0; p < PPL; p++) begin
+        if (o_ask_sent[p] || rec_take[p]) rec_again_r[p] <= 1'b0;
+        for (int q = 0; q < PPL; q++) begin
+          if (q != p && round_end[q] && rec_valid_r[p] && rec_served_r[p]
+              && rec_entry_r[p] == chk_entry[q])
+            rec_again_r[p] <= 1'b1;
         end
       end
     end
