@@ -935,7 +935,11 @@ not call for a new run.
        added.
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
-       does not take, so the pass adds nothing to the depth estimate.
+       does not take, so the pass adds nothing to the depth estimate. No
+       unit test can kill it. A small model of the loop, built by Verilator
+       with the bench's options, with and without loop unrolling, read the
+       slot past the last one as zero in every cycle of six runs with
+       random reset seeds.
    * - M22
      - ``bpsw_rx_credit``
      - eqy
