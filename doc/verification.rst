@@ -929,7 +929,9 @@ not call for a new run.
        run was stopped. A run with the eqy engine proved 11,637 of 14,667
        partitions, and three partitions of the plane occupancy's
        next-state logic then ran undecided for about 40 minutes until the
-       run was stopped. An earlier proof of the whole
+       run was stopped. A later eqy run with one job, at a load of about 40, proved 300
+       partitions in 4 minutes, and partition ``crd_ok.2`` then ran
+       undecided for 9 minutes until the run was stopped. An earlier proof of the whole
        unit (19,621 points) passed on the plane selection before egress
        credit and the plane occupancy, before the first-cycle check was
        added.
