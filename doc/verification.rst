@@ -961,13 +961,19 @@ not call for a new run.
        run was stopped. A run with the eqy engine proved 11,637 of 14,667
        partitions, and three partitions of the plane occupancy's
        next-state logic then ran undecided for about 40 minutes until the
-       run was stopped. An earlier proof of the whole
+       run was stopped. A later eqy run with one job, at a load of about 40, proved 300
+       partitions in 4 minutes, and partition ``crd_ok.2`` then ran
+       undecided for 9 minutes until the run was stopped. An earlier proof of the whole
        unit (19,621 points) passed on the plane selection before egress
        credit and the plane occupancy, before the first-cycle check was
        added.
      - The extra pass reads the ack slot past the last one. Its valid bit
        reads as zero, or as X in four-state simulation, which an ``if``
-       does not take, so the pass adds nothing to the depth estimate.
+       does not take, so the pass adds nothing to the depth estimate. No
+       unit test can kill it. A small model of the loop, built by Verilator
+       with the bench's options, with and without loop unrolling, read the
+       slot past the last one as zero in every cycle of six runs with
+       random reset seeds.
    * - M22
      - ``bpsw_rx_credit``
      - eqy
