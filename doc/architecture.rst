@@ -1290,6 +1290,14 @@ It counts outside the arrays when none of the registers written there could
 pass 64 bits with it, and the count fails otherwise. The staging flops that
 sit beside the tx register files count in the staging row.
 
+A vector declared with one range is an array when any assignment writes it,
+or its ``_nxt`` twin, one bit or one indexed slice at a time (``used_r[d]``,
+``cnt_r[i*W +: W]``), at a fixed index or not. A per-descriptor flag vector
+therefore counts, while a wide register that is always written whole, such as
+a pipeline register or a logged header, is a single entry and does not.
+``make synth`` prints those single-entry registers over 64 bits on a line of
+their own below the rows, so that you can see what the count leaves out.
+
 The leaf and the spine keep no output register. A granted cell is read from
 its input register or downlink buffer in the next cycle and leaves through
 the crossbar multiplexer, and the spine input buffer or tx staging that

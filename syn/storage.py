@@ -50,6 +50,7 @@ STORAGE_TABLE = (
     ("Other leaf and spine arrays", 16_000, (("bpsw_leaf", "flops", None), ("bpsw_spine", "flops", None))),
 )
 OUTSIDE_ROW = "Arrays outside the storage table"
+ANONYMOUS = "flops with no name or source line"
 ROWS_ISSUE = "synth_storage_rows"
 
 
@@ -175,6 +176,15 @@ def is_array_type(type_name):
     return len(ranges) >= 1
 
 
+def is_array(variable, types, entry_written):
+    """True for an array by its type, or for a vector of one range whose bits or
+    indexed slices are written one entry at a time, directly or through its _nxt twin."""
+    if is_array_type(types.get(variable, "?")):
+        return True
+    twin = variable[:-2] + "_nxt" if variable.endswith("_r") else None
+    return variable in entry_written or twin in entry_written
+
+
 def tree_nodes(node):
     """Every object node of a syntax tree, depth first."""
     if isinstance(node, dict):
@@ -190,6 +200,7 @@ def variable_types(ast):
     """Map hierarchical variable names, as Yosys spells them, to their declared types."""
     bodies = {}
     types = {}
+    addresses = {}
 
     def index_bodies(node):
         if isinstance(node, dict):
@@ -215,6 +226,7 @@ def variable_types(ast):
             name = member.get("name", "")
             if kind == "Variable":
                 types[prefix + name] = member.get("type", "")
+                addresses.setdefault(member.get("addr"), []).append(prefix + name)
             elif kind == "Instance":
                 inner = resolve(member.get("body"))
                 if inner:
@@ -239,7 +251,35 @@ def variable_types(ast):
         if member.get("kind") == "Instance":
             top = resolve(member.get("body"))
             walk(top.get("members"), "", top)
-    return types
+    return types, addresses
+
+
+def entry_writes(ast, addresses):
+    """Hierarchical names of the variables that some assignment writes through a bit
+    select or an indexed part select (v[i], v[i*W +: W]), at a constant index or not."""
+    written = set()
+
+    def target(node, selected):
+        kind = node.get("kind")
+        if kind == "NamedValue":
+            if selected:
+                address = int(str(node.get("symbol", "0")).split()[0])
+                written.update(addresses.get(address, []))
+        elif kind == "ElementSelect":
+            target(node.get("value", {}), True)
+        elif kind == "RangeSelect":
+            indexed = node.get("selectionKind", "Simple") != "Simple"
+            target(node.get("value", {}), selected or indexed)
+        elif kind == "MemberAccess":
+            target(node.get("value", {}), selected)
+        elif kind in ("Concatenation", "SimpleAssignmentPattern", "StructuredAssignmentPattern"):
+            for operand in node.get("operands", node.get("elements", [])):
+                target(operand, selected)
+
+    for node in tree_nodes(ast):
+        if node.get("kind") == "Assignment" and isinstance(node.get("left"), dict):
+            target(node["left"], False)
+    return written
 
 
 def declared_entries(type_name):
@@ -312,7 +352,7 @@ def register_bits(design, types):
     return names, memories - {None}, by_source
 
 
-def netlist_arrays(flops, names, types, by_source):
+def netlist_arrays(flops, names, types, by_source, entry_written):
     """Netlist flop bits per declared variable; arrays over the limit apart from the rest."""
     bits = {}
     unmatched = []
@@ -342,6 +382,8 @@ def netlist_arrays(flops, names, types, by_source):
     # arrays only when no register written there could become an array over the limit
     # with it, and otherwise fails the count.
     groups = {}
+    anonymous = [instance for instance, sources in unplaced if not sources]
+    unplaced = [(instance, sources) for instance, sources in unplaced if sources]
     for instance, sources in unplaced:
         candidates = frozenset(set().union(*(by_source.get(key, set()) for key in sources)))
         groups.setdefault(candidates, []).append(instance)
@@ -352,7 +394,7 @@ def netlist_arrays(flops, names, types, by_source):
     placed = {}
     for candidates, instances in groups.items():
         safe = bool(candidates) and all(
-            not is_array_type(types.get(variable, "?"))
+            not is_array(variable, types, entry_written)
             or bits.get(variable, 0) + extra[variable] <= ARRAY_MIN_BITS
             for variable in candidates)
         if safe:
@@ -362,11 +404,16 @@ def netlist_arrays(flops, names, types, by_source):
     arrays, others = {}, {}
     for variable, count in bits.items():
         type_name = types.get(variable, "?")
-        if count > ARRAY_MIN_BITS and is_array_type(type_name):
+        if count > ARRAY_MIN_BITS and is_array(variable, types, entry_written):
             arrays[variable] = (count, type_name)
         else:
             others[variable] = (count, type_name)
     others.update(placed)
+
+    # A flop with neither a name nor a source line cannot be placed at all, so it
+    # counts as array storage, which can only overstate the total
+    if anonymous:
+        arrays[ANONYMOUS] = (len(anonymous), "no name or source line")
     return arrays, others, unmatched
 
 
@@ -390,7 +437,9 @@ def run_unit(args):
          "--ignore-unknown-modules", "--ast-json", ast_file],
         cwd=root, check=True)
     with open(ast_file) as handle:
-        types = variable_types(json.load(handle)["design"])
+        design = json.load(handle)["design"]
+    types, addresses = variable_types(design)
+    entry_written = entry_writes(design, addresses)
 
     # Elaborate for the register behind each bit name that synthesis may keep
     rtl_file = os.path.join(args.work, "storage_rtl.json")
@@ -407,7 +456,9 @@ def run_unit(args):
     # Count macros and flops in the netlist
     print(f"storage: {args.unit} reading {os.path.basename(args.netlist)}", flush=True)
     macros, flops = read_netlist(args.netlist, args.unit, sequential_cells(lib_dir))
-    arrays, others, unmatched = netlist_arrays(flops, names, types, by_source)
+    arrays, others, unmatched = netlist_arrays(flops, names, types, by_source, entry_written)
+    wide = {name: value for name, value in others.items()
+            if value[0] > ARRAY_MIN_BITS and not name.startswith("unnamed flops of ")}
     stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
     result = {
         "unit": args.unit,
@@ -420,6 +471,7 @@ def run_unit(args):
         "arrays": {name: [count, type_name, row_of(args.unit, "flops", name)]
                    for name, (count, type_name) in sorted(arrays.items())},
         "other_flop_bits": sum(count for count, _ in others.values()),
+        "single_entry_registers": {name: [count, type_name] for name, (count, type_name) in sorted(wide.items())},
         "unmatched_flop_bits": len(unmatched),
     }
     with open(os.path.join(args.work, "storage.json"), "w") as handle:
@@ -431,6 +483,9 @@ def run_unit(args):
         print(f"  {count:8d}  {kind:6s}  {name}  ({type_name})")
     print(f"storage: {args.unit} flop arrays over {ARRAY_MIN_BITS} bits: {result['array_bits']} "
           f"of {len(flops)} flop bits")
+    # Wide registers written whole are single entries and stay outside the count
+    for name, (count, type_name) in sorted(wide.items()):
+        print(f"  {count:8d}  single  {name}  ({type_name}, written whole, not counted)")
     for name, (count, _) in sorted(others.items()):
         if name.startswith("unnamed flops of "):
             print(f"  {count:8d}  placed  {name} (none can pass {ARRAY_MIN_BITS} bits with them)")
@@ -448,8 +503,13 @@ def slack_of(report):
         return None, "timing report missing"
     with open(report) as handle:
         text = handle.read()
-    start = re.search(r"^Startpoint: (\S+)", text, re.M)
-    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    # The report holds one worst path per path group, and the worst of them is the one named
+    paths = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)",
+                       text, re.M | re.S)
+    worst = min(paths, key=lambda path: float(path[2])) if paths else None
+    start = end = None
+    if worst:
+        start, end = re.match(r"(.*)", worst[0]), re.match(r"(.*)", worst[1])
     wns = re.search(r"^wns (-?[\d.]+)\s*$", text, re.M)
     period = re.search(r"^\s*([\d.]+)\s+([\d.]+)\s+clock core_clock \(rise edge\)\s*$", text, re.M)
     edges = [float(m.group(1)) for m in re.finditer(
@@ -556,6 +616,15 @@ def run_summary(args):
         units = ", ".join(f"{unit[5:]} {bits:,}" for unit, bits in figures[label].items()) or "none counted"
         lines.append(f"{cap:11,}  {value:11,}  {verdict:6s}  {label} ({units})")
     missing = [unit for unit in INSTANCES if unit not in results]
+
+    # Show the wide registers written whole, which the count leaves out
+    single = {unit: INSTANCES[unit] * sum(bits for bits, _ in result.get("single_entry_registers", {}).values())
+              for unit, result in results.items()}
+    single = {unit: bits for unit, bits in single.items() if bits}
+    if single:
+        units = ", ".join(f"{unit[5:]} {bits:,}" for unit, bits in single.items())
+        lines.append(f"{'':11s}  {sum(single.values()):11,}  {'not counted':6s}  "
+                     f"Registers over {ARRAY_MIN_BITS} bits written whole ({units})")
 
     total = sum(sum(row.values()) for row in figures.values())
     if missing:
