@@ -1287,7 +1287,10 @@ cap of zero. A flop that synthesis copies to share out a heavy load counts
 with the register whose input it shares. A flop that synthesis leaves
 without a name is placed by the source line of the process that writes it.
 It counts outside the arrays when none of the registers written there could
-pass 64 bits with it, and the count fails otherwise. The staging flops that
+pass 64 bits with it, and the count fails otherwise. A flop with neither a
+name nor a source line (synthesis makes a few in the error unit) cannot be
+placed at all and counts as array storage, which can only overstate the
+total. The staging flops that
 sit beside the tx register files count in the staging row.
 
 A vector declared with one range is an array when any assignment writes it,
