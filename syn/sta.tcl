@@ -23,27 +23,19 @@ proc port_buses { ports } {
   return $buses
 }
 
-# Report the time each bus needs or takes at the boundary, for the budgets of
-# bpsw.sdc. The port delays are set to zero first. An input's need runs from
-# the edge to the capturing flop's setup, with the uncertainty, and an output's
-# arrival runs from the edge to the port.
-# Worst setup slack through any bit of a bus, or empty when no path is timed.
-# A pin's slack is read once per bit, which is far quicker than a path search
-# from every bit of a wide bus.
-proc bus_slack { bits } {
-  set worst ""
-  foreach bit $bits {
-    set slack [get_property $bit slack_max]
-    if { $slack == "INF" || $slack == "" || abs($slack) > 1e20 } {
-      continue
-    }
-    if { $worst == "" || $slack < $worst } {
-      set worst $slack
-    }
+# Worst slack of a list of paths, which holds one path per path group
+proc worst_slack_of { paths } {
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr { min($worst, [get_property $path slack]) }]
   }
   return $worst
 }
 
+# Report the time each bus needs or takes at the boundary, for the budgets of
+# bpsw.sdc. The port delays are set to zero first. An input's need runs from
+# the edge to the capturing flop's setup, with the uncertainty, and an output's
+# arrival runs from the edge to the port.
 set period [get_property [get_clocks core_clock] period]
 set uncertainty 20
 set_input_delay 0 -clock io_clock [all_inputs -no_clocks]
@@ -52,19 +44,21 @@ dict for {bus bits} [port_buses [all_inputs -no_clocks]] {
   if { $bus == "i_rst_n" } {
     continue
   }
-  set slack [bus_slack $bits]
-  if { $slack == "" } {
+  set paths [find_timing_paths -from $bits -path_delay max -corner WC -group_path_count 1]
+  if { [llength $paths] == 0 } {
     puts "boundary: input $bus unconstrained"
     continue
   }
+  set slack [worst_slack_of $paths]
   puts [format "boundary: input %s need %.1f ps" $bus [expr { $period - $slack }]]
 }
 dict for {bus bits} [port_buses [all_outputs]] {
-  set slack [bus_slack $bits]
-  if { $slack == "" } {
+  set paths [find_timing_paths -to $bits -path_delay max -corner WC -group_path_count 1]
+  if { [llength $paths] == 0 } {
     puts "boundary: output $bus unconstrained"
     continue
   }
+  set slack [worst_slack_of $paths]
   puts [format "boundary: output %s arrival %.1f ps" $bus [expr { $period - $uncertainty - $slack }]]
 }
 puts "boundary: done"
