@@ -41,10 +41,13 @@ layout_folder() {
   echo "$out/$1_p$(unit_size "$1")"
 }
 
-# Keep the leaf's hierarchy through synthesis. Flat, it reaches ABC as one
-# graph of about 250,000 gates, and technology mapping does not finish within
-# the time limit.
-hier_units=" bpsw_leaf "
+# Keep the hierarchy of the leaf, the buffer and plane selection through
+# synthesis, so that ABC maps each kept module on its own and a repeated module
+# with the same parameters (a buffer bank group) only once. Flat, the leaf
+# reaches ABC as one graph of about 250,000 gates that does not map within the
+# time limit, and the flat buffer and plane selection were still in mapping
+# after 15 and 24 minutes.
+hier_units=" bpsw_leaf bpsw_buf bpsw_plsel "
 unit_hier() {
   [[ "$hier_units" == *" $1 "* ]] && echo 1 || echo 0
 }
