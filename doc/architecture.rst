@@ -1186,19 +1186,19 @@ unit's own ``make synth`` then checks its share.
      - Split (ps)
    * - Leaf status to read port (``o_start``, ``o_rp_crd``, ``o_rp_open``)
      - 1,162.0
-     - 316.9
+     - 316.5
      - 1,350
    * - Leaf answer to read port (``o_rp_rsp_valid``, ``o_rp_rsp_grant``)
      - 103.1
-     - 643.3
+     - 720.7
      - 1,020
    * - Read port to buffer read request (``o_rd_valid``, ``o_rd_ptr``, ``o_rd_skip``)
-     - 1,052.1
+     - 1,060.3
      - not measured
      - 1,080
    * - Plane decision to the ordering queue (``o_rsp_valid``, ``o_rsp``)
      - not measured
-     - 969.0
+     - 940.6
      - 690
    * - Leaf uplink to spine input (``o_up_valid``, ``o_up_cell``)
      - 358.7
@@ -1220,6 +1220,8 @@ to the rule that a split leaves both sides their share. The leaf's arrival
 and the tx need add up to 1,830 ps, so no split meets both. The split
 follows the leaf, because its lanes leave the crossbar unregistered, and
 ``bpsw_tx`` misses its share by 189.9 ps until its cell input is shortened.
+The split of the leaf answer was set from an earlier need of 643.3 ps, and
+``bpsw_ordq`` now needs 720.7 ps, so it misses its share by 73.7 ps.
 The read-port cells into the leaf (``i_rp_valid``, ``i_rp_cell``) keep the
 500 ps budgets.
 

@@ -968,5 +968,6 @@ and the known-issues list gives the per-hop counters of each miss.
        ``make synth``
      - at most 5 Mbit (5,242,880 bits)
      - not yet counted from every unit's netlist; the units counted so far
-       put the tx per-TLP arrays, the ordering queues and the other leaf
-       and spine arrays over their lines (``make synth``)
+       put the tx per-TLP arrays, the ordering queues, the error logs and
+       configuration arrays and the other leaf and spine arrays over their
+       lines (``make synth``)

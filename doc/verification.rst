@@ -1313,7 +1313,8 @@ Results
      - four tasks pass; pinning and waits bounded at depth 14
      - ``make formal``
    * - Storage
-     - not yet counted from every unit's netlist. The last total, partly
-       counted from the elaborated RTL, was at least 5,315,302 bits against
-       the 5,242,880-bit target, missed
+     - not yet counted from every unit's netlist. The units counted on the
+       current RTL hold 423,626 bits, and with the earlier counts of the
+       spine and tx and the buffer's macros the total is at least 5,271,434
+       bits against the 5,242,880-bit target, missed
      - ``make synth``

@@ -53,10 +53,10 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | not yet counted from every unit's netlist; the units counted so far are in the synthesis table below, and bpsw_plsel, bpsw_buf, bpsw_cfg and bpsw_err were not counted on the current RTL | `make synth` |
+| Total storage | at most 5,242,880 bits | missed, at least 5,271,434 bits with the earlier counts of bpsw_spine and bpsw_tx and the buffer's macros, though not yet counted from every unit's netlist (bpsw_plsel, bpsw_buf, bpsw_spine and bpsw_tx were not counted on the current RTL) | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_tx (-189.9 ps), met by bpsw_leaf (+5.6 ps), as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_ordq (-173.1 ps) and bpsw_tx (-189.9 ps, before the link stamp), met by the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -92,20 +92,22 @@ violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
 The last synthesis figures are below, from `make synth` run one unit at a time (`syn/run.sh synth OUT UNIT`)
 with `NUM_CORES=2` on a shared machine. Slack is the worst setup slack at the slow corner with the budgets of
 the Architecture document (Unit boundaries), and storage is the unit's count times its instances. Rows marked
-as an earlier run were not synthesized again on the current RTL.
+as an earlier run were not synthesized again on the current RTL. The leaf, the buffer and plane selection
+keep their hierarchy through synthesis, so that each kept module is mapped on its own and a repeated one only
+once. Flat, the leaf did not finish technology mapping within the time limit.
 
 | Unit | Instances | Cells | Worst setup slack (ps) | Worst path | Storage (bits) |
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
-| bpsw_tx | 32 | 46,474 | -189.9 (+90.0 with 500 ps on the leaf lanes) | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 |
-| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | stopped in technology mapping after 24 minutes, before it wrote a netlist | not counted |
+| bpsw_tx | 32 | earlier run | -189.9 (+90.0 with 500 ps on the leaf lanes), before the link stamp | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 before the link stamp |
+| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | still in technology mapping of its top module, with its hierarchy kept, when the time ran out | not counted |
 | bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
-| bpsw_ordq | 32 | earlier run | +94.8 with 500 ps on every port | earlier run | 269,696 |
-| bpsw_route | 4 | earlier run | +271.1 with 500 ps on every port | earlier run | 0 |
+| bpsw_ordq | 32 | 129,733 | -173.1 | leaf answer input (`i_cell_rsp_grant`, 1,020 ps budget) to the cell valid output (`o_cell_valid`, 500 ps budget), and -73.7 to a read-port queue register (`q_slot_r`) | 276,224 |
+| bpsw_route | 4 | 98,605 | +271.1 | request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
 | bpsw_rx | 32 | 22,966 | +370.8 | configuration input (`i_cfg`) to a data credit register (`u_credit`, `open_data_r`) | 26,048 |
-| bpsw_buf | 4 | not finished | not measured (+170.9 with 500 ps on every port in an earlier run) | stopped in technology mapping after 15 minutes, before it wrote a netlist | not counted |
-| bpsw_cfg | 1 | earlier run | +554.6 with 500 ps on every port | earlier run | not counted |
-| bpsw_err | 4 | earlier run | +140.0 with 500 ps on every port | earlier run | not counted |
+| bpsw_buf | 4 | not run | not measured (+170.9 with 500 ps on every port in an earlier run) | not synthesized on the current RTL | not counted |
+| bpsw_cfg | 1 | 48,223 | +554.6 | configuration output register (`o_cfg`) to the register read valid (`o_reg_valid`) | 6,410 |
+| bpsw_err | 4 | 35,390 | +101.8 | configuration input (`i_cfg`) to the injection output (`o_inj`) | 11,040 |
 
 The summary of `make synth` sorts the counted arrays into the rows of the storage table (Architecture
 document, Storage). The figures below are those of the units counted so far, so a row whose units were not
@@ -113,17 +115,21 @@ all counted is incomplete.
 
 | Row of the storage table | Line (bits) | Counted (bits) | Units counted |
 |---|---|---|---|
-| Leaf buffer SRAM | 4,194,304 | not counted | none (bpsw_buf) |
-| Tx staging SRAM, with the flops beside the register files | 524,288 | 524,288 | bpsw_tx |
+| Leaf buffer SRAM | 4,194,304 | not counted | none (bpsw_buf, whose 256 macros hold the line by construction) |
+| Tx staging SRAM, with the flops beside the register files | 524,288 | 524,288 | bpsw_tx (before the link stamp) |
 | Buffer unit links, nullify marks and free lists | 73,728 | not counted | none (bpsw_buf) |
 | Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 (earlier run) |
-| Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
-| Egress credit | 12,000 | 3,840 | bpsw_tx (bpsw_plsel not counted) |
-| Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 269,696, over | bpsw_ordq (earlier run) |
+| Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx (before the link stamp) |
+| Egress credit | 12,000 | 3,840 | bpsw_tx (before the link stamp, bpsw_plsel not counted) |
+| Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 276,224, over | bpsw_ordq |
 | Plsel stream and flow tables | 40,960 | not counted | none (bpsw_plsel) |
-| Error logs and queues, configuration arrays | 12,000 | not counted | none (bpsw_err, bpsw_cfg) |
+| Error logs and queues, configuration arrays | 12,000 | 17,450, over | bpsw_err 11,040, bpsw_cfg 6,410 |
 | Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none (earlier run) |
 | Arrays outside the storage table | 0 | 26,048, over | bpsw_rx (context pipeline 646 and two credit arrays of 84 a port) |
+
+A vector of one range counts as an array when it is written one entry at a time (Architecture document,
+Storage). The summary also prints the registers over 64 bits that are written whole and so stay outside the
+count, 47,873 bits over the units counted on the current RTL.
 
 | Unit | Layout size |
 |---|---|
