@@ -100,7 +100,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
 | bpsw_tx | 32 | earlier run | -189.9 (+90.0 with 500 ps on the leaf lanes), before the link stamp | class of the cell on lane 0 (`i_cell`) to the cell link array (`next_r`) | 567,552 before the link stamp |
-| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | still in technology mapping of its top module, with its hierarchy kept, when the time ran out | not counted |
+| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | still in technology mapping of its submodules, with its hierarchy kept, when the time ran out | not counted |
 | bpsw_spine | 8 | earlier run | +6.7 | earlier run | 85,952 |
 | bpsw_ordq | 32 | 129,733 | -173.1 | leaf answer input (`i_cell_rsp_grant`, 1,020 ps budget) to the cell valid output (`o_cell_valid`, 500 ps budget), and -73.7 to a read-port queue register (`q_slot_r`) | 276,224 |
 | bpsw_route | 4 | 98,605 | +271.1 | request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
