@@ -1219,19 +1219,19 @@ unit's own ``make synth`` then checks its share.
      - Split (ps)
    * - Leaf status to read port (``o_start``, ``o_rp_crd``, ``o_rp_open``)
      - 1,162.0
-     - 316.9
+     - 316.5
      - 1,350
    * - Leaf answer to read port (``o_rp_rsp_valid``, ``o_rp_rsp_grant``)
      - 103.1
-     - 643.3
+     - 720.7
      - 1,020
    * - Read port to buffer read request (``o_rd_valid``, ``o_rd_ptr``, ``o_rd_skip``)
-     - 1,052.1
+     - 1,060.3
      - not measured
      - 1,080
    * - Plane decision to the ordering queue (``o_rsp_valid``, ``o_rsp``)
      - not measured
-     - 969.0
+     - 940.6
      - 690
    * - Leaf uplink to spine input (``o_up_valid``, ``o_up_cell``)
      - 358.7
@@ -1253,6 +1253,8 @@ lanes and the tx need add up to 1,601.4 ps. The split follows the leaf,
 because its lanes leave the crossbar unregistered, and ``bpsw_tx`` meets
 its share with 38.7 ps to spare (the VC of a lane's cell to the class
 counts). The tx need of ``i_valid`` is 737.8 ps.
+The split of the leaf answer was set from an earlier need of 643.3 ps, and
+``bpsw_ordq`` now needs 720.7 ps, so it misses its share by 73.7 ps.
 The read-port cells into the leaf (``i_rp_valid``, ``i_rp_cell``) keep the
 500 ps budgets.
 
@@ -1320,8 +1322,19 @@ cap of zero. A flop that synthesis copies to share out a heavy load counts
 with the register whose input it shares. A flop that synthesis leaves
 without a name is placed by the source line of the process that writes it.
 It counts outside the arrays when none of the registers written there could
-pass 64 bits with it, and the count fails otherwise. The staging flops that
+pass 64 bits with it, and the count fails otherwise. A flop with neither a
+name nor a source line (synthesis makes a few in the error unit) cannot be
+placed at all and counts as array storage, which can only overstate the
+total. The staging flops that
 sit beside the tx register files count in the staging row.
+
+A vector declared with one range is an array when any assignment writes it,
+or its ``_nxt`` twin, one bit or one indexed slice at a time (``used_r[d]``,
+``cnt_r[i*W +: W]``), at a fixed index or not. A per-descriptor flag vector
+therefore counts, while a wide register that is always written whole, such as
+a pipeline register or a logged header, is a single entry and does not.
+``make synth`` prints those single-entry registers over 64 bits on a line of
+their own below the rows, so that you can see what the count leaves out.
 
 The leaf and the spine keep no output register. A granted cell is read from
 its input register or downlink buffer in the next cycle and leaves through

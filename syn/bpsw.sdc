@@ -96,8 +96,8 @@ crossing bpsw_leaf {o_up_valid[*] o_up_cell[*]} \
 crossing bpsw_spine {o_valid[*] o_cell[*]} \
   bpsw_leaf {i_dn_valid[*] i_dn_cell[*]} 600
 
-# Leaf crossbar lanes into tx staging. Leaf arrival 753.1 ps (o_tx_cell).
-# The tx need of 1,076.9 ps (i_cell) leaves no split that both sides meet,
-# so the split follows the leaf, whose lanes leave the crossbar unregistered.
+# Leaf crossbar lanes into tx staging. Leaf arrival 753.1 ps (o_tx_cell),
+# tx need 848.3 ps (i_cell) and 737.8 ps (i_valid). The split follows the
+# leaf, whose lanes leave the crossbar unregistered.
 crossing bpsw_leaf {o_tx_valid[*] o_tx_cell[*]} \
   bpsw_tx {i_valid[*] i_cell[*]} 780

@@ -23,6 +23,15 @@ proc port_buses { ports } {
   return $buses
 }
 
+# Worst slack of a list of paths, which holds one path per path group
+proc worst_slack_of { paths } {
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr { min($worst, [get_property $path slack]) }]
+  }
+  return $worst
+}
+
 # Report the time each bus needs or takes at the boundary, for the budgets of
 # bpsw.sdc. The port delays are set to zero first. An input's need runs from
 # the edge to the capturing flop's setup, with the uncertainty, and an output's
@@ -40,7 +49,7 @@ dict for {bus bits} [port_buses [all_inputs -no_clocks]] {
     puts "boundary: input $bus unconstrained"
     continue
   }
-  set slack [get_property [lindex $paths 0] slack]
+  set slack [worst_slack_of $paths]
   puts [format "boundary: input %s need %.1f ps" $bus [expr { $period - $slack }]]
 }
 dict for {bus bits} [port_buses [all_outputs]] {
@@ -49,7 +58,7 @@ dict for {bus bits} [port_buses [all_outputs]] {
     puts "boundary: output $bus unconstrained"
     continue
   }
-  set slack [get_property [lindex $paths 0] slack]
+  set slack [worst_slack_of $paths]
   puts [format "boundary: output %s arrival %.1f ps" $bus [expr { $period - $uncertainty - $slack }]]
 }
 puts "boundary: done"
