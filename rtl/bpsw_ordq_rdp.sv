@@ -936,6 +936,35 @@ module bpsw_ordq_rdp
     end
   end
 
+  // Cells of each queued packet, for the hold count check
+  logic [NUM_IVCS-1:0][QD-1:0][CELL_CNT_W-1:0] q_cells_r;
+  logic [NUM_IVCS-1:0][HELD_CELLS_W-1:0] queued_cells;
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c))) begin
+        q_cells_r[c][q_wr_r[c][QI_W-1:0]] <= i_start.cells;
+      end
+      if (swap[c]) begin
+        q_cells_r[c][iss_slot_r[c][QI_W-1:0]] <= q_cells_r[c][QI_W'(ptr_inc(iss_slot_r[c]))];
+        q_cells_r[c][QI_W'(ptr_inc(iss_slot_r[c]))] <= q_cells_r[c][iss_slot_r[c][QI_W-1:0]];
+      end
+    end
+  end
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [QP_W-1:0] slot;
+      logic more;
+      slot = q_rd_r[c];
+      more = 1'b1;
+      queued_cells[c] = '0;
+      for (int k = 0; k < QD; k++) begin
+        more = more && slot != q_wr_r[c];
+        if (more) queued_cells[c] = queued_cells[c] + HELD_CELLS_W'(q_cells_r[c][slot[QI_W-1:0]]);
+        slot = ptr_inc(slot);
+      end
+    end
+  end
+
   initial begin
     assert (FAB_RSP_LAT == 1);
     assert (BUF_RD_LAT == 2 && BUF_LINK_LAT == 1);
@@ -991,6 +1020,11 @@ module bpsw_ordq_rdp
     a_head_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         iss_has[c] && iss_idx_r[c] != '0 |-> head_ok_r[c]);
+    a_held_cells :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_room[c].held_r == queued_cells[c]);
+    a_end_cells :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rsp_grant && s3_r.ctx == IVC_W'(c) && s3_r.eop |-> s3_r.cells == q_cells_r[c][s3_r.slot[QI_W-1:0]]);
     a_issue_within_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ptr_dist(q_rd_r[c], iss_slot_r[c]) <= ptr_dist(q_rd_r[c], q_wr_r[c]));
