@@ -512,15 +512,23 @@ when the end cell is granted, and a broadcast's when every copy's end cell
 has been granted.
 
 When the open packet of an internal VC cannot start because its lane is
-held, is named for another input or shows no credit, and the packet queued
-behind it goes to another egress port and can start, the two packets swap
-places in the read port's queue and the later one opens. A packet is passed
-at most once, so packets to one egress port keep their order and a passed
-packet waits behind one other packet at most. A packet whose lane has named
-this input as next owner is never passed, because the named lane refuses
-every other input until that packet has started. The lane names an input
-two cycles after it refuses its start cell, so a packet whose start cell
-has been refused is never passed either.
+held, is named for another input or shows no credit, a later packet of that
+internal VC can open in its place. The later packet must go to another
+egress port than every packet queued ahead of it, so packets to one egress
+port keep their order, and its lane must be free and show credit. The
+packet right behind the head is tried first, and the two swap places in
+the read port's queue. If that packet goes to the head's egress port or
+cannot start, the first later packet that qualifies and whose lane showed
+free a cycle earlier is moved up behind the head, and the packets it passes
+each step back one slot. It then swaps with the head as above. The
+read port queue holds eight packets per internal VC in flops, so every slot
+is compared in one cycle. A head can be passed any number of times while it
+cannot start. A packet whose lane has named this input as next owner is
+never passed, because the named lane refuses every other input until that
+packet has started, and this is what keeps a passed head from starving.
+The lane names an input a cycle after it refuses a start cell and the read
+port sees the name two cycles later, so no head is passed in the three
+cycles after its start cell has been refused.
 
 The leaf keeps one lane per input and internal VC, so a read port can
 have only one packet of an internal VC open at a time. A packet that stalls

@@ -186,7 +186,8 @@ rules. All unit tests run in ``make test``.
        packet of its internal VC to another egress port that completes
        meanwhile, and a packet to the head's egress port over a free plane
        that stays behind the head, also with a reset in the middle of a
-       round
+       round. In every other round that packet is queued right behind the
+       head, so the later packet must pass both
      - ``rdp_stall_pass_p8``, ``rdp_stall_pass_p2``,
        ``rdp_stall_pass_reset_p8``, ``rdp_stall_pass_reset_p2``,
        ``rdp_reset_p2``

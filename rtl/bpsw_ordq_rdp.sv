@@ -88,6 +88,8 @@ module bpsw_ordq_rdp
   localparam int TGT_W = $clog2(NUM_TGT);
   localparam int SRC_POW = 1 << SRC_W;
   localparam int GNT_HIST = 3;
+  localparam int REFUSE_WAIT = 3;
+  localparam int REFUSE_WAIT_W = $clog2(REFUSE_WAIT + 1);
 
   // Read pipeline entry, one per issue slot
   typedef struct packed {
@@ -164,8 +166,11 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_cur_out_r;
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] stat_next_out_r;
 
-  // Queued packets that a later one has passed
-  logic     [  NUM_IVCS-1:0][        QD-1:0] passed_r;
+  // Start status of every queued packet's target, a cycle old, and the
+  // cycles left after a refused start before its head may be passed
+  logic     [  NUM_IVCS-1:0][        QD-1:0] slot_ready_r;
+  logic     [  NUM_IVCS-1:0]                 moved_r;
+  logic     [  NUM_IVCS-1:0][REFUSE_WAIT_W-1:0] refuse_wait_r;
 
   // Leaf grants of read-port cells in the last three cycles, newest first
   logic     [  GNT_HIST-1:0]                 gnt_valid_r;
@@ -206,6 +211,10 @@ module bpsw_ordq_rdp
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] next_out;
   logic     [  NUM_IVCS-1:0][LEAF_OUT_W-1:0] prev_out;
   logic     [  NUM_IVCS-1:0]                 swap;
+  logic     [  NUM_IVCS-1:0]                 promote;
+  logic     [  NUM_IVCS-1:0][      QI_W-1:0] promote_slot;
+  logic     [  NUM_IVCS-1:0][QD-1:0][QI_W-1:0] slot_pos;
+  logic     [  NUM_IVCS-1:0]                 pass_ok;
   logic     [  NUM_IVCS-1:0]                 start_held;
   stat_t    [  NUM_IVCS-1:0]                 head_stat;
   logic     [  NUM_IVCS-1:0]                 head_stat_ok;
@@ -381,6 +390,18 @@ module bpsw_ordq_rdp
     end
   end
 
+  // Keep the start status of every queued packet's target, for promotion
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      for (int k = 0; k < QD; k++) begin
+        fab_start_t start;
+        start = i_start_stat[TGT_W'(out_of(q_slot_r[c][k].dst_port, q_slot_r[c][k].plane))][c];
+        slot_ready_r[c][k] <= start.free && (!start.named || int'(start.next) == LOCAL_INDEX)
+            && (start.crd != '0);
+      end
+    end
+  end
+
   // Select the kept status of each context's target
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
@@ -420,10 +441,10 @@ module bpsw_ordq_rdp
     end
   end
 
-  // Pass a head packet whose lane is held or shows no credit, once, with the
-  // packet behind it when that one goes to another egress port and can start
-  // now. The two swap places in the queue. A head whose lane has named this
-  // input as next owner is never passed, so a named lane does not wait for it.
+  // Pass a head packet whose lane is held or shows no credit with the packet
+  // behind it, when that one goes to another egress port and can start now.
+  // The two swap places in the queue. A head whose lane has named this input as
+  // next owner is never passed, so a named lane does not wait for it.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic [QI_W-1:0] cur;
@@ -433,10 +454,56 @@ module bpsw_ordq_rdp
       next = QI_W'(ptr_inc(iss_slot_r[c]));
       later_ok = (stat_next_out_r[c] == next_out[c]) && stat_next_r[c].free && stat_next_r[c].turn
           && CALC_W'(stat_next_r[c].crd) > CALC_W'(inflight[c]);
-      swap[c] = iss_has[c] && head_ok_r[c] && start_held[c] && !head_stat[c].mine
-          && next_has[c] && next_ok_r[c] && later_ok && !passed_r[c][cur]
-          && (q_slot_r[c][cur].dst_port != q_slot_r[c][next].dst_port)
-          && !(rsp_refuse && (s3_r.ctx == IVC_W'(c)));
+      pass_ok[c] = iss_has[c] && head_ok_r[c] && start_held[c] && !head_stat[c].mine
+          && next_has[c] && (refuse_wait_r[c] == '0) && !(rsp_refuse && (s3_r.ctx == IVC_W'(c)));
+      swap[c] = pass_ok[c] && next_ok_r[c] && later_ok
+          && (q_slot_r[c][cur].dst_port != q_slot_r[c][next].dst_port);
+    end
+  end
+
+  // Bring a later packet forward to the slot behind a held head, when the
+  // packet there cannot pass the head. It must be the first queued packet to
+  // its egress port and its target must have shown a free lane, and the
+  // packets it moves ahead of each step back one slot. The queue holds only
+  // RDP_WAIT_DEPTH + 1 packets per context, all in flops.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [QI_W-1:0] cur;
+      logic [QI_W-1:0] next;
+      logic [QP_W-1:0] count;
+      logic next_held;
+      logic [QD-1:0] cand;
+      logic [QD-1:0] upper;
+      logic [QD-1:0] pool;
+      logic found;
+      cur = iss_slot_r[c][QI_W-1:0];
+      next = QI_W'(ptr_inc(iss_slot_r[c]));
+      count = ptr_dist(iss_slot_r[c], q_wr_r[c]);
+      for (int k = 0; k < QD; k++) begin
+        slot_pos[c][k] = (QI_W'(k) >= cur) ? QI_W'(k) - cur : QI_W'(QP_W'(k + QD) - QP_W'(cur));
+      end
+      for (int k = 0; k < QD; k++) begin
+        cand[k] = slot_pos[c][k] >= QI_W'(2) && QP_W'(slot_pos[c][k]) < count && slot_ready_r[c][k];
+        for (int j = 0; j < QD; j++) begin
+          if (slot_pos[c][j] < slot_pos[c][k]
+              && q_slot_r[c][j].dst_port == q_slot_r[c][k].dst_port)
+            cand[k] = 1'b0;
+        end
+      end
+      next_held = (q_slot_r[c][cur].dst_port == q_slot_r[c][next].dst_port)
+          || ((stat_next_out_r[c] == next_out[c]) && !(stat_next_r[c].free && stat_next_r[c].turn
+          && CALC_W'(stat_next_r[c].crd) > CALC_W'(inflight[c])));
+      for (int k = 0; k < QD; k++) upper[k] = cand[k] && QI_W'(k) >= cur;
+      pool = (upper != '0) ? upper : cand;
+      found = 1'b0;
+      promote_slot[c] = '0;
+      for (int k = 0; k < QD; k++) begin
+        if (pool[k] && !found) begin
+          found = 1'b1;
+          promote_slot[c] = QI_W'(k);
+        end
+      end
+      promote[c] = pass_ok[c] && next_held && (cand != '0) && !moved_r[c];
     end
   end
 
@@ -564,6 +631,12 @@ module bpsw_ordq_rdp
       start_out = out_of(i_start.dst_port, i_start.plane);
       if (arrive) last_out_r[c] <= start_out;
       else if (swap[c] && ptr_inc(ptr_inc(iss_slot_r[c])) == q_wr_r[c]) last_out_r[c] <= iss_out_r[c];
+      else if (promote[c] && QP_W'(slot_pos[c][promote_slot[c]])
+          == ptr_dist(iss_slot_r[c], q_wr_r[c]) - QP_W'(1)) begin
+        logic [QI_W-1:0] previous;
+        previous = (promote_slot[c] == '0) ? QI_W'(QD - 1) : promote_slot[c] - QI_W'(1);
+        last_out_r[c] <= out_of(q_slot_r[c][previous].dst_port, q_slot_r[c][previous].plane);
+      end
       if (load_next[c]) begin
         next_head_r[c]  <= i_desc_head;
         next_cells_r[c] <= i_desc_cells;
@@ -623,7 +696,8 @@ module bpsw_ordq_rdp
           next_ok_r[c] <= 1'b0;
         end else begin
           if ((arrive && (iss_slot_r[c] == q_wr_r[c])) || load_cur[c]) head_ok_r[c] <= 1'b1;
-          if (load_next[c]) next_ok_r[c] <= 1'b1;
+          if (promote[c]) next_ok_r[c] <= 1'b0;
+          else if (load_next[c]) next_ok_r[c] <= 1'b1;
         end
       end
     end
@@ -695,7 +769,8 @@ module bpsw_ordq_rdp
       iss_ptr_ok_r <= '0;
       iss_idx_r <= '0;
       epoch_r <= '0;
-      passed_r <= '0;
+      moved_r <= '0;
+      refuse_wait_r <= '0;
       gnt_valid_r <= '0;
     end else begin
       gnt_valid_r <= {gnt_valid_r[GNT_HIST-2:0], rsp_grant};
@@ -703,16 +778,21 @@ module bpsw_ordq_rdp
         // Take granted packets
         if (i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c))) begin
           q_slot_r[c][q_wr_r[c][QI_W-1:0]] <= slot_of(i_start, i_start_desc);
-          passed_r[c][q_wr_r[c][QI_W-1:0]] <= 1'b0;
           q_wr_r[c] <= ptr_inc(q_wr_r[c]);
         end
 
-        // Never pass a head whose start cell was refused. The lane names this
-        // input a cycle after the refusal and shows it a cycle later still, so
-        // the status alone would let the head be passed in between.
+        // Pass no head for a few cycles after a refused start cell. The lane
+        // names this input a cycle after the refusal, and the read port sees
+        // the name two cycles later still, so the status alone would let the
+        // head be passed in between.
         if (rsp_refuse && (s3_r.ctx == IVC_W'(c)) && s3_r.sop) begin
-          passed_r[c][s3_r.slot[QI_W-1:0]] <= 1'b1;
+          refuse_wait_r[c] <= REFUSE_WAIT_W'(REFUSE_WAIT);
+        end else if (refuse_wait_r[c] != '0) begin
+          refuse_wait_r[c] <= refuse_wait_r[c] - REFUSE_WAIT_W'(1);
         end
+
+        // Judge no promotion on the slot status of a queue that just moved
+        moved_r[c] <= swap[c] || promote[c];
 
         // Swap a passed head with the packet behind it
         if (swap[c]) begin
@@ -722,8 +802,20 @@ module bpsw_ordq_rdp
           next = QI_W'(ptr_inc(iss_slot_r[c]));
           q_slot_r[c][cur] <= q_slot_r[c][next];
           q_slot_r[c][next] <= q_slot_r[c][cur];
-          passed_r[c][cur] <= 1'b0;
-          passed_r[c][next] <= 1'b1;
+        end
+
+        // Bring the promoted packet behind the head, and step back the ones it passes
+        if (promote[c]) begin
+          for (int k = 0; k < QD; k++) begin
+            logic [QI_W-1:0] previous;
+            previous = (k == 0) ? QI_W'(QD - 1) : QI_W'(k - 1);
+            if (slot_pos[c][k] == QI_W'(1)) begin
+              q_slot_r[c][k] <= q_slot_r[c][promote_slot[c]];
+            end else if (slot_pos[c][k] >= QI_W'(2)
+                && slot_pos[c][k] <= slot_pos[c][promote_slot[c]]) begin
+              q_slot_r[c][k] <= q_slot_r[c][previous];
+            end
+          end
         end
 
         // Retire the oldest packet when its end cell is granted
@@ -947,6 +1039,16 @@ module bpsw_ordq_rdp
       if (swap[c]) begin
         q_cells_r[c][iss_slot_r[c][QI_W-1:0]] <= q_cells_r[c][QI_W'(ptr_inc(iss_slot_r[c]))];
         q_cells_r[c][QI_W'(ptr_inc(iss_slot_r[c]))] <= q_cells_r[c][iss_slot_r[c][QI_W-1:0]];
+      end
+      if (promote[c]) begin
+        for (int k = 0; k < QD; k++) begin
+          if (slot_pos[c][k] == QI_W'(1)) begin
+            q_cells_r[c][k] <= q_cells_r[c][promote_slot[c]];
+          end else if (slot_pos[c][k] >= QI_W'(2)
+              && slot_pos[c][k] <= slot_pos[c][promote_slot[c]]) begin
+            q_cells_r[c][k] <= q_cells_r[c][(k == 0) ? QD - 1 : k - 1];
+          end
+        end
       end
     end
   end

@@ -319,6 +319,7 @@ module tb_rdp;
   int unsigned walk_q[PPL][$];
   int unsigned order_q[PPL][NUM_IVCS][$];
   int passed_count[int unsigned];
+  int max_passed = 0;
   int passes = 0;
 
   // Lookahead cases: a held head and the packet behind it
@@ -718,7 +719,7 @@ module tb_rdp;
   endfunction
 
   // A start may pass earlier packets of its internal VC only if they go to other
-  // egress ports, and each packet may be passed once
+  // egress ports
   task automatic check_start_order(int src, int v, int unsigned key);
     int pos;
     pos = -1;
@@ -734,10 +735,9 @@ module tb_rdp;
         fail($sformatf("packet %0d of port %0d VC %0d passed packet %0d to the same egress port %0d",
                        key / 64, src, v, earlier / 64, key_port(key)));
       end
-      if (passed_count.exists(earlier) && passed_count[earlier] != 0) begin
-        fail($sformatf("packet %0d of port %0d VC %0d passed a second time", earlier / 64, src, v));
-      end
-      passed_count[earlier] = 1;
+      if (passed_count.exists(earlier)) passed_count[earlier]++;
+      else passed_count[earlier] = 1;
+      if (passed_count[earlier] > max_passed) max_passed = passed_count[earlier];
     end
     if (pos != 0) passes++;
     order_q[src][v].delete(pos);
@@ -1078,8 +1078,8 @@ module tb_rdp;
   // head to uplink 0, a packet to local port 1, and one to the head's egress
   // port over uplink 1, which is free. The packet to port 1 must complete while
   // the head waits, and the one to the head's egress port must stay behind it.
-  // Odd rounds queue that one right behind the head. Each round is checked
-  // unless a reset fell in it.
+  // Odd rounds queue that one right behind the head, so the packet to port 1
+  // must pass both. Each round is checked unless a reset fell in it.
   task automatic generate_stall_pass();
     int phase;
     bit odd;
@@ -1110,7 +1110,7 @@ module tb_rdp;
                  pkts[stall_same].start_cycle >= 0);
         check(held, "uplink 0 was not held by port 1");
         check(pkts[stall_head].start_cycle < 0, "the head started on a held lane");
-        if (!odd) check(pkts[stall_later].end_cycle >= 0, "the packet behind a stalled head did not complete");
+        check(pkts[stall_later].end_cycle >= 0, "the packet behind a stalled head did not complete");
         check(pkts[stall_same].start_cycle < 0, "a packet to the stalled head's egress port started");
         stall_rounds++;
       end
@@ -1436,8 +1436,9 @@ module tb_rdp;
     end
     $display("broadcasts %0d, started in the cycle the read port turned idle %0d", bcast_started,
              bcast_back_to_back);
-    $display("starts that passed an earlier packet %0d, heads named next owner while a later packet waited %0d",
-             passes, named_cases);
+    $display("starts that passed an earlier packet %0d, most passes of one packet %0d", passes,
+             max_passed);
+    $display("heads named next owner while a later packet waited %0d", named_cases);
     if (mode == "named") check(named_cases >= 3, "too few heads named next owner while a later packet waited");
     if (mode == "stallpass") begin
       $display("stall rounds checked %0d", stall_rounds);
