@@ -8,7 +8,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 # die, and pins sit one track apart instead of two.
 PIN_LIMITED_UNITS = bpsw_err
 export CORE_UTILIZATION = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),20,35)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),-min_distance 1 -min_distance_in_tracks)
 export PLACE_DENSITY = 0.55
 
 # Timing repair
