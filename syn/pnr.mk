@@ -3,10 +3,11 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 
 # Floorplan and placement
-# The error unit has about 10,600 pins and few cells. At the usual
-# utilization its die edge holds fewer than half of them, so it gets a larger
-# die, and pins sit one track apart instead of two.
-PIN_LIMITED_UNITS = bpsw_err
+# The error and configuration units have thousands of pins and few cells
+# (about 10,600 and 6,600). At the usual utilization their die edge holds
+# too few positions, so they get a larger die, and pins sit one track apart
+# instead of two.
+PIN_LIMITED_UNITS = bpsw_err bpsw_cfg
 export CORE_UTILIZATION = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),20,35)
 export PLACE_PINS_ARGS = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),-min_distance 1 -min_distance_in_tracks)
 export PLACE_DENSITY = 0.55
