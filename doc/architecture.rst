@@ -425,7 +425,9 @@ The scheduler looks at the oldest eight entries of each queue
 is eligible when the ordering table lets it pass every older entry of its
 stream that is still queued, when ``bpsw_plsel`` grants it a path, and when
 the read port has room for it in its internal VC.
-Entries of other streams pass freely, which removes head-of-line blocking.
+Within the window, entries of other streams pass freely, which removes
+head-of-line blocking there. An entry behind eight or more older entries of
+its queue waits for them, whatever their egress ports.
 Each queue registers its candidate for the next cycle. It works out the
 candidate twice, once as if its current candidate were picked in this cycle
 and once as if it were not, and the pick only chooses between the two

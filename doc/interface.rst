@@ -286,7 +286,8 @@ the advertisement after reset and after every link-up.
 
 The outstanding credits of a class that has received a TLP within the
 last 480 cycles (800 ns) are topped up toward its ceiling, and those of an
-idle class only toward its minimum. While more than one P or Cpl class of
+idle class only toward its minimum. Whether a TLP dropped as malformed
+makes its class active is free. While more than one P or Cpl class of
 the port is active in that sense, each of them is topped up instead toward
 the smaller of two targets, separately for headers and data. The first is
 its share of the reservation from the table below. The shares split the
@@ -365,10 +366,10 @@ cycles of VC1 Enable being set if one of the eight NP headers is free then.
 VC0 NP gets no top-up from VC1 Enable being set until VC1 has stepped. If
 VC0 holds all eight, outstanding or answered with UR completions still to
 be sent, VC1 stays at zero until one of them is free. VC1 then steps
-within 48 cycles of the first beat of the next VC0 NP that the switch
-forwards, or within 32 cycles of the injection of a UR completion. You
-must therefore not make VC0 traffic wait for VC1's flow control
-initialization. An NP that the switch answers with UR keeps its header
+within 48 cycles of the first beat with which the next VC0 NP that the
+switch forwards enters the port, or within 32 cycles of the injection of a
+UR completion. You must therefore not make VC0 traffic wait for VC1's flow
+control initialization. An NP that the switch answers with UR keeps its header
 credit until that completion has been injected.
 
 While VC1 is not enabled on a port its limits read zero. Credits are
@@ -379,9 +380,11 @@ minimum and its ceiling.
 A TLP is charged when its first beat arrives, by its header: one header
 credit and ``ceil(L / 4)`` data credits, where L is the Length field. A TLP
 with a length fault is charged by its Length field whatever number of beats
-arrived, and those credits are returned like any other's. A TLP with one
-TLP prefix is charged to the class of the header behind the prefix, and its
-credits are returned to that class. A TLP with a reserved Fmt and Type, or
+arrived, and those credits are returned like any other's. A TLP on a TC
+that the port maps to its disabled VC1 is charged to VC0 of its class, and
+its credits are returned there. A TLP with one TLP prefix is charged to the
+class of the header behind the prefix, and its credits are returned to that
+class. A TLP with a reserved Fmt and Type, or
 with two or more prefixes, has no class. It is charged nothing and no
 credit is returned for it. The switch logs it as a fatal error and contains
 the port (see `Containment`_). Both credit directions of the port restart
@@ -524,8 +527,15 @@ different ingress ports, or of one ingress port to different egress ports,
 have no order between them.
 
 Inside the switch, posted traffic never waits for stalled non-posted
-requests. The testbench counts it as a violation when a posted TLP has not
-left 2,000 cycles after its egress port has the partner credits for it.
+requests. A TLP is considered for sending only once fewer than eight older
+TLPs of its ingress port, ingress VC and class are queued, so it can wait
+behind older TLPs to a congested egress port. The testbench counts it as a
+violation when a posted TLP has not left after 2,000 cycles in which its
+egress port has the partner credits for it and sends nothing, counted while
+no older P of its ingress port, egress port and egress VC and fewer than
+eight older TLPs of its ingress port, ingress VC and class are still in the
+switch. A broadcast counts as an older P of every egress port and VC until
+its last copy has left.
 
 Completions that the switch generates for configuration requests follow
 the ordering table like any completions. Those with different tags may
@@ -559,7 +569,9 @@ Type 1 headers of the port functions. A TLP is routed by the values in
 force when its header is looked up, two cycles after its first beat is
 received, and it keeps that egress afterwards. This holds for the windows,
 the bus numbers, the Command register enables, the redirect and source
-validation bits alike.
+validation bits alike. A TLP whose header is looked up within 4 cycles of a
+change of its egress port's ``i_link_up`` may be routed by either link
+state.
 
 .. list-table::
    :header-rows: 1
@@ -573,15 +585,19 @@ validation bits alike.
    * - Memory request from downstream port q
      - Another downstream port whose window holds the address, or port 0
        when the address is outside the windows of port 0. An address in
-       q's own windows, or in port 0's windows but in no downstream port's,
-       is unsupported, and so is a locked read. With P2P request redirect
+       q's own windows, even where a lower-numbered port's window also
+       holds it, or in port 0's windows but in no downstream port's, is
+       unsupported, and so is a locked read. With P2P request redirect
        set on q, a request that would go to another downstream port goes to
        port 0.
    * - Completion, or ID-routed request or message
      - The downstream port whose secondary to subordinate bus range holds the
        target bus. From a downstream port, a bus outside port 0's range goes
        to port 0, while a bus in the ingress port's own range, or in port
-       0's range but no downstream port's, has no route. With P2P
+       0's range but no downstream port's, has no route. The downstream
+       ranges are checked first, so a downstream port left at its reset
+       range of 0 to 0 claims bus 0. You must give every downstream port a
+       bus range inside port 0's before any requester is enabled. With P2P
        completion redirect set on the ingress port, a completion that would
        go to another downstream port goes to port 0.
    * - Configuration request received on port 0
@@ -601,8 +617,9 @@ validation bits alike.
        itself (`Messages terminated by the switch`_). Such a message
        received on port 0 has no route.
    * - Broadcast message (port 0 only)
-     - A copy to every downstream port. A broadcast received on a downstream
-       port is malformed.
+     - A copy to every downstream port, on the VC that the port maps the
+       TC to, or on VC0 while the port's VC1 is disabled. A broadcast
+       received on a downstream port is malformed.
    * - Other locally routed message
      - Terminated at the ingress port.
 
@@ -622,8 +639,8 @@ The 32-bit memory window is compared with address bits 31:20 and
 requires bits 63:32 to be zero, so a request with a 4-DW header whose upper
 address bits are not all zero never matches a 32-bit window. The
 prefetchable window is compared with all 64 bits. Windows decode whatever
-the Command register holds. When windows overlap, the lowest-numbered
-downstream port claims the address.
+the Command register holds. When the windows of downstream ports other than
+the ingress port overlap, the lowest-numbered of them claims the address.
 
 Each port function applies its Command register as a PCI-to-PCI bridge
 does. Memory Space Enable lets memory requests cross the bridge from its
@@ -730,7 +747,9 @@ Deassert_INTx on port 0 each time the state of an upstream line differs from
 the state it last sent for that line. So two ports that assert the same
 upstream line give one Assert, and the Deassert leaves when the last of them
 deasserts. A repeated Assert for a wire that is already asserted sends
-nothing.
+nothing. The messages that the switch sends have no order against the TLPs
+that a downstream port sent before its INTx message, so a driver must read
+its device to flush earlier writes.
 
 A port whose link goes down or that is contained has all its wires
 deasserted, and they stay deasserted while the link is down or the port is
@@ -795,17 +814,20 @@ A poisoned TLP (EP set) is forwarded unchanged and counted. A TLP whose
 payload exceeds the egress port's Max Payload Size is dropped at the egress
 and logged. The error events, their status bits, the header log and the
 counters are given in the section "Error events" of the Configuration
-registers document.
+registers document. For an event of the receive side, the status bit, the
+header log and the counters are updated within 64 cycles of the TLP's last
+beat.
 
 Containment
 -----------
 
 Only downstream ports can be contained. A port is contained when software
 asks for it, when an error event whose containment trigger is enabled
-occurs at it, and when it receives a TLP that has no credit class. The
-Contain and Contained bits and the release are given in the section
-"Containment" of the Configuration registers document. While a port is
-contained:
+occurs at it, and when it receives a TLP that has no credit class.
+Containment by an event takes effect within 64 cycles after the event's
+status bit is set. The Contain and Contained bits and the release are given
+in the section "Containment" of the Configuration registers document. While
+a port is contained:
 
 * Its link input is discarded, and the credits of what is discarded are
   still returned.
@@ -939,7 +961,9 @@ must accept either outcome.
    * - A TLP with a length fault is already being forwarded by cut-through
      - It leaves nullified or is dropped, which is free.
    * - A broadcast meets a down or contained downstream port
-     - That port's copy is dropped. The other copies are sent.
+     - That port's copy is dropped. The other copies are sent. A copy for
+       a port whose link or containment changes while the broadcast is in
+       the switch is sent or dropped, which is free.
    * - Two downstream ports assert INTx wires that map to one upstream
        line, in any order
      - One Assert_INTx leaves port 0, and one Deassert_INTx once both

@@ -261,7 +261,7 @@ ports. Registers marked "downstream only" read 0 and ignore writes at port 0.
    "0x164", "31:0", "Header Log DW0", "RO", "0", ""
    "0x168", "31:0", "Header Log DW1", "RO", "0", ""
    "0x16C", "31:0", "Header Log DW2", "RO", "0", ""
-   "0x170", "31:0", "Header Log DW3", "RO", "0", "0 for a 3-DW header"
+   "0x170", "31:0", "Header Log DW3", "RO", "0", "0 for a 3-DW header without a prefix"
    "0x174", "15:0", "Error Event Count", "WC", "0x0000", "Every event of the port, saturates at 0xFFFF"
    "0x174", "31:16", "Poisoned TLP Count", "WC", "0x0000", "Events of kind 3, saturates at 0xFFFF"
    "0x178", "0", "MSI Enable", "RW", "0", "Port 0 only"
@@ -305,9 +305,11 @@ configuration request that ``bpsw_cfg`` completes with UR sets no status bit.
 
 Every event also does the following at its port:
 
-* When Header Log Valid is clear, the event's header is copied to Header Log
+* When Header Log Valid is clear, the first four DW of the TLP's first beat
+  (section "Beat layout" of the Interface document) are copied to Header Log
   DW0 to DW3 (in the header diagrams' bit order, so DW0 bits 31:29 hold Fmt),
-  its kind to Header Log Kind, and Header Log Valid is set. Later events leave
+  its kind to Header Log Kind, and Header Log Valid is set. For a TLP with a
+  prefix, DW0 holds the prefix and the header follows it. Later events leave
   the log unchanged until you clear Header Log Valid, which leaves the logged
   header and kind readable. When the receive and transmit sides report an
   event in the same cycle, the receive event is logged.
@@ -357,10 +359,12 @@ The switch raises one interrupt for all its ports. The interrupt condition is
 true while MSI Enable and port 0's Bus Master Enable are both set and some
 port has an Error Status bit set whose Error Mask bit is clear. Each time the
 condition goes from false to true, the switch sends one MSI write through port
-0. At most one MSI waits to be sent, so a second rise before the first MSI has
-left is merged into it. Your handler should read Interrupt Status, clear the
-status bits of the ports it names, and read Interrupt Status again until it is
-0, because a new event at a port that is already pending sends no MSI.
+0. A rise is merged into the pending MSI only while that MSI waits to be
+taken into the switch. Once it has been taken, a new rise sends another MSI,
+even while the first still waits at port 0. Your handler should read
+Interrupt Status, clear the status bits of the ports it names, and read
+Interrupt Status again until it is 0, because a new event at a port that is
+already pending sends no MSI.
 
 The MSI write is a memory write with one DW of data (MSI Data, byte 0 being
 bits 7:0), First DW Byte Enable 0xF, TC 0, no attributes, Tag 0 and Requester
