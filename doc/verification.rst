@@ -343,9 +343,10 @@ match. Every test prints that count at its end and fails unless it is zero.
 ``top_sb_swap_check`` runs the scoreboard alone on a numbered and an
 unnumbered twin of a write delivered ahead of the write between them.
 
-Every test checks the posted bound of the Interface document (section
-"Ordering") with two counts for each posted TLP and completion in the
-switch. Each fails the test when it passes 2,000 cycles.
+Every test checks that posted traffic does not wait for stalled non-posted
+requests (Interface document, section "Ordering") with two counts for each
+posted TLP and completion in the switch. Each fails the test when it passes
+2,000 cycles.
 
 * The idle count takes the cycles in which the TLP's egress link is idle
   and the partner holds credits of its VC and class for a 512-byte TLP,
@@ -556,7 +557,7 @@ meant to check.
        at a port with no NP header credit, where none may leave, and
        released at once.
      -
-   * - ``top_ord_ro_atomic_pass``
+   * - ``top_ord_ro_atomic_pass``, ``top_ord_ro_atomic_pass_full``
      - Writes held at an egress port with no P credit, then an AtomicOp
        with RO, one without RO and a read of the same stream, six times. In
        every round the RO AtomicOp must leave ahead of some of the writes
