@@ -382,9 +382,9 @@ credit and ``ceil(L / 4)`` data credits, where L is the Length field. A TLP
 with a length fault is charged by its Length field whatever number of beats
 arrived, and those credits are returned like any other's. A TLP on a TC
 that the port maps to its disabled VC1 is charged to VC0 of its class, and
-its credits are returned there. A TLP with one TLP prefix is charged to the
-class of the header behind the prefix, and its credits are returned to that
-class. A TLP with a reserved Fmt and Type, or
+its credits are returned there. A TLP with one
+TLP prefix is charged to the class of the header behind the prefix, and its
+credits are returned to that class. A TLP with a reserved Fmt and Type, or
 with two or more prefixes, has no class. It is charged nothing and no
 credit is returned for it. The switch logs it as a fatal error and contains
 the port (see `Containment`_). Both credit directions of the port restart
