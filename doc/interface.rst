@@ -993,8 +993,8 @@ Performance
 The testbench link model takes 26.25 bytes a cycle per port. The
 utilization and latency targets are measured by the tests
 ``top_perf_uniform``, ``top_perf_perm`` and ``top_perf_latency`` of
-``make test`` at full size. Both utilization figures miss their targets,
-and the known-issues list gives the per-hop counters of each miss. The
+``make test`` at full size. The uniform figure misses its target, and the
+known-issues list gives its per-hop counters (``top_perf_uniform``). The
 full-size figures below were measured before the read port let any later
 queued packet pass a held head. At two ports per leaf that change moved
 ``top_perf_uniform`` from 66.8% to 66.6%.

@@ -1358,13 +1358,13 @@ Results
        have not run. No full-size test has run with the weighted lending turn.
      - ``make test``
    * - Zero-load latency across leaves
-     - 26 cycles, target at most 36
+     - 30 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 47.5%, target at least 92%, missed
+     - 61.5%, target at least 92%, missed
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
-     - 79.2%, target at least 85%, missed
+     - 85.9%, target at least 85%
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
      - 66 of 66 hit. ``c_b4_passed`` is hit by ``top_ord_b4_pass`` and
