@@ -1307,8 +1307,7 @@ Results
      - Measured by
    * - Unit tests
      - Every unit test passes except those listed as known issues
-       (``plsel_ecr_pool_p8``, ``plsel_ecr_np_stall_p8`` and
-       ``tx_ecr_vc_stall_data``)
+       (``plsel_ecr_np_stall_p8`` and ``tx_ecr_vc_stall_data``)
      - ``make test``
    * - Top-level tests at two ports per leaf
      - 59 of 64 pass with the progress count, the numbered writes and the
