@@ -531,11 +531,11 @@ requests. A TLP is considered for sending only once fewer than eight older
 TLPs of its ingress port, ingress VC and class are queued, so it can wait
 behind older TLPs to a congested egress port. The testbench counts it as a
 violation when a posted TLP has not left after 2,000 cycles in which its
-egress port has the partner credits for it and sends nothing, counted while
-no older P of its ingress port, egress port and egress VC and fewer than
-eight older TLPs of its ingress port, ingress VC and class are still in the
-switch. A broadcast counts as an older P of every egress port and VC until
-its last copy has left.
+egress port has the partner credits for it and sends nothing. Those cycles
+are counted only while no older P of the TLP's ingress port, egress port
+and egress VC is still in the switch, and fewer than eight older TLPs of
+its ingress port, ingress VC and class are. A broadcast counts as an older
+P of every egress port and VC until its last copy has left.
 
 Completions that the switch generates for configuration requests follow
 the ordering table like any completions. Those with different tags may
