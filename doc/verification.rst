@@ -343,9 +343,10 @@ match. Every test prints that count at its end and fails unless it is zero.
 ``top_sb_swap_check`` runs the scoreboard alone on a numbered and an
 unnumbered twin of a write delivered ahead of the write between them.
 
-Every test checks the posted bound of the Interface document (section
-"Ordering") with two counts for each posted TLP and completion in the
-switch. Each fails the test when it passes 2,000 cycles.
+Every test checks that posted traffic does not wait for stalled non-posted
+requests (Interface document, section "Ordering") with two counts for each
+posted TLP and completion in the switch. Each fails the test when it passes
+2,000 cycles.
 
 * The idle count takes the cycles in which the TLP's egress link is idle
   and the partner holds credits of its VC and class for a 512-byte TLP,
@@ -556,7 +557,7 @@ meant to check.
        at a port with no NP header credit, where none may leave, and
        released at once.
      -
-   * - ``top_ord_ro_atomic_pass``
+   * - ``top_ord_ro_atomic_pass``, ``top_ord_ro_atomic_pass_full``
      - Writes held at an egress port with no P credit, then an AtomicOp
        with RO, one without RO and a read of the same stream, six times. In
        every round the RO AtomicOp must leave ahead of some of the writes
@@ -1306,8 +1307,7 @@ Results
      - Measured by
    * - Unit tests
      - Every unit test passes except those listed as known issues
-       (``plsel_ecr_pool_p8``, ``plsel_ecr_np_stall_p8`` and
-       ``tx_ecr_vc_stall_data``)
+       (``plsel_ecr_np_stall_p8`` and ``tx_ecr_vc_stall_data``)
      - ``make test``
    * - Top-level tests at two ports per leaf
      - 59 of 64 pass with the progress count, the numbered writes and the
@@ -1357,13 +1357,13 @@ Results
        have not run. No full-size test has run with the weighted lending turn.
      - ``make test``
    * - Zero-load latency across leaves
-     - 26 cycles, target at most 36
+     - 30 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 47.5%, target at least 92%, missed
+     - 61.5%, target at least 92%, missed
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
-     - 79.2%, target at least 85%, missed
+     - 85.9%, target at least 85%
      - ``make test`` (``top_perf_perm``)
    * - Top-level cover points
      - 66 of 66 hit. ``c_b4_passed`` is hit by ``top_ord_b4_pass`` and
