@@ -380,9 +380,10 @@ A TLP is charged when its first beat arrives, by its header: one header
 credit and ``ceil(L / 4)`` data credits, where L is the Length field. A TLP
 with a length fault is charged by its Length field whatever number of beats
 arrived, and those credits are returned like any other's. A TLP with one
-TLP prefix is charged to the class of the header behind the prefix, and its
-credits are returned to that class. A TLP with a reserved Fmt and Type, or
-with two or more prefixes, has no class. It is charged nothing and no
+TLP prefix (Fmt 100) is charged to the class of the header behind the
+prefix, and its credits are returned to that class. A TLP with a reserved
+Fmt and Type, which includes every TLP with Fmt 101, 110 or 111, or with two
+or more prefixes, has no class. It is charged nothing and no
 credit is returned for it. The switch logs it as a fatal error and contains
 the port (see `Containment`_). Both credit directions of the port restart
 only with the link, so you must take the link down and up again before you

@@ -42,10 +42,13 @@ module bpsw_rx_decode
   logic is_4dw;
   logic has_data;
   logic is_prefix;
+  logic fmt_reserved;
 
+  // Only Fmt 100 is a TLP prefix, and the other Fmt values with bit 2 set are reserved
   assign is_4dw = dw0.fmt[0];
   assign has_data = dw0.fmt[1];
-  assign is_prefix = dw0.fmt[2];
+  assign is_prefix = dw0.fmt == FMT_PREFIX;
+  assign fmt_reserved = dw0.fmt[2] && !is_prefix;
 
   // Decode the kind and the legal formats
   tlp_kind_e kind;
@@ -92,7 +95,7 @@ module bpsw_rx_decode
         fmt_ok = 1'b0;
       end
     endcase
-    if (is_prefix || !fmt_ok) kind = KIND_BAD;
+    if (is_prefix || fmt_reserved || !fmt_ok) kind = KIND_BAD;
   end
 
   // Classify for credits, looking past one prefix
@@ -104,8 +107,8 @@ module bpsw_rx_decode
   logic [LEN_W-1:0] charge_len;
   logic [2:0] charge_tc;
 
-  assign own_class   = credit_class(dw0.fmt[2], dw0.fmt[1], dw0.typ);
-  assign inner_class = credit_class(inner_dw0.fmt[2], inner_dw0.fmt[1], inner_dw0.typ);
+  assign own_class   = credit_class(dw0.fmt, dw0.typ);
+  assign inner_class = credit_class(inner_dw0.fmt, inner_dw0.typ);
 
   always_comb begin
     if (is_prefix) begin

@@ -65,21 +65,22 @@ package bpsw_rx_pkg;
   localparam logic [7:0] MSG_VENDOR1 = 8'h7F;
   localparam logic [4:0] MSG_INTX_HI = 5'b00100;
 
-  // Credit class of a Fmt and Type pair, as the partner counted it
-  function automatic logic [2:0] credit_class(logic prefix, logic with_data, logic [4:0] typ);
+  // Credit class of a Fmt and Type pair, as the partner counted it. A prefix
+  // and a reserved Fmt (every Fmt with bit 2 set) have no class of their own.
+  function automatic logic [2:0] credit_class(logic [2:0] fmt, logic [4:0] typ);
     logic known;
     cls_e cls;
     known = 1'b1;
     cls   = CLS_NP;
     casez (typ)
-      TYP_MEM: cls = with_data ? CLS_P : CLS_NP;
+      TYP_MEM: cls = fmt[1] ? CLS_P : CLS_NP;
       TYP_MEM_LK, TYP_IO, TYP_CFG0, TYP_CFG1: cls = CLS_NP;
       TYP_CPL, TYP_CPL_LK: cls = CLS_CPL;
       TYP_FETCH_ADD, TYP_SWAP, TYP_CAS: cls = CLS_NP;
       5'b10???: cls = CLS_P;
       default: known = 1'b0;
     endcase
-    if (prefix) known = 1'b0;
+    if (fmt[2]) known = 1'b0;
     return {known, cls};
   endfunction
 

@@ -1587,6 +1587,79 @@ module bpsw_rx_tb;
     settle();
   endtask
 
+  // Reserved Fmt values with bit 2 set are no prefix: such a TLP has no class,
+  // so the partner counts nothing for it and no limit may move
+  task automatic send_unclassed(int p, logic [127:0] hdr, int dws, string name);
+    int hdr_before[NUM_VCS][NUM_CLASSES];
+    int data_before[NUM_VCS][NUM_CLASSES];
+    bit same;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        hdr_before[vc][cls]  = fc_hdr[p][vc][cls];
+        data_before[vc][cls] = fc_data[p][vc][cls];
+      end
+    end
+    flush();
+    send(p, hdr, dws - 4);
+    settle(100);
+    same = 1;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (fc_hdr[p][vc][cls] != hdr_before[vc][cls] ||
+            fc_data[p][vc][cls] != data_before[vc][cls]) begin
+          same = 0;
+          $display("  vc %0d cls %0d limits %0d/%0d, were %0d/%0d", vc, cls, fc_hdr[p][vc][cls],
+                   fc_data[p][vc][cls], hdr_before[vc][cls], data_before[vc][cls]);
+        end
+      end
+    end
+    check(same, $sformatf("port %0d %s: no limit changes", p, name));
+    check(err_q[p].size() == 1 && err_q[p][0].hdr == hdr, $sformatf(
+          "port %0d %s: reported with its header", p, name));
+    expect_dropped(p, $sformatf("port %0d %s: fatal event, not stored", p, name), EV_FATAL);
+  endtask
+
+  task automatic run_reserved_fmt();
+    int sent;
+    reset_dut();
+    settle(40);
+
+    // Bring VC0 NP of both ports to its ceiling with forwarded reads
+    for (int p = 0; p < PPL; p++) begin
+      logic [127:0] read;
+      read = (p == 0) ? cfg_hdr(0, 0, 0, 0, 16'h0100) : mem_hdr(0, 64'h0300_0000, 4, 16'h0400);
+      stream(p, 0, CLS_NP, read, 0, 300, 400, sent);
+      settle(100);
+      check(out_hdr(p, 0, CLS_NP) == NP_SOLE_HDR && out_data(p, 0, CLS_NP) == ceil_data(CLS_NP),
+            $sformatf("port %0d VC0 NP at %0d/%0d outstanding (%0d/%0d)", p, NP_SOLE_HDR,
+                      ceil_data(CLS_NP), out_hdr(p, 0, CLS_NP), out_data(p, 0, CLS_NP)));
+      flush();
+    end
+
+    // Fmt 101, 110 and 111 ahead of a locked read header
+    for (int p = 0; p < PPL; p++) begin
+      send_unclassed(p, {64'h0, 32'h0100_0000, 32'hA000_0001}, 4, "Fmt 101");
+      send_unclassed(p, {64'h0, 32'h0100_0000, 32'hC000_0001}, 5, "Fmt 110");
+      send_unclassed(p, {64'h0, 32'h0100_0000, 32'hE000_0001}, 5, "Fmt 111");
+      send_unclassed(p, {64'h0, 32'h0100_0000, 32'hE000_0001}, 4, "Fmt 111 without payload");
+    end
+
+    // A prefix ahead of a reserved Fmt, and two prefixes, have no class either
+    send_unclassed(1, {64'h0, 32'hA000_0001, 32'h8000_0000}, 4, "prefix ahead of Fmt 101");
+    send_unclassed(1, {64'h0, 32'h8000_0000, 32'h8000_0000}, 4, "two prefixes");
+
+    // One prefix is charged to the header behind it and returns its credit
+    consume(1, 0, CLS_NP, 0);
+    send(1, {64'h0, 32'h0100_0000, 32'h8000_0000}, 0);
+    settle(100);
+    expect_dropped(1, "prefix ahead of a locked read is malformed", EV_MALFORMED);
+    check(out_hdr(1, 0, CLS_NP) == NP_SOLE_HDR, $sformatf(
+          "prefix ahead of a locked read returns its NP header (%0d outstanding)",
+          out_hdr(1, 0, CLS_NP)));
+    reset_dut();
+    settle();
+  endtask
+
   // 128-bit CAS forwarded to a held egress stay stored, and the NP class
   // that received them keeps being topped up from the free reservation
   task automatic run_np_topup_stored();
@@ -2184,6 +2257,7 @@ module bpsw_rx_tb;
     else if (test == "linkup_ur") run_linkup_ur();
     else if (test == "np_topup_stored") run_np_topup_stored();
     else if (test == "idle_share") run_idle_share();
+    else if (test == "reserved_fmt") run_reserved_fmt();
     else $fatal(1, "unknown test %s", test);
 
     settle();
