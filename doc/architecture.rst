@@ -81,8 +81,10 @@ A UR completion that ``bpsw_err`` synthesizes for a port's own request has
 no payload, and its cell carries a link stamp in bits that the link never
 sees. Bit 255 (``STAMP_VALID_BIT``) marks the stamp, and bits 254 to 252
 hold the count of the port's link-downs, modulo eight, at the time the
-request was queued for its completion (``LINK_GEN_W``). The port's tx
-clears both fields as it stages the cell.
+first beat of the request arrived (``LINK_GEN_W``). Rx takes the count and
+sends it with the error event (``err_ev_t.link_gen``), and ``bpsw_err``
+drops a queued completion whose count is no longer the port's. The port's
+tx clears both fields as it stages the cell.
 
 Every internal link carries a ``cell_t``. The types are defined once in the
 package ``bpsw_pkg``, and the tables below give their fields from the most
@@ -934,7 +936,7 @@ next cycle and read in the cycle after, and every other cell is reached
 through a link. A reader that catches up with a TLP still arriving
 follows it two cycles behind its cells.
 
-Tx counts the link-downs of its port as ``bpsw_err`` does. A start cell
+Tx counts the link-downs of its port as rx does. A start cell
 whose link stamp differs from that count is marked stale as it is staged,
 and at every link-down every staged UR completion of the port is marked
 stale. The marks are two 64-bit flag vectors, one for the UR completions of

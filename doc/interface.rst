@@ -843,8 +843,9 @@ and its limits drop to zero when it is disabled.
 
 UR completions for NPs that a port received before its link went down are
 not sent on the new link, however short the link-down was. Those still
-queued for injection when ``i_link_up`` falls, and those queued while it is
-low, are dropped, one a cycle, and each returns its NP header to the UR
+queued for injection when ``i_link_up`` falls, those queued while it is low,
+and those queued after the link-up for NPs that arrived before the
+link-down are dropped, one a cycle, and each returns its NP header to the UR
 limit as it goes. A completion that the switch is already offering for
 injection when the link goes down is injected first, and the ones behind it
 wait for that. It is dropped at the port's transmit side, as is every UR
@@ -858,9 +859,9 @@ once the injected TLPs already queued for the port have left the packet
 buffer, and the old completions staged for the port are dropped from the
 link-up on to make room for them.
 
-The transmit side tells the completions of the old link apart by a count of
-the port's link-downs, three bits wide, that each UR completion carries
-inside the switch. A completion that has not yet reached the transmit side
+The switch tells the completions of the old link apart by a count of the
+port's link-downs, three bits wide, that is taken as the first beat of the
+request arrives and that each UR completion carries inside the switch. A completion that has not yet reached the transmit side
 after eight further link-downs of its port is therefore taken as one of the
 new link and sent.
 

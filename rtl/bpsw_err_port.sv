@@ -243,7 +243,7 @@ module bpsw_err_port
   assign o_contained = contained_r;
   assign o_irq = |(status_r & ~mask_r);
 
-  // Count link-downs, as the port's tx does, to stamp each UR completion with its link
+  // Count link-downs, as the port's rx and tx do, a cycle later than they do
   logic link_r;
   logic [LINK_GEN_W-1:0] link_gen_r;
 
@@ -262,7 +262,7 @@ module bpsw_err_port
       hdr_is_np(
       i_rx_ev.hdr[30], i_rx_ev.hdr[28:24]
   )));
-  assign ur_new.gen = link_gen_r;
+  assign ur_new.gen = i_rx_ev.link_gen;
   assign ur_new.info = cpl_info(
       i_rx_ev.hdr[23:19], i_rx_ev.hdr[13:12], i_rx_ev.hdr[63:48], i_rx_ev.hdr[47:40]
   );
@@ -298,13 +298,19 @@ module bpsw_err_port
   // Drop UR completions whose requests came over a link that has since gone
   // down, one a cycle, so they never hold the port's NP credit past a
   // link-up. Every entry queued while the link is down counts as stale, and
-  // stale entries leave ahead of later ones. A completion already offered to
-  // the arbiter stays offered until it is taken, as the arbiter requires.
+  // stale entries leave ahead of later ones. An entry whose stamp is not the
+  // current count is stale too, which catches a request that arrived just
+  // before a short link-down and whose event comes after the link-up. The
+  // event comes at least five cycles after the stamp, so the count here, a
+  // cycle later than rx's, has always counted the link-downs before it. A
+  // completion already offered to the arbiter stays offered until it is
+  // taken, as the arbiter requires.
   logic ur_drop;
   logic ur_offered_r;
   logic [UR_COUNT_W-1:0] ur_stale_r;
 
-  assign ur_drop = ur_queued && (!i_link_up || ur_stale_r != '0) && !ur_offered_r;
+  assign ur_drop = ur_queued && (!i_link_up || ur_stale_r != '0 || ur_head.gen != link_gen_r) &&
+      !ur_offered_r;
   assign o_ur_valid = ur_queued && !ur_drop;
   assign ur_pop = ur_drop || (o_ur_valid && i_ur_ready);
   assign o_ur_done = ur_pop;

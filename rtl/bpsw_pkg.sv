@@ -393,23 +393,26 @@ package bpsw_pkg;
     EV_FATAL      = 4'd8
   } err_ev_e;
 
+  // Link stamp of a UR completion for a port's own request, in start-cell bits
+  // that a completion without data leaves unused. Rx takes it as the request's
+  // first beat arrives and sends it with the error event. The port's tx drops
+  // such a completion once its link has gone down since the stamp, and clears
+  // the stamp before the link sees the cell.
+  localparam int LINK_GEN_W = 3;
+  localparam int STAMP_VALID_BIT = CELL_W - 1;
+  localparam int STAMP_GEN_LSB = STAMP_VALID_BIT - LINK_GEN_W;
+
+  // Events from tx leave the link stamp at zero
   typedef struct packed {
     err_ev_e kind;
     logic [PORT_W-1:0] src_port;
+    logic [LINK_GEN_W-1:0] link_gen;
     logic [HDR_W-1:0] hdr;
   } err_ev_t;
 
   // UR completions a port may have pending in bpsw_err, equal to the NP header
   // credits it may have outstanding on its link across both VCs
   localparam int UR_QUEUE_DEPTH = 8;
-
-  // Link stamp of a UR completion for a port's own request, in start-cell bits
-  // that a completion without data leaves unused. The port's tx drops such a
-  // completion once its link has gone down since the stamp, and clears the
-  // stamp before the link sees the cell.
-  localparam int LINK_GEN_W = 3;
-  localparam int STAMP_VALID_BIT = CELL_W - 1;
-  localparam int STAMP_GEN_LSB = STAMP_VALID_BIT - LINK_GEN_W;
 
   // Routing and control fields of one port function
   typedef struct packed {

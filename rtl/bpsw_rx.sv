@@ -132,6 +132,17 @@ module bpsw_rx
     s1_inj_cls_r <= inj_buf_r.cls;
   end
 
+  // Count link-downs as the port's tx does, to stamp each TLP with the link it arrived on
+  logic [LINK_GEN_W-1:0] link_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_gen_r <= '0;
+    end else if (s1_link_up_r && !i_link_up) begin
+      link_gen_r <= link_gen_r + 1'b1;
+    end
+  end
+
   // Decode the header
   hdr_info_t info;
 
@@ -348,6 +359,7 @@ module bpsw_rx
     new_ctx.hdr = s1_data_r[HDR_W-1:0];
     new_ctx.inj_port = s1_inj_port_r;
     new_ctx.inj_vc = s1_inj_vc_r;
+    new_ctx.link_gen = link_gen_r;
     new_ctx.flow_part = flow_hash(PORT_W'(PORT_ID), '0, 1'b0, info.flow_id, info.flow_tag);
     if (s1_inj_r) begin
       new_ctx.cls = s1_inj_cls_r;
@@ -468,6 +480,7 @@ module bpsw_rx
   always_ff @(posedge i_clk) begin
     o_err.kind <= enq_event ? enq_kind : EV_MALFORMED;
     o_err.src_port <= PORT_W'(PORT_ID);
+    o_err.link_gen <= enq_event ? enq.link_gen : link_gen_r;
     o_err.hdr <= enq_event ? enq.hdr : cur_hdr_r;
   end
 

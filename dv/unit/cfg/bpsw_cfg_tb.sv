@@ -299,10 +299,15 @@ module bpsw_cfg_tb;
     if (from_tx) begin
       while (!drain_ready[leaf][local_index] && kind == EV_CONTAIN_NP) @(negedge clk);
       tx_err_valid[leaf][local_index] = 1'b1;
-      tx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(src), hdr: hdr};
+      tx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(src), link_gen: '0, hdr: hdr};
     end else begin
       rx_err_valid[leaf][local_index] = 1'b1;
-      rx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(port), hdr: hdr};
+      rx_err[leaf][local_index] = '{
+          kind: kind,
+          src_port: PORT_W'(port),
+          link_gen: LINK_GEN_W'(link_downs[port]),
+          hdr: hdr
+      };
     end
     @(negedge clk);
     tx_err_valid[leaf][local_index] = 1'b0;
@@ -409,6 +414,64 @@ module bpsw_cfg_tb;
     if (link_up[port] && !up) link_downs[port]++;
     link_up[port] = up;
     if (!up) model_wires[port] = '0;
+  endtask
+
+  // A request received d cycles before a link-down of n cycles. Its event
+  // reaches the error unit RX_EVENT_LAT cycles after the beat, as from rx,
+  // with the stamp of the link it arrived on, and its UR completion must
+  // never be injected for the new link.
+  localparam int RX_EVENT_LAT = 6;
+
+  task automatic ur_short_link_down(int port, int d, int n, logic [9:0] tag);
+    int stamp;
+    int done_before;
+    stamp = link_downs[port];
+    done_before = ur_done_count[port];
+    @(negedge clk);
+    fork
+      begin
+        repeat (d) @(negedge clk);
+        link_downs[port]++;
+        link_up[port] = 1'b0;
+        model_wires[port] = '0;
+        repeat (n) @(negedge clk);
+        link_up[port] = 1'b1;
+      end
+      begin
+        repeat (RX_EVENT_LAT) @(negedge clk);
+        rx_err_valid[port/PPL][port%PPL] = 1'b1;
+        rx_err[port/PPL][port%PPL] = '{
+            kind: EV_UR_NP,
+            src_port: PORT_W'(port),
+            link_gen: LINK_GEN_W'(stamp),
+            hdr: mrd_header(16'h0D00, tag, 3'd0, 2'b00)
+        };
+        @(negedge clk);
+        rx_err_valid[port/PPL][port%PPL] = 1'b0;
+      end
+    join
+    expect_no_inj(port, 60, $sformatf("port %0d d/n %0d/%0d: no UR completion on the new link",
+                                      port, d, n));
+    check($sformatf("port %0d d/n %0d/%0d: NP header returned", port, d, n),
+          64'(ur_done_count[port] - done_before), 1);
+  endtask
+
+  task automatic run_ur_stamp();
+    int tag;
+    tag = 0;
+    $display("step: UR completions around a short link-down");
+    for (int port = 2; port <= 3; port++) begin
+      for (int d = 1; d <= 4; d++) begin
+        for (int n = 1; d + n <= 5; n++) begin
+          ur_short_link_down(port, d, n, 10'(tag));
+          tag++;
+        end
+      end
+
+      // A request of the new link is still answered, with the new stamp
+      error_event(0, port, EV_UR_NP, mrd_header(16'h0D00, 10'h3F0, 3'd0, 2'b00), port);
+      expect_ur_cpl(port, port, 16'h0D00, 10'h3F0, 3'd0, 2'b00, port_id(port), 1'b0);
+    end
   endtask
 
   task automatic set_contained(int port, bit on);
@@ -747,6 +810,15 @@ module bpsw_cfg_tb;
       $finish;
       wait (0);
     end
+    if (test_name == "ur_stamp") begin
+      run_ur_stamp();
+      repeat (20) @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        check($sformatf("no stray TLP at port %0d", p), 64'(seen[p].size()), 0);
+      end
+      $finish;
+      wait (0);
+    end
     if (test_name != "registers") $fatal(1, "unknown test %s", test_name);
 
     // Reset values at both ends of the port range
@@ -852,6 +924,7 @@ module bpsw_cfg_tb;
       rx_err[6/PPL][6%PPL] = '{
           kind: EV_UR_NP,
           src_port: PORT_W'(6),
+          link_gen: LINK_GEN_W'(link_downs[6]),
           hdr: mrd_header(16'h0B00, 10'(n), 3'd0, 2'b00)
       };
       @(negedge clk);
@@ -877,6 +950,7 @@ module bpsw_cfg_tb;
         rx_err[6/PPL][6%PPL] = '{
             kind: EV_UR_NP,
             src_port: PORT_W'(6),
+            link_gen: LINK_GEN_W'(link_downs[6]),
             hdr: mrd_header(16'h0B00, 10'(10'h40 + n), 3'd0, 2'b00)
         };
         @(negedge clk);
@@ -915,6 +989,7 @@ module bpsw_cfg_tb;
         rx_err[6/PPL][6%PPL] = '{
             kind: EV_UR_NP,
             src_port: PORT_W'(6),
+            link_gen: LINK_GEN_W'(link_downs[6] - 1),
             hdr: mrd_header(16'h0B00, 10'(10'h60 + n), 3'd0, 2'b00)
         };
         @(negedge clk);
@@ -1135,6 +1210,7 @@ module bpsw_cfg_tb;
     rx_err[6/PPL][6%PPL] = '{
         kind: EV_UR_NP,
         src_port: PORT_W'(6),
+        link_gen: LINK_GEN_W'(link_downs[6]),
         hdr: mrd_header(16'h0B00, 10'h155, 3'd0, 2'b00)
     };
     @(negedge clk);

@@ -1587,6 +1587,53 @@ module bpsw_rx_tb;
     settle();
   endtask
 
+  // A UR event carries the count of link-downs before its request's beat,
+  // also when the link goes down d cycles after the beat, for n cycles, and
+  // comes back before the event leaves
+  task automatic run_ur_stamp();
+    int downs;
+    int stamp;
+    reset_dut();
+    settle(40);
+    downs = 0;
+    for (int d = 1; d <= 4; d++) begin
+      for (int n = 1; d + n <= 5; n++) begin
+        flush();
+        consume(1, 0, CLS_NP, 0);
+        send(1, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0);
+        stamp = downs;
+        repeat (d - 1) @(posedge clk);
+        link_up[1] <= 1'b0;
+        repeat (n) @(posedge clk);
+        link_up[1] <= 1'b1;
+        downs++;
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            cons_hdr[1][vc][cls]  = 0;
+            cons_data[1][vc][cls] = 0;
+          end
+        end
+        settle(40);
+        check(err_q[1].size() == 1 && err_q[1][0].kind == EV_UR_NP &&
+              err_q[1][0].link_gen == LINK_GEN_W'(stamp), $sformatf(
+              "d/n %0d/%0d: UR event stamped %0d, want %0d", d, n,
+              err_q[1].size() > 0 ? int'(err_q[1][0].link_gen) : -1, stamp % (1 << LINK_GEN_W)));
+      end
+    end
+
+    // A request of the new link carries the new count
+    flush();
+    consume(1, 0, CLS_NP, 0);
+    send(1, mem_hdr(0, 64'h0100_0000, 1, 16'h0400), 0);
+    settle(40);
+    check(err_q[1].size() == 1 && err_q[1][0].link_gen == LINK_GEN_W'(downs), $sformatf(
+          "request of the new link stamped %0d, want %0d",
+          err_q[1].size() > 0 ? int'(err_q[1][0].link_gen) : -1, downs % (1 << LINK_GEN_W)));
+    flush();
+    reset_dut();
+    settle();
+  endtask
+
   // Reserved Fmt values with bit 2 set are no prefix: such a TLP has no class,
   // so the partner counts nothing for it and no limit may move
   task automatic send_unclassed(int p, logic [127:0] hdr, int dws, string name);
@@ -2258,6 +2305,7 @@ module bpsw_rx_tb;
     else if (test == "np_topup_stored") run_np_topup_stored();
     else if (test == "idle_share") run_idle_share();
     else if (test == "reserved_fmt") run_reserved_fmt();
+    else if (test == "ur_stamp") run_ur_stamp();
     else $fatal(1, "unknown test %s", test);
 
     settle();
