@@ -240,6 +240,10 @@ module bpsw_err_port
   logic unused_wdata;
   assign unused_wdata = ^i_reg_wdata[30:STATUS_W];
 
+  // Link stamp that tx events leave at zero
+  logic unused_tx_gen;
+  assign unused_tx_gen = ^i_tx_ev.link_gen;
+
   assign o_contained = contained_r;
   assign o_irq = |(status_r & ~mask_r);
 

@@ -107,8 +107,8 @@ module bpsw_rx_decode
   logic [LEN_W-1:0] charge_len;
   logic [2:0] charge_tc;
 
-  assign own_class   = credit_class(dw0.fmt, dw0.typ);
-  assign inner_class = credit_class(inner_dw0.fmt, inner_dw0.typ);
+  assign own_class   = credit_class(dw0.fmt[2], dw0.fmt[1], dw0.typ);
+  assign inner_class = credit_class(inner_dw0.fmt[2], inner_dw0.fmt[1], inner_dw0.typ);
 
   always_comb begin
     if (is_prefix) begin

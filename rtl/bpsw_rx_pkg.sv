@@ -68,20 +68,20 @@ package bpsw_rx_pkg;
 
   // Credit class of a Fmt and Type pair, as the partner counted it. A prefix
   // and a reserved Fmt (every Fmt with bit 2 set) have no class of their own.
-  function automatic logic [2:0] credit_class(logic [2:0] fmt, logic [4:0] typ);
+  function automatic logic [2:0] credit_class(logic fmt_hi, logic with_data, logic [4:0] typ);
     logic known;
     cls_e cls;
     known = 1'b1;
     cls   = CLS_NP;
     casez (typ)
-      TYP_MEM: cls = fmt[1] ? CLS_P : CLS_NP;
+      TYP_MEM: cls = with_data ? CLS_P : CLS_NP;
       TYP_MEM_LK, TYP_IO, TYP_CFG0, TYP_CFG1: cls = CLS_NP;
       TYP_CPL, TYP_CPL_LK: cls = CLS_CPL;
       TYP_FETCH_ADD, TYP_SWAP, TYP_CAS: cls = CLS_NP;
       5'b10???: cls = CLS_P;
       default: known = 1'b0;
     endcase
-    if (fmt[2]) known = 1'b0;
+    if (fmt_hi) known = 1'b0;
     return {known, cls};
   endfunction
 
