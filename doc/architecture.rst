@@ -522,7 +522,9 @@ packet right behind the head is tried first, and the two swap places in
 the read port's queue. If that packet goes to the head's egress port or
 cannot start, the first later packet that qualifies and whose lane showed
 free a cycle earlier is moved up behind the head, and the packets it passes
-each step back one slot. It then swaps with the head as above. The
+each step back one slot. It then swaps with the head as above. A packet
+handed over in the current cycle has not shown its lane yet and is not moved
+up in that cycle. The
 read port queue holds eight packets per internal VC in flops, so every slot
 is compared in one cycle. A head can be passed any number of times while it
 cannot start. A packet whose lane has named this input as next owner is

@@ -97,7 +97,7 @@ module bpsw_ordq_queue
     for (int s = 0; s < SCHED_WINDOW; s++) begin
       slot_valid[s] = (WIN_W + 1)'(s) < win_cnt_r;
       remove_hit[s] = slot_valid[s] && win_r[s].idx == i_remove_idx;
-      cand_hit[s] = slot_valid[s] && win_r[s].idx == cand_r.idx;
+      cand_hit[s] = slot_valid[s] && cand_valid_r && win_r[s].idx == cand_r.idx;
       in_flight[0][s] = win_r[s].pending && !(i_deny && win_r[s].idx == i_deny_idx);
       in_flight[1][s] = in_flight[0][s] || cand_hit[s];
     end
@@ -198,8 +198,8 @@ module bpsw_ordq_queue
       oq_slot_t retried;
       found_fresh = 1'b0;
       found_retry = 1'b0;
-      fresh = win_r[0];
-      retried = win_r[0];
+      fresh = '0;
+      retried = '0;
       for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
         if (ask_ok[b][s] && !win_r[s].retry) begin
           found_fresh = 1'b1;
@@ -219,7 +219,7 @@ module bpsw_ordq_queue
     cand_nxt = cand_best[i_pick];
 
     take_valid_nxt = 1'b0;
-    take_nxt = win_r[0];
+    take_nxt = '0;
     for (int s = SCHED_WINDOW - 1; s >= 0; s--) begin
       if (take_ok[s]) begin
         take_valid_nxt = 1'b1;
@@ -318,7 +318,9 @@ module bpsw_ordq_queue
     end
   end
 
-  // Window contents are qualified by the count
+  // Window contents are qualified by the count. The candidate and take entries
+  // are zero while not valid, so that nothing downstream sees unreset window
+  // slots, and the count is reset, so they are zero from the second reset cycle.
   always_ff @(posedge i_clk) begin
     win_r  <= win_nxt;
     cand_r <= cand_nxt;

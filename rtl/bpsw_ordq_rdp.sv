@@ -362,13 +362,15 @@ module bpsw_ordq_rdp
 
   // Keep the leaf status a cycle, so that no leaf output reaches the read request.
   // The next packet's target is also kept, and so is the target of a packet that
-  // arrives, so that a context that moves on finds its status at once.
+  // arrives, so that a context that moves on finds its status at once. Without
+  // an arrival the context's own target is kept, because the start fields are
+  // not defined then and a kept status is used whenever its target matches.
   always_comb begin
     logic [LEAF_OUT_W-1:0] start_out;
     start_out = out_of(i_start.dst_port, i_start.plane);
     for (int c = 0; c < NUM_IVCS; c++) begin
-      stat_cur_out[c]  = iss_has[c] ? iss_out_r[c] : start_out;
-      stat_next_out[c] = next_has[c] ? next_out[c] : start_out;
+      stat_cur_out[c]  = (iss_has[c] || !i_start_valid) ? iss_out_r[c] : start_out;
+      stat_next_out[c] = next_has[c] ? next_out[c] : i_start_valid ? start_out : iss_out_r[c];
     end
   end
 
@@ -390,14 +392,18 @@ module bpsw_ordq_rdp
     end
   end
 
-  // Keep the start status of every queued packet's target, for promotion
+  // Keep the start status of every queued packet's target, for promotion. A
+  // slot filled in this cycle shows not ready, because its status is judged
+  // from the slot's contents before the fill.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_IVCS; c++) begin
+      logic arrive;
+      arrive = i_start_valid && (ivc_index(i_start.ivc) == IVC_W'(c));
       for (int k = 0; k < QD; k++) begin
         fab_start_t start;
         start = i_start_stat[TGT_W'(out_of(q_slot_r[c][k].dst_port, q_slot_r[c][k].plane))][c];
         slot_ready_r[c][k] <= start.free && (!start.named || int'(start.next) == LOCAL_INDEX)
-            && (start.crd != '0);
+            && (start.crd != '0) && !(arrive && q_wr_r[c][QI_W-1:0] == QI_W'(k));
       end
     end
   end

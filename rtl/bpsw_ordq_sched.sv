@@ -400,9 +400,13 @@ module bpsw_ordq_sched
     for (int c = 0; c < NUM_IVCS; c++) ivc_ok[c] = ivc_asked[c] < i_ivc_room[c] && !i_ivc_full[c];
   end
 
-  // Read each candidate's length beside the pick, so that the pick selects it last
+  // Read each candidate's length beside the pick, so that the pick selects it
+  // last. A queue without a candidate gives zero, because the descriptor that
+  // its candidate field names may never have been written.
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) cand_cells[q] = entry_r[q_cand[q].idx].cells;
+    for (int q = 0; q < QUEUES; q++) begin
+      cand_cells[q] = q_cand_valid[q] ? entry_r[q_cand[q].idx].cells : '0;
+    end
   end
 
   // Pick the oldest candidate, fresh ones first

@@ -8,6 +8,8 @@ module tb_rdp;
   parameter int LEAF_ID = 0;
   parameter int PORTS_PER_LEAF = 8;
   parameter int NUM_PLANES = 8;
+  // A second read-port set and leaf, fed the same inputs with other don't-care fields
+  parameter bit TWIN = 0;
 
   localparam int PPL = PORTS_PER_LEAF;
   localparam int NPL = NUM_PLANES;
@@ -95,8 +97,8 @@ module tb_rdp;
         .i_clk           (clk),
         .i_rst_n         (rst_n),
         .i_start_valid   (start_valid[i]),
-        .i_start         (start[i]),
-        .i_start_desc    (start_desc[i]),
+        .i_start         (start_in[0][i]),
+        .i_start_desc    (start_desc_in[0][i]),
         .o_ivc_room      (ivc_room[i]),
         .o_desc_idx      (desc_idx[i]),
         .i_desc_head     (desc_head[i]),
@@ -111,10 +113,10 @@ module tb_rdp;
         .o_bcast_free_valid(bcast_free_valid[i]),
         .o_bcast_free_desc (bcast_free_desc[i]),
         .i_walk_valid    (walk_valid[i]),
-        .i_walk_head     (walk_head[i]),
-        .i_walk_cells    (walk_cells[i]),
-        .i_walk_cfg      (walk_cfg[i]),
-        .i_walk_rel      (walk_rel[i]),
+        .i_walk_head     (walk_head_in[0][i]),
+        .i_walk_cells    (walk_cells_in[0][i]),
+        .i_walk_cfg      (walk_cfg_in[0][i]),
+        .i_walk_rel      (walk_rel_in[0][i]),
         .o_walk_idle     (walk_idle[i]),
         .o_walk_cfg_ok   (walk_cfg_ok[i]),
         .o_bcast_idle    (bcast_idle[i]),
@@ -171,6 +173,247 @@ module tb_rdp;
       .o_tx_cell      (tx_cell),
       .i_tx_crd       (tx_crd)
   );
+
+  // Don't-care fields of the hand-over and walk inputs while their valid is
+  // low, from generators of their own so that the stimulus stays the same
+  logic [63:0] junk_state[2];
+  rdp_pkt_t [1:0][PPL-1:0] start_junk;
+  logic [1:0][PPL-1:0][DESC_IDX_W-1:0] desc_junk;
+  logic [1:0][PPL-1:0][63:0] walk_junk;
+  bit junk_on = 1'b0;
+
+  function automatic logic [63:0] junk_next(int copy);
+    logic [63:0] x;
+    x = junk_state[copy];
+    x = x ^ (x << 13);
+    x = x ^ (x >> 7);
+    x = x ^ (x << 17);
+    junk_state[copy] = x;
+    return x;
+  endfunction
+
+  task automatic draw_junk();
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int i = 0; i < PPL; i++) begin
+        logic [$bits(rdp_pkt_t)-1:0] bits;
+        for (int b = 0; b < $bits(rdp_pkt_t); b += 64) bits[b+:64] = junk_next(copy);
+        start_junk[copy][i] = bits;
+        desc_junk[copy][i] = DESC_IDX_W'(junk_next(copy));
+        walk_junk[copy][i] = junk_next(copy);
+      end
+    end
+  endtask
+
+  // Inputs of each copy: the bench's fields while valid, else the copy's own junk
+  rdp_pkt_t [1:0][PPL-1:0] start_in;
+  logic [1:0][PPL-1:0][DESC_IDX_W-1:0] start_desc_in;
+  buf_ptr_t [1:0][PPL-1:0] walk_head_in;
+  logic [1:0][PPL-1:0][CELL_CNT_W-1:0] walk_cells_in;
+  logic [1:0][PPL-1:0] walk_cfg_in;
+  rel_t [1:0][PPL-1:0] walk_rel_in;
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int i = 0; i < PPL; i++) begin
+        bit junk;
+        logic [63:0] w;
+        junk = junk_on && !start_valid[i];
+        start_in[copy][i] = junk ? start_junk[copy][i] : start[i];
+        start_desc_in[copy][i] = junk ? desc_junk[copy][i] : start_desc[i];
+        junk = junk_on && !walk_valid[i];
+        w = walk_junk[copy][i];
+        walk_head_in[copy][i] = junk ? buf_ptr_t'(w) : walk_head[i];
+        walk_cells_in[copy][i] = junk ? CELL_CNT_W'(w >> 16) : walk_cells[i];
+        walk_cfg_in[copy][i] = junk ? w[31] : walk_cfg[i];
+        walk_rel_in[copy][i] = junk ? rel_t'(w >> 32) : walk_rel[i];
+      end
+    end
+  end
+
+  if (TWIN) begin : g_twin
+    logic [PPL-1:0][NUM_IVCS-1:0][RDP_ROOM_W-1:0] ivc_room;
+    logic [PPL-1:0] walk_idle;
+    logic [PPL-1:0] walk_cfg_ok;
+    logic [PPL-1:0] bcast_idle;
+    logic [PPL-1:0] loc_valid;
+    logic [PPL-1:0][CELL_W-1:0] loc_data;
+    logic [PPL-1:0] rel_valid;
+    rel_t [PPL-1:0] rel;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PPL-1:0][DESC_IDX_W-1:0] desc_idx;
+    logic [PPL-1:0][DESC_IDX_W-1:0] show_desc;
+    logic [PPL-1:0][DESC_IDX_W-1:0] rsp_desc;
+    fab_start_t [NUM_TGT-1:0][NUM_IVCS-1:0] start_stat;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [PPL-1:0] free_valid;
+    logic [PPL-1:0][DESC_IDX_W-1:0] free_desc;
+    logic [PPL-1:0] bcast_free_valid;
+    logic [PPL-1:0][DESC_IDX_W-1:0] bcast_free_desc;
+    logic [PPL-1:0] rd_valid;
+    buf_ptr_t [PPL-1:0] rd_ptr;
+    logic [PPL-1:0] rd_skip;
+    logic [PPL-1:0] done_valid;
+    buf_ptr_t [PPL-1:0] done_ptr;
+    logic [PPL-1:0] rp_valid;
+    cell_t [PPL-1:0] rp_cell;
+    logic [PPL-1:0] rp_rsp_valid;
+    logic [PPL-1:0] rp_rsp_grant;
+    logic [PPL-1:0][NUM_IVCS-1:0] rp_open;
+    logic [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] rp_crd;
+    logic [PPL-1:0] loc_ack_valid;
+    ack_t [PPL-1:0] loc_ack;
+    logic [PPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] tx_crd_avail;
+    logic [NPL-1:0][NUM_IVCS-1:0][FAB_CRD_W-1:0] up_crd_avail;
+    logic [NPL-1:0] up_valid;
+    cell_t [NPL-1:0] up_cell;
+    logic [NPL-1:0][NUM_IVCS-1:0] dn_crd;
+    logic [PPL-1:0][TX_LANES-1:0] tx_valid;
+    cell_t [PPL-1:0][TX_LANES-1:0] tx_cell;
+
+    for (genvar i = 0; i < PPL; i++) begin : g_rdp
+      bpsw_ordq_rdp #(
+          .PORT_ID       (LEAF_ID * PPL + i),
+          .PORTS_PER_LEAF(PPL),
+          .NUM_PLANES    (NPL)
+      ) twin_rdp (
+          .i_clk             (clk),
+          .i_rst_n           (rst_n),
+          .i_start_valid     (start_valid[i]),
+          .i_start           (start_in[1][i]),
+          .i_start_desc      (start_desc_in[1][i]),
+          .o_ivc_room        (ivc_room[i]),
+          .o_desc_idx        (desc_idx[i]),
+          .i_desc_head       (desc_head[i]),
+          .i_desc_cells      (desc_cells[i]),
+          .o_show_desc       (show_desc[i]),
+          .i_show_cfg_t0     (show_cfg_t0[i]),
+          .o_rsp_desc        (rsp_desc[i]),
+          .i_rsp_vc          (rsp_vc[i]),
+          .i_rsp_inj         (rsp_inj[i]),
+          .o_free_valid      (free_valid[i]),
+          .o_free_desc       (free_desc[i]),
+          .o_bcast_free_valid(bcast_free_valid[i]),
+          .o_bcast_free_desc (bcast_free_desc[i]),
+          .i_walk_valid      (walk_valid[i]),
+          .i_walk_head       (walk_head_in[1][i]),
+          .i_walk_cells      (walk_cells_in[1][i]),
+          .i_walk_cfg        (walk_cfg_in[1][i]),
+          .i_walk_rel        (walk_rel_in[1][i]),
+          .o_walk_idle       (walk_idle[i]),
+          .o_walk_cfg_ok     (walk_cfg_ok[i]),
+          .o_bcast_idle      (bcast_idle[i]),
+          .o_rd_valid        (rd_valid[i]),
+          .o_rd_ptr          (rd_ptr[i]),
+          .o_rd_skip         (rd_skip[i]),
+          .i_rd_ready        (tb_rdp.rd_ready[i]),
+          .i_rd_link         (rd_link[i]),
+          .i_rd_rsp_valid    (rd_rsp_valid[i]),
+          .i_rd_data         (rd_data[i]),
+          .i_rd_nullify      (rd_nullify[i]),
+          .o_done_valid      (done_valid[i]),
+          .o_done_ptr        (done_ptr[i]),
+          .o_cell_valid      (rp_valid[i]),
+          .o_cell            (rp_cell[i]),
+          .i_cell_rsp_valid  (rp_rsp_valid[i]),
+          .i_cell_rsp_grant  (rp_rsp_grant[i]),
+          .i_lane_open       (rp_open[i]),
+          .i_lane_crd        (rp_crd[i]),
+          .i_start_stat      (start_stat),
+          .o_loc_valid       (loc_valid[i]),
+          .o_loc_data        (loc_data[i]),
+          .i_loc_ready       (loc_ready[i]),
+          .o_rel_valid       (rel_valid[i]),
+          .o_rel             (rel[i])
+      );
+    end
+
+    bpsw_leaf #(
+        .LEAF_ID       (LEAF_ID),
+        .PORTS_PER_LEAF(PPL),
+        .NUM_PLANES    (NPL)
+    ) twin_leaf (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_rp_valid     (rp_valid),
+        .i_rp_cell      (rp_cell),
+        .o_rp_rsp_valid (rp_rsp_valid),
+        .o_rp_rsp_grant (rp_rsp_grant),
+        .o_rp_open      (rp_open),
+        .o_rp_crd       (rp_crd),
+        .o_start        (start_stat),
+        .o_loc_ack_valid(loc_ack_valid),
+        .o_loc_ack      (loc_ack),
+        .o_tx_crd_avail (tx_crd_avail),
+        .o_up_crd_avail (up_crd_avail),
+        .o_up_valid     (up_valid),
+        .o_up_cell      (up_cell),
+        .i_up_crd       (up_crd),
+        .i_dn_valid     (dn_valid),
+        .i_dn_cell      (dn_cell),
+        .o_dn_crd       (dn_crd),
+        .o_tx_valid     (tx_valid),
+        .o_tx_cell      (tx_cell),
+        .i_tx_crd       (tx_crd)
+    );
+
+    // Compare every output of the two copies, payloads only while valid
+    function automatic bit differ(logic [PPL-1:0] valid_a, logic [PPL-1:0] valid_b, int i,
+                                  logic [CELL_W+63:0] data_a, logic [CELL_W+63:0] data_b);
+      return valid_a[i] !== valid_b[i] || (valid_a[i] && data_a !== data_b);
+    endfunction
+
+    int twin_cycles = 0;
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        string what;
+        what = "";
+        for (int i = 0; i < PPL; i++) begin
+          if (differ(tb_rdp.rd_valid, rd_valid, i, {tb_rdp.rd_skip[i], tb_rdp.rd_ptr[i]},
+                     {rd_skip[i], rd_ptr[i]}))
+            what = $sformatf("read request of port %0d", i);
+          if (differ(tb_rdp.done_valid, done_valid, i, tb_rdp.done_ptr[i], done_ptr[i]))
+            what = $sformatf("done report of port %0d", i);
+          if (differ(tb_rdp.rp_valid, rp_valid, i, tb_rdp.rp_cell[i], rp_cell[i]))
+            what = $sformatf("cell of read port %0d", i);
+          if (differ(tb_rdp.loc_valid, loc_valid, i, tb_rdp.loc_data[i], loc_data[i]))
+            what = $sformatf("local cell of port %0d", i);
+          if (differ(tb_rdp.rel_valid, rel_valid, i, tb_rdp.rel[i], rel[i]))
+            what = $sformatf("release of port %0d", i);
+          if (differ(tb_rdp.free_valid, free_valid, i, tb_rdp.free_desc[i], free_desc[i]))
+            what = $sformatf("descriptor free of port %0d", i);
+          if (differ(tb_rdp.bcast_free_valid, bcast_free_valid, i, tb_rdp.bcast_free_desc[i],
+                     bcast_free_desc[i]))
+            what = $sformatf("broadcast free of port %0d", i);
+          if (differ(tb_rdp.loc_ack_valid, loc_ack_valid, i, tb_rdp.loc_ack[i], loc_ack[i]))
+            what = $sformatf("local ack of port %0d", i);
+          if (differ(tb_rdp.rp_rsp_valid, rp_rsp_valid, i, tb_rdp.rp_rsp_grant[i], rp_rsp_grant[i]))
+            what = $sformatf("leaf answer to port %0d", i);
+          if (tb_rdp.ivc_room[i] !== ivc_room[i] || tb_rdp.walk_idle[i] !== walk_idle[i]
+              || tb_rdp.walk_cfg_ok[i] !== walk_cfg_ok[i] || tb_rdp.bcast_idle[i] !== bcast_idle[i])
+            what = $sformatf("room or idle flags of port %0d", i);
+          if (tb_rdp.rp_open[i] !== rp_open[i] || tb_rdp.rp_crd[i] !== rp_crd[i]
+              || tb_rdp.tx_crd_avail[i] !== tx_crd_avail[i])
+            what = $sformatf("lane state of port %0d", i);
+          for (int l = 0; l < TX_LANES; l++) begin
+            if (tb_rdp.tx_valid[i][l] !== tx_valid[i][l]
+                || (tx_valid[i][l] && tb_rdp.tx_cell[i][l] !== tx_cell[i][l]))
+              what = $sformatf("tx lane %0d of port %0d", l, i);
+          end
+        end
+        for (int k = 0; k < NPL; k++) begin
+          if (tb_rdp.up_valid[k] !== up_valid[k] || (up_valid[k] && tb_rdp.up_cell[k] !== up_cell[k])
+              || tb_rdp.up_crd_avail[k] !== up_crd_avail[k] || tb_rdp.dn_crd[k] !== dn_crd[k])
+            what = $sformatf("uplink %0d", k);
+        end
+        // Once the copies part, the second no longer gets the answers it asked for
+        if (what != "") $fatal(1, "cycle %0d: copies differ at the %s", cycle, what);
+        twin_cycles++;
+      end
+    end
+
+    final $display("copies agreed on %0d cycles out of reset", twin_cycles);
+  end
 
   // Options
   string mode = "random";
@@ -1275,6 +1518,7 @@ module tb_rdp;
     end
     writers();
     ordering_side();
+    draw_junk();
     buffer_outputs();
     #1;
     buffer_ready();
@@ -1292,6 +1536,10 @@ module tb_rdp;
     void'($value$plusargs("write_pct=%d", write_pct));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($urandom(seed));
+    junk_on = TWIN || $test$plusargs("junk");
+    junk_state[0] = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    junk_state[1] = 64'hC2B2_AE3D_27D4_EB4F ^ 64'(seed);
+    draw_junk();
     if (mode == "rate" || mode == "stall") conflict_pct = 0;
     if (mode == "race") gen_cycles = 2000;
     if (mode == "cfgwalk") gen_cycles = 200;
