@@ -382,10 +382,11 @@ credit and ``ceil(L / 4)`` data credits, where L is the Length field. A TLP
 with a length fault is charged by its Length field whatever number of beats
 arrived, and those credits are returned like any other's. A TLP on a TC
 that the port maps to its disabled VC1 is charged to VC0 of its class, and
-its credits are returned there. A TLP with one
-TLP prefix is charged to the class of the header behind the prefix, and its
-credits are returned to that class. A TLP with a reserved Fmt and Type, or
-with two or more prefixes, has no class. It is charged nothing and no
+its credits are returned there. A TLP with one TLP prefix (Fmt 100) is
+charged to the class of the header behind the prefix, and its credits are
+returned to that class. A TLP with a reserved Fmt and Type, which includes
+every TLP with Fmt 101, 110 or 111, or with two or more prefixes, has no
+class. It is charged nothing and no
 credit is returned for it. The switch logs it as a fatal error and contains
 the port (see `Containment`_). Both credit directions of the port restart
 only with the link, so you must take the link down and up again before you
@@ -864,8 +865,9 @@ and its limits drop to zero when it is disabled.
 
 UR completions for NPs that a port received before its link went down are
 not sent on the new link, however short the link-down was. Those still
-queued for injection when ``i_link_up`` falls, and those queued while it is
-low, are dropped, one a cycle, and each returns its NP header to the UR
+queued for injection when ``i_link_up`` falls, those queued while it is low,
+and those queued after the link-up for NPs that arrived before the
+link-down are dropped, one a cycle, and each returns its NP header to the UR
 limit as it goes. A completion that the switch is already offering for
 injection when the link goes down is injected first, and the ones behind it
 wait for that. It is dropped at the port's transmit side, as is every UR
@@ -879,9 +881,9 @@ once the injected TLPs already queued for the port have left the packet
 buffer, and the old completions staged for the port are dropped from the
 link-up on to make room for them.
 
-The transmit side tells the completions of the old link apart by a count of
-the port's link-downs, three bits wide, that each UR completion carries
-inside the switch. A completion that has not yet reached the transmit side
+The switch tells the completions of the old link apart by a count of the
+port's link-downs, three bits wide, that is taken as the first beat of the
+request arrives and that each UR completion carries inside the switch. A completion that has not yet reached the transmit side
 after eight further link-downs of its port is therefore taken as one of the
 new link and sent.
 

@@ -44,6 +44,7 @@ package bpsw_rx_pkg;
     logic [CELL_CNT_W-1:0] cells;
     logic [PORT_W-1:0] inj_port;
     logic inj_vc;
+    logic [LINK_GEN_W-1:0] link_gen;
     logic [HDR_W-1:0] hdr;
     buf_ptr_t head;
     route_rsp_t rsp;
@@ -65,8 +66,9 @@ package bpsw_rx_pkg;
   localparam logic [7:0] MSG_VENDOR1 = 8'h7F;
   localparam logic [4:0] MSG_INTX_HI = 5'b00100;
 
-  // Credit class of a Fmt and Type pair, as the partner counted it
-  function automatic logic [2:0] credit_class(logic prefix, logic with_data, logic [4:0] typ);
+  // Credit class of a Fmt and Type pair, as the partner counted it. A prefix
+  // and a reserved Fmt (every Fmt with bit 2 set) have no class of their own.
+  function automatic logic [2:0] credit_class(logic fmt_hi, logic with_data, logic [4:0] typ);
     logic known;
     cls_e cls;
     known = 1'b1;
@@ -79,7 +81,7 @@ package bpsw_rx_pkg;
       5'b10???: cls = CLS_P;
       default: known = 1'b0;
     endcase
-    if (prefix) known = 1'b0;
+    if (fmt_hi) known = 1'b0;
     return {known, cls};
   endfunction
 
