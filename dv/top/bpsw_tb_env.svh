@@ -119,7 +119,8 @@ class bpsw_env;
       end
       if (cycle % 16 == 0) sb.credit_waits(tx, np_stalled, pc_stalled);
       if (rst_n && np_stalled && !pc_stalled) advance_stall_clocks();
-      if (rst_n && cycle % 16 == 0) progress_step(16);
+      if (rst_n) progress_tick();
+      if (rst_n && cycle % 16 == 0) sb.progress_waits();
       if (cycle % 64 == 0) sb.check_bound();
     end
   endtask
@@ -135,18 +136,17 @@ class bpsw_env;
     end
   endfunction
 
-  // Advance the progress bound with the partner credits and links of this cycle
-  function void progress_step(int cycles);
-    bit credit[][NUM_VCS][NUM_CLASSES];
-    bit link_ok[];
-    credit = new[num_ports];
-    link_ok = new[num_ports];
+  // Take this cycle of the progress count: egress links up and idle, with partner P credits
+  bit idle_credit[][NUM_VCS];
+
+  function void progress_tick();
+    if (idle_credit.size() != num_ports) idle_credit = new[num_ports];
     for (int e = 0; e < num_ports; e++) begin
-      link_ok[e] = link[e] && link_age[e] == 0;
-      for (int v = 0; v < NUM_VCS; v++)
-        for (int c = 0; c < NUM_CLASSES; c++) credit[e][v][c] = tx[e].has_credit(v, c);
+      bit idle;
+      idle = link[e] && link_age[e] == 0 && tx[e].idle();
+      for (int v = 0; v < NUM_VCS; v++) idle_credit[e][v] = idle && tx[e].has_credit(v, CLS_P);
     end
-    sb.progress_waits(credit, link_ok, cycles);
+    sb.count_idle(idle_credit);
   endfunction
 
   task wait_cycles(int count);

@@ -290,6 +290,8 @@ class bpsw_expect;
   int in_vc;
   longint stall_start;
   longint progress_wait;
+  bit progress_open;
+  bit progress_flagged;
   longint open_wait;
   bit stress_flagged;
   bit optional;

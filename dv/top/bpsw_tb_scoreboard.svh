@@ -28,10 +28,12 @@ class bpsw_scoreboard;
   longint stall_clock[][NUM_VCS][NUM_CLASSES];
   longint longest_stall;
 
-  // The progress bound also runs in every test. It counts, for each posted TLP and completion,
-  // the cycles in which an earlier NP request of its ingress port waits for partner credits, no
-  // earlier P or Cpl of that port does, and its own egress has partner credits, whatever else
-  // the egress carries. The count restarts whenever a P or Cpl of its ingress port and VC leaves.
+  // The progress count also runs in every test. It counts, for each posted TLP, the cycles in
+  // which its egress link is up, idle and has partner credits of its VC for a 512-byte P, from
+  // the first step of 16 cycles that starts with no older P of its stream and fewer than eight
+  // older TLPs of its ingress port, VC and class in the switch. The older TLPs only ever leave,
+  // so a TLP once counted stays counted. TLPs relaxed to optional are taken as gone.
+  longint idle_credit_cycles[][NUM_VCS];
   longint longest_progress_wait;
   int progress_flags;
 
@@ -54,6 +56,7 @@ class bpsw_scoreboard;
     p_throttled = new[num_ports];
     stall_clock = new[num_ports];
     delivered_port = new[num_ports];
+    idle_credit_cycles = new[num_ports];
   endfunction
 
   function void pass();
@@ -249,7 +252,6 @@ class bpsw_scoreboard;
       end
       pass();
     end
-    if (item.ingress >= 0 && item.tlp.cls() != CLS_NP) restart_progress(item.ingress, item.in_vc);
     pending[egress].delete(found);
     return item;
   endfunction
@@ -274,63 +276,71 @@ class bpsw_scoreboard;
         a.tag == b.tag && a.tag_hi == b.tag_hi && a.addr == b.addr;
   endfunction
 
-  // A P or Cpl of an ingress port and VC left, so its later ones start counting afresh
-  function void restart_progress(int ingress, int in_vc);
+  // Take one cycle of every egress: idle, up and with partner P credits of a VC
+  function void count_idle(bit idle_credit[][NUM_VCS]);
     for (int e = 0; e < num_ports; e++)
-      foreach (pending[e][i])
-        if (pending[e][i].ingress == ingress && pending[e][i].in_vc == in_vc)
-          pending[e][i].progress_wait = 0;
+      for (int v = 0; v < NUM_VCS; v++)
+        if (idle_credit[e][v] && !p_throttled[e]) idle_credit_cycles[e][v]++;
   endfunction
 
-  // Advance the progress bound by some cycles, given the partner credits and links of the ports
-  function void progress_waits(bit credit[][NUM_VCS][NUM_CLASSES], bit link_ok[], int cycles);
-    longint np_first[];
-    longint pc_first[];
-    np_first = new[num_ports];
-    pc_first = new[num_ports];
-    foreach (np_first[p]) begin
-      np_first[p] = -1;
-      pc_first[p] = -1;
-    end
-
-    // First entry of each ingress port's NP, and of its P and Cpl, that waits for credits
+  // Add the idle cycles of the last step to every counted posted TLP, then open the count of
+  // those with no older P of their stream and fewer than eight older TLPs of their queue
+  function void progress_waits();
+    bpsw_expect queue[][NUM_VCS][$];
+    bpsw_expect ingress_order[$];
+    queue = new[num_ports];
     for (int e = 0; e < num_ports; e++) begin
       foreach (pending[e][i]) begin
         bpsw_expect item;
-        int p;
         item = pending[e][i];
-        p = item.ingress;
-        if (item.optional || item.group != 0 || p < 0) continue;
-        if (item.tlp.cls() == CLS_NP) begin
-          if (!credit[e][item.vc][CLS_NP] && (np_first[p] < 0 || item.in_cycle < np_first[p]))
-            np_first[p] = item.in_cycle;
-        end else if (!credit[e][item.vc][item.tlp.cls()] || p_throttled[e] || !link_ok[e]) begin
-          if (pc_first[p] < 0 || item.in_cycle < pc_first[p]) pc_first[p] = item.in_cycle;
-        end
+        if (item.optional || item.group != 0 || item.ingress < 0 || item.tlp.cls() != CLS_P)
+          continue;
+        if (item.progress_open) begin
+          item.progress_wait += idle_credit_cycles[e][item.vc];
+          if (item.progress_wait > longest_progress_wait)
+            longest_progress_wait = item.progress_wait;
+          if (stall_bound > 0 && item.progress_wait > stall_bound && !item.progress_flagged) begin
+            item.progress_flagged = 1;
+            progress_flags++;
+            fail($sformatf("posted TLP still in the switch after %0d cycles counted while port %0d idled with partner P credits of VC%0d, with no older P of its stream and fewer than 8 older TLPs of its queue in the switch (bound %0d), port %0d -> %0d, entered at cycle %0d: %s",
+                           item.progress_wait, e, item.vc, stall_bound, item.ingress, e,
+                           item.in_cycle, item.tlp.describe()));
+          end
+        end else queue[item.ingress][item.in_vc].push_back(item);
       end
     end
+    foreach (idle_credit_cycles[e, v]) idle_credit_cycles[e][v] = 0;
 
-    // Count for every P and Cpl behind a stalled NP with nothing of its own kind stalled ahead
-    for (int e = 0; e < num_ports; e++) begin
-      if (p_throttled[e] || !link_ok[e]) continue;
-      foreach (pending[e][i]) begin
-        bpsw_expect item;
-        int p;
-        item = pending[e][i];
-        p = item.ingress;
-        if (item.optional || item.group != 0 || p < 0 || item.tlp.cls() == CLS_NP) continue;
-        if (np_first[p] < 0 || np_first[p] >= item.in_cycle) continue;
-        if (pc_first[p] >= 0 && pc_first[p] <= item.in_cycle) continue;
-        item.progress_wait += cycles;
-        if (item.progress_wait > longest_progress_wait)
-          longest_progress_wait = item.progress_wait;
-        if (stall_bound > 0 && item.progress_wait > stall_bound && !item.bound_flagged) begin
-          item.bound_flagged = 1;
-          progress_flags++;
-          fail($sformatf("posted TLP or completion held %0d cycles with partner credits behind a stalled NP request of its ingress port, while nothing of port %0d's VC%0d P or Cpl left (bound %0d), at port %0d -> %0d: %s",
-                         item.progress_wait, p, item.in_vc, stall_bound, p, e,
-                         item.tlp.describe()));
+    // Open the waiting ones by their place among the older P of their ingress port
+    for (int p = 0; p < num_ports; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (queue[p][v].size() == 0) continue;
+        for (int e = 0; e < num_ports; e++) begin
+          foreach (pending[e][i]) begin
+            bpsw_expect item;
+            item = pending[e][i];
+            if (item.optional || item.group != 0 || item.ingress != p ||
+                item.tlp.cls() != CLS_P)
+              continue;
+            ingress_order.push_back(item);
+          end
         end
+        foreach (queue[p][v][k]) begin
+          bpsw_expect item;
+          int older[int];
+          bit stream_ahead;
+          item = queue[p][v][k];
+          stream_ahead = 0;
+          foreach (ingress_order[j]) begin
+            bpsw_expect other;
+            other = ingress_order[j];
+            if (other.in_cycle >= item.in_cycle || other.serial == item.serial) continue;
+            if (other.egress == item.egress && other.vc == item.vc) stream_ahead = 1;
+            if (other.in_vc == v) older[other.serial] = 1;
+          end
+          if (!stream_ahead && older.num() < 8) item.progress_open = 1;
+        end
+        ingress_order = {};
       end
     end
   endfunction

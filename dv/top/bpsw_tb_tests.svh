@@ -164,11 +164,15 @@ class bpsw_tests;
       "top_sb_swap_check": sb_swap_check();
       "top_sb_progress_check": sb_progress_check();
       "top_stress": stress();
+      "top_ecr_cpl_held_writes": ecr_cpl_held_writes();
+      "top_vc_weights_remote_2_0": vc_weights_remote(2, 0);
+      "top_vc_weights_remote_3_1": vc_weights_remote(3, 1);
+      "top_ecr_held_wait": ecr_held_wait();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
     env.sb.final_check();
-    $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles, longest without progress of the ingress port %0d cycles (bound %0d)",
+    $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles, longest progress count %0d idle cycles with P credits (bound %0d)",
              env.cycle, env.sb.longest_stall, env.sb.longest_progress_wait, env.sb.stall_bound);
     $display("[%0d] equal predictions of one stream with another TLP between them: %0d", env.cycle,
              env.sb.ambiguous);
@@ -3464,77 +3468,309 @@ class bpsw_tests;
   // Scoreboard self-test: a posted stream held behind a stalled read while its egress is busy
   task sb_progress_check();
     bpsw_scoreboard probe;
-    bit credit[][NUM_VCS][NUM_CLASSES];
-    bit link_ok[];
+    bit idle_credit[][NUM_VCS];
     int src;
-    int np_dst;
+    int held_dst;
     int dst;
     int other;
+    string names[6];
     start();
     env.enumerate();
     src = 1;
-    np_dst = ppl + 1;
+    held_dst = ppl + 1;
     dst = 2 * ppl + 1;
     other = 3 * ppl + 1;
-    credit = new[num_ports];
-    link_ok = new[num_ports];
+    idle_credit = new[num_ports];
+    names = '{"write at an idle egress with credits", "egress idle without P credits",
+              "egress busy with another port's writes", "older P of the stream ahead",
+              "eight older P of the port to a held egress", "seven older P of the port to a held egress"};
 
-    // Variants: 0 held, 1 the stream makes progress, 2 the read has credit, 3 a write of the
-    // same port ahead lacks credit, 4 the old idle-cycle count alone
-    for (int variant = 0; variant < 5; variant++) begin
-      bpsw_tlp stalled_read;
+    // Variants 0, 3 and 5 must be flagged once, the others never
+    for (int variant = 0; variant < 6; variant++) begin
       bpsw_tlp held_write;
-      bpsw_tlp blocked_write;
-      int busy_delivered;
+      bpsw_expect held;
+      bpsw_expect ahead;
+      int ahead_count;
+      int due;
       probe = new(num_ports, env.model);
       probe.probe = 1;
-      foreach (credit[e, v, c]) credit[e][v][c] = 1;
-      foreach (link_ok[e]) link_ok[e] = 1;
-      credit[np_dst][0][CLS_NP] = variant == 2;
       probe.now = 10;
-      if (variant == 3) begin
-        blocked_write = write(src, other, 8);
-        void'(probe.expect_at(blocked_write, other, src, 1));
-        credit[other][0][CLS_P] = 0;
-      end
-      probe.now = 20;
-      stalled_read = read(src, np_dst, 4);
-      void'(probe.expect_at(stalled_read, np_dst, src, 2));
+      ahead = null;
+      ahead_count = variant == 4 ? 8 : variant == 5 ? 7 : 0;
+      for (int n = 0; n < ahead_count; n++)
+        void'(probe.expect_at(write(src, held_dst, 16), held_dst, src, 1 + n));
+      if (variant == 3) ahead = probe.expect_at(write(src, dst, 16), dst, src, 1);
       probe.now = 30;
       held_write = write(src, dst, 16);
-      void'(probe.expect_at(held_write, dst, src, 3));
+      held = probe.expect_at(held_write, dst, src, 20);
 
-      // The egress carries writes of another port all the time
-      busy_delivered = 0;
+      // Step the probe over 2,560 cycles with the ports' idle and credit state of the variant
       for (int step = 0; step < 160; step++) begin
-        bpsw_tlp busy;
-        probe.now = 40 + 16 * step;
-        busy = write(other, dst, 8);
-        void'(probe.expect_at(busy, dst, other, 100 + step));
-        void'(probe.deliver(dst, busy.copy()));
-        busy_delivered++;
-        if (variant == 1 && step % 40 == 39) begin
-          bpsw_tlp moving;
-          moving = write(src, other, 4);
-          void'(probe.expect_at(moving, other, src, 1000 + step));
-          void'(probe.deliver(other, moving.copy()));
+        for (int cycle = 0; cycle < 16; cycle++) begin
+          probe.now = 40 + 16 * step + cycle;
+          foreach (idle_credit[e, v]) idle_credit[e][v] = 1;
+          idle_credit[held_dst][0] = 0;
+          if (variant == 1 || (variant == 2 && cycle % 8 != 0)) idle_credit[dst][0] = 0;
+          probe.count_idle(idle_credit);
         end
-        if (variant != 4) probe.progress_waits(credit, link_ok, 16);
-        probe.check_bound();
+        if (variant == 2) begin
+          bpsw_tlp busy;
+          busy = write(other, dst, 8);
+          void'(probe.expect_at(busy, dst, other, 100 + step));
+          void'(probe.deliver(dst, busy.copy()));
+        end
+        probe.progress_waits();
       end
       foreach (probe.caught[i]) $display("[%0d] variant %0d, the probe reports: %s", env.cycle,
                                          variant, probe.caught[i]);
-      $display("[%0d] variant %0d: %0d writes of port %0d delivered at port %0d, longest count %0d",
-               env.cycle, variant, busy_delivered, other, dst, probe.longest_progress_wait);
-      if (variant == 0)
-        env.check(probe.caught.size() == 1 && probe.progress_flags == 1, $sformatf(
-                  "write held behind a stalled read at a busy egress: the probe reported %0d failures",
-                  probe.caught.size()));
-      else
-        env.check(probe.caught.size() == 0, $sformatf(
-                  "variant %0d: the probe reported %0d failures where none is due", variant,
-                  probe.caught.size()));
+      $display("[%0d] variant %0d (%s): held write counted %0d cycles, longest count %0d",
+               env.cycle, variant, names[variant], held.progress_wait,
+               probe.longest_progress_wait);
+      due = variant inside {0, 3, 5};
+      env.check(probe.caught.size() == due && probe.progress_flags == due, $sformatf(
+                "variant %0d (%s): the probe reported %0d failures, expected %0d", variant,
+                names[variant], probe.caught.size(), due));
+      if (variant == 3)
+        env.check(ahead.progress_flagged && held.progress_wait == 0, $sformatf(
+                  "older P of the stream ahead: older write flagged %0d, later write counted %0d cycles",
+                  ahead.progress_flagged, held.progress_wait));
+      else if (due)
+        env.check(held.progress_flagged, $sformatf("variant %0d: held write not flagged",
+                                                   variant));
     end
+  endtask
+
+  // Completion with data from a port to a requester behind another port
+  function bpsw_tlp completion_to(int src, int dst, int dw, bit [2:0] tc = 3'd0);
+    bpsw_tlp cpl;
+    cpl = new();
+    cpl.kind = TK_CPLD;
+    cpl.len_dw = 11'(dw);
+    cpl.fill();
+    cpl.tc = tc;
+    cpl.cpl_id = {env.sec_bus_of(src), 8'h00};
+    cpl.req_id = env.requester(dst);
+    cpl.tag = 8'($urandom);
+    cpl.byte_count = 12'(4 * dw);
+    return cpl;
+  endfunction
+
+  // TLPs of a class still expected at an egress port
+  function int pending_class(int egress, int cls);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[egress][i])
+      if (!env.sb.pending[egress][i].optional && env.sb.pending[egress][i].tlp.cls() == cls)
+        count++;
+    return count;
+  endfunction
+
+  // Posted writes to a port whose partner holds its completion credits
+  task ecr_cpl_held_writes();
+    int dst;
+    int sources[4];
+    int writes_left;
+    longint writes_sent;
+    dst = num_ports - 1;
+    sources = '{1, ppl, 2 * ppl, 2 * ppl + 1};
+    start();
+    env.enumerate();
+    env.tx[dst].set_mode(0, CLS_CPL, PC_HOLD);
+    $display("[%0d] VC0 completion credits of port %0d held, 12 completions of 128 DW from ports %0d, %0d, %0d and %0d",
+             env.cycle, dst, sources[0], sources[1], sources[2], sources[3]);
+
+    // Completions that fill the partner's Cpl credits, then writes behind them
+    for (int n = 0; n < 12; n++)
+      foreach (sources[i]) env.send(sources[i], completion_to(sources[i], dst, 128));
+    env.wait_cycles(600);
+    $display("[%0d] 8 writes of 128 DW from each port, %0d completions still in the switch",
+             env.cycle, pending_class(dst, CLS_CPL));
+    for (int n = 0; n < 8; n++)
+      foreach (sources[i]) env.send(sources[i], write(sources[i], dst, 128));
+    writes_sent = env.cycle;
+
+    // The writes must leave while the completions wait
+    writes_left = pending_class(dst, CLS_P);
+    while (env.cycle - writes_sent < 6000) begin
+      env.wait_cycles(100);
+      writes_left = 0;
+      foreach (sources[i]) writes_left += env.rx[sources[i]].queued_class(CLS_P);
+      writes_left += pending_class(dst, CLS_P);
+      if (writes_left == 0) break;
+    end
+    $display("[%0d] %0d writes not yet out of port %0d, %0d completions waiting, longest progress count %0d",
+             env.cycle, writes_left, dst, pending_class(dst, CLS_CPL),
+             env.sb.longest_progress_wait);
+    env.check(writes_left == 0, $sformatf(
+              "port %0d: %0d of 32 writes still held 6000 cycles after they were queued, behind completions without partner credits",
+              dst, writes_left));
+    env.check(pending_class(dst, CLS_CPL) != 0,
+              "no completion waited, so the partner's Cpl credits were not held");
+
+    // Return the completion credits and drain
+    $display("[%0d] returning the Cpl credits of port %0d", env.cycle, dst);
+    env.tx[dst].set_mode(0, CLS_CPL, PC_FINITE);
+    env.drain(40000, "completions after the credit return");
+  endtask
+
+  // Weighted VC share at an egress port fed from other leaves, and the mirror
+  task vc_weights_remote(int vc0_weight, int vc1_weight);
+    int dst;
+    int remote[$];
+    int mirror[$];
+    real expected;
+    real tolerance;
+    bit [31:0] value;
+    bit [31:0] data;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate(1, 1, 2, 1);
+    foreach (env.rx[p]) env.rx[p].pace = 1;
+    dst = num_ports - 1;
+    expected = real'(vc0_weight + 1) / real'(vc0_weight + vc1_weight + 2);
+    tolerance = 0.05;
+    value = {20'h0, 4'(vc1_weight), 4'h0, 4'(vc0_weight)};
+    env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
+    env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
+    env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
+                                       value));
+
+    // VC0 from ports 0 and 1, VC1 from ports PPL and PPL + 1, both away from the egress leaf;
+    // then VC0 from the egress port's own leaf alone
+    remote = '{0, 1, ppl, ppl + 1};
+    mirror = '{dst - 1, dst - 1, ppl, ppl + 1};
+    for (int k = 0; k < 2; k++) begin
+      real share0;
+      real rate;
+      longint vc1_bytes;
+      string what;
+      what = k == 0 ? "both VCs from other leaves" : "VC0 from the egress leaf, VC1 from others";
+      $display("[%0d] port %0d, weight fields %0d,%0d: %s", env.cycle, dst, vc0_weight,
+               vc1_weight, what);
+      if (k == 0) vc_window(dst, remote, 1, share0, rate, vc1_bytes);
+      else vc_window(dst, mirror, 1, share0, rate, vc1_bytes);
+      $display("[%0d] %s: VC0 share %0.3f (expected %0.3f +- %0.2f), egress at %0.1f%% of link rate",
+               env.cycle, what, share0, expected, tolerance, 100.0 * rate);
+      env.check(share0 >= expected - tolerance && share0 <= expected + tolerance, $sformatf(
+                "weight fields %0d,%0d, %s: VC0 share %0.3f, expected %0.3f", vc0_weight,
+                vc1_weight, what, share0, expected));
+      env.check(rate >= 0.95, $sformatf(
+                "weight fields %0d,%0d, %s: egress at %0.1f%% of link rate with both VCs saturated",
+                vc0_weight, vc1_weight, what, 100.0 * rate));
+    end
+  endtask
+
+  // Make each read held at a port come back either from the port or as its UR
+  function int reads_either_ur(int port);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[port][i]) begin
+      bpsw_expect item;
+      bpsw_expect ur;
+      item = env.sb.pending[port][i];
+      if (item.optional || item.ingress < 0 || item.group != 0 || item.tlp.cls() != CLS_NP)
+        continue;
+      item.group = env.sb.group_next++;
+      item.side = 0;
+      ur = env.sb.expect_at(env.model.ur_completion(item.tlp, port), item.ingress, -1,
+                            item.serial);
+      ur.group = item.group;
+      ur.side = 1;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // One round of a read, a write and a completion from each source, and a write from port 0
+  task held_wait_round(int dst, int sources[$]);
+    foreach (sources[i]) begin
+      env.send(sources[i], read(sources[i], dst, 1 + $urandom_range(15)));
+      env.send(sources[i], write(sources[i], dst, 1 + $urandom_range(63)));
+      env.send(sources[i], completion_to(sources[i], dst, 4));
+    end
+    env.send(0, write(0, dst, 1 + $urandom_range(63)));
+  endtask
+
+  // Every source's queue at its partner sent, or give up after a while
+  task wait_sources_sent(int sources[$], int max_cycles);
+    longint start;
+    int queued;
+    start = env.cycle;
+    do begin
+      env.wait_cycles(16);
+      queued = env.rx[0].queued();
+      foreach (sources[i]) queued += env.rx[sources[i]].queued();
+    end while (queued != 0 && env.cycle - start < max_cycles);
+    if (queued != 0)
+      $display("[%0d] %0d TLPs of the sources still at their partners", env.cycle, queued);
+  endtask
+
+  // NP credits held at an egress port under mixed traffic, then containment, release and a
+  // link cycle of that port
+  task ecr_held_wait();
+    int dst;
+    int sources[$];
+    int reads;
+    int left;
+    bit [31:0] data;
+    dst = num_ports - 1;
+    sources = '{1, ppl, ppl + 1};
+    start();
+    env.enumerate();
+    env.tx[dst].set_mode(0, CLS_NP, PC_HOLD);
+    while (env.cycle < 600) env.wait_cycles(1);
+    $display("[%0d] NP credits of port %0d held; 16 rounds from ports %0d, %0d, %0d and writes from port 0",
+             env.cycle, dst, sources[0], sources[1], sources[2]);
+    for (int n = 0; n < 16; n++) begin
+      held_wait_round(dst, sources);
+      env.wait_cycles(8);
+    end
+    wait_sources_sent(sources, 4000);
+    env.wait_cycles(1000);
+
+    // Writes and completions pass the held reads
+    left = pending_class(dst, CLS_P) + pending_class(dst, CLS_CPL);
+    $display("[%0d] port %0d: %0d reads waiting for NP credits, %0d writes and completions not out",
+             env.cycle, dst, pending_class(dst, CLS_NP), left);
+    env.check(left == 0, $sformatf(
+              "port %0d: %0d writes and completions still in the switch with only NP credits held",
+              dst, left));
+
+    // Contain the port: every read held for it must come back as UR or leave
+    env.optional_ingress[dst] = 1;
+    env.completer[dst].silent = 1;
+    foreach (env.sb.pending[dst][i])
+      if (env.sb.pending[dst][i].tlp.cls() != CLS_NP) env.sb.pending[dst][i].optional = 1;
+    reads = reads_either_ur(dst);
+    $display("[%0d] containing port %0d, %0d reads to answer with UR", env.cycle, dst, reads);
+    env.cfg_write(dst, CFG_VSEC_CONTAIN, 32'h8000_0000, 4'h8);
+    env.cfg_read(dst, CFG_VSEC_CONTAINED, data);
+    env.check(data[0], $sformatf("port %0d: Contained reads 0 after Contain", dst));
+    env.wait_cycles(1600);
+    env.completer[dst].jobs = {};
+    env.rx[dst].flush();
+    env.drain(20000, "reads of the contained port");
+
+    // Release, return the NP credits and send to the port again
+    $display("[%0d] releasing port %0d and returning its NP credits", env.cycle, dst);
+    release_port(dst);
+    env.cfg_read(dst, CFG_VSEC_CONTAINED, data);
+    env.check(!data[0], "Contained still reads 1 after the release");
+    env.optional_ingress[dst] = 0;
+    env.completer[dst].silent = 0;
+    env.tx[dst].set_mode(0, CLS_NP, PC_FINITE);
+    env.wait_cycles(50);
+    for (int n = 0; n < 4; n++) held_wait_round(dst, sources);
+    env.drain(40000, "traffic after the release");
+
+    // Link-down and link-up of the port, then traffic again
+    $display("[%0d] link of port %0d down for 1500 cycles", env.cycle, dst);
+    env.set_link(dst, 0);
+    env.wait_cycles(1500);
+    env.set_link(dst, 1);
+    env.wait_cycles(200);
+    for (int n = 0; n < 4; n++) held_wait_round(dst, sources);
+    env.drain(40000, "traffic after the link-up");
   endtask
 
   // Stress state: last stall or link-down end per egress, and ports kept out
