@@ -344,28 +344,26 @@ match. Every test prints that count at its end and fails unless it is zero.
 unnumbered twin of a write delivered ahead of the write between them.
 
 Every test checks the posted bound of the Interface document (section
-"Ordering") with two counts for each posted TLP and completion in the
-switch. Each fails the test when it passes 2,000 cycles.
+"Ordering") with two counts. Each fails the test when it passes 2,000
+cycles.
 
-* The idle count takes the cycles in which the TLP's egress link is idle
+* The idle count takes, for each posted TLP and completion in the switch,
+  the cycles in which its egress link is idle
   and the partner holds credits of its VC and class for a 512-byte TLP,
   while some non-posted request waits for partner credits and no posted TLP
   or completion does.
-* The progress count takes, in steps of 16 cycles, the cycles in which an
-  NP request that entered the same ingress port earlier waits for partner
-  credits, no P or Cpl that entered that port earlier (the TLP included)
-  waits for partner credits, and the TLP's egress link is up and not held
-  by the test. What the egress carries meanwhile does not matter. The count
-  restarts whenever a P or Cpl of the same ingress port and ingress VC
-  leaves the switch at any port, because round robin at the egress and the
-  port's own earlier TLPs can delay the TLP for as long as that port keeps
-  moving.
+* The progress count takes, for each posted TLP, the cycles in which its
+  egress link is up, idle and not held by the test, and the partner holds
+  P credits of its VC for a 512-byte TLP. It runs from the first step of
+  16 cycles that starts with no older P of the TLP's stream and fewer than
+  eight older TLPs of its ingress port, VC and class in the switch. TLPs
+  that a test has made optional, for example at a link-down, count as
+  gone.
 
-The progress count therefore catches a posted stream held behind stalled
-requests while its egress is busy with other ports' traffic, which the idle
-count misses. ``top_sb_progress_check`` runs the scoreboard alone on a
-write held behind a read without NP credit while another port keeps the
-write's egress busy, and on four cases that must not be flagged. A test can
+The progress count therefore follows the posted bound as the Interface
+document words it, whatever class holds the egress back.
+``top_sb_progress_check`` runs the scoreboard alone on a write at an
+egress that idles with P credits, and on five variants of it. A test can
 also set an age bound, and a posted TLP or completion that has not left
 2,000 cycles after it entered is then reported too, except at an egress
 port whose partner credits the test holds. The tests that set the age bound
@@ -772,6 +770,32 @@ meant to check.
        credits for 16 completions. Writes and reads among the other ports
        run throughout and must all arrive in order.
      -
+   * - ``top_ecr_cpl_held_writes``, ``top_ecr_cpl_held_writes_full``
+     - The partner of the last port stops returning VC0 Cpl credits. Ports
+       1, PPL, 2 PPL and 2 PPL + 1 each send 12 completions of 128 DW to it
+       in rounds, and 600 cycles later eight 128-DW writes each. The writes
+       must leave within 6,000 cycles while completions still wait, and the
+       posted bound applies. Everything must drain after the credits
+       return.
+     - E1
+   * - ``top_vc_weights_remote_2_0``, ``top_vc_weights_remote_3_1`` and
+       their ``_full`` lines
+     - As ``top_vc_weights`` at the last port with weight fields 2,0 or
+       3,1, VC0 fed from ports 0 and 1 on TC0 and VC1 from ports PPL and
+       PPL + 1 on TC5, so both VCs come from other leaves. A second window
+       feeds VC0 from the port beside the egress port alone. In each window
+       VC0 must carry 75.0% or 66.7% of the bytes, within 5 points, at no
+       less than 95% of the link rate.
+     -
+   * - ``top_ecr_held_wait``, ``top_ecr_held_wait_full``
+     - The partner of the last port stops returning VC0 NP credits. Ports 1,
+       PPL and PPL + 1 each send 16 rounds of a read, a write of 1 to 64 DW
+       and a completion of 4 DW to it, and port 0 sends 16 writes. Every
+       write and completion must leave. The port is then contained, and
+       every read still held for it must come back as UR or leave. After
+       the release, with the NP credits returned, and again after a
+       1,500-cycle link-down, four more rounds must drain.
+     -
    * - ``top_sb_swap_check``
      - The scoreboard alone, without the switch: a write, a smaller write
        and a twin of the first with equal address and payload, delivered
@@ -780,13 +804,14 @@ meant to check.
        match. Then 64 such triples run through the switch.
      -
    * - ``top_sb_progress_check``
-     - The scoreboard alone, without the switch: a write held behind a read
-       that has no NP credit while another port's writes leave at the
-       write's egress, 16 cycles apart for 2,560 cycles. It must flag the
-       write once. It must flag nothing when a write of the same ingress
-       port leaves every 640 cycles, when the read has credit, when an
-       earlier write of the port lacks credit, and when only the idle
-       count runs.
+     - The scoreboard alone, without the switch, stepped for 2,560 cycles.
+       It must flag a write once when its egress idles with P credits, when
+       seven older writes of its port wait at a held egress, and, on the
+       older write only, when an older write of its stream is pending. It
+       must flag nothing when the egress idles without P credits, when the
+       egress idles one cycle in eight while another port's writes leave
+       there, and when eight older writes of its port wait at a held
+       egress.
      -
    * - ``top_perf_uniform``
      - Egress utilization with uniform random destinations and 256-byte
