@@ -41,6 +41,10 @@ class bpsw_env;
   int nullify_cause[bit [127:0]];
   bit aborted_serial[int];
   bit stream_used[int];
+
+  // Downstream ports that were down or contained when a broadcast entered, by serial
+  bit bcast_blocked[int][int];
+
   bpsw_expect last_out[];
   longint last_eop[];
 
@@ -260,7 +264,10 @@ class bpsw_env;
       end
       OUT_BCAST: begin
         for (int p = 1; p < num_ports; p++) begin
-          if (m.port[p].blocked()) continue;
+          if (m.port[p].blocked()) begin
+            if (main) bcast_blocked[tlp.serial][p] = 1;
+            continue;
+          end
           items.push_back(sb.make_expect(tlp.copy(), p, port, tlp.serial));
         end
       end
@@ -275,6 +282,8 @@ class bpsw_env;
         item.data_mask = mask;
         item.cfg_cpl = 1;
         items.push_back(item);
+
+        if (contained_before != m.port[egress].contained) reopen_broadcasts(egress);
 
         // Containment lets the port's INTx wires fall, as a link-down does
         if (!contained_before && m.port[egress].contained) begin
@@ -423,6 +432,7 @@ class bpsw_env;
              cycle, port);
     relax_ingress(port);
     block_port(port);
+    if (!model.port[port].contained) reopen_broadcasts(port);
     if (!model.port[port].contained && port != 0) begin
       int codes[$];
       model.intx_link_down(port, codes);
@@ -453,7 +463,10 @@ class bpsw_env;
           break;
         end
       end
-      if (by_serial[item.serial].size() == 0) by_serial.delete(item.serial);
+      if (by_serial[item.serial].size() == 0) begin
+        by_serial.delete(item.serial);
+        bcast_blocked.delete(item.serial);
+      end
     end
     if (item != null && item.serial == probe_serial) probe_latency = tlp.out_cycle - item.in_cycle;
     if (tlp.cls() == CLS_NP && item != null) completer[port].accept(tlp, cycle);
@@ -626,6 +639,7 @@ class bpsw_env;
       model.port[port].link_up = 0;
       tx[port].in_tlp = 0;
       block_port(port);
+      reopen_broadcasts(port);
 
       // A gather may now be complete without this port, and its INTx wires fall
       if (model.gather_update(-1))
@@ -641,8 +655,28 @@ class bpsw_env;
       tx[port].restart();
       link[port] = 1;
       model.port[port].link_up = 1;
+      reopen_broadcasts(port);
     end
   endtask
+
+  // A broadcast that found a port down or contained may still send that port a copy, or not,
+  // once the port's link or containment has changed while the broadcast is in the switch. The
+  // broadcast counts as in the switch while any copy of it is still predicted.
+  function void reopen_broadcasts(int port);
+    foreach (bcast_blocked[serial]) begin
+      bpsw_expect item;
+      if (!bcast_blocked[serial].exists(port)) continue;
+      bcast_blocked[serial].delete(port);
+      if (!by_serial.exists(serial)) continue;
+      item = sb.make_expect(by_serial[serial][0].tlp, port, 0, serial);
+      item.optional = 1;
+      sb.pending[port].push_back(item);
+      by_serial[serial].push_back(item);
+      if (trace)
+        $display("[%0d] port %0d changed while broadcast #%0d is in the switch, its copy is free",
+                 cycle, port, serial);
+    end
+  endfunction
 
   // Relax what a port that stops taking TLPs held or was sent, with UR allowed for its requests
   function void block_port(int port);
