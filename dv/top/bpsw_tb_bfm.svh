@@ -693,6 +693,9 @@ class bpsw_completer;
   int queue_limit = 4;
   bit silent;
 
+  // Draw nothing at random: fixed latency, oldest ready job first, payload from the request
+  bit repeatable;
+
   function new(int port, bpsw_env env);
     this.port = port;
     this.env = env;
@@ -703,7 +706,7 @@ class bpsw_completer;
     if (silent) return;
     job.req = req;
     job.done_bytes = 0;
-    job.ready = cycle + $urandom_range(latency_max, latency_min);
+    job.ready = cycle + (repeatable ? latency_min : $urandom_range(latency_max, latency_min));
     case (req.kind)
       TK_MRD: job.total_bytes = bpsw_model::byte_span(req);
       TK_FETCHADD, TK_SWAP: job.total_bytes = 4 * req.length_dw();
@@ -731,7 +734,7 @@ class bpsw_completer;
     if (env.rx[port].queued_class(CLS_CPL) >= queue_limit) return;
     foreach (jobs[i]) if (jobs[i].ready <= cycle) ready_jobs.push_back(i);
     if (ready_jobs.size() == 0) return;
-    pick = ready_jobs[$urandom_range(ready_jobs.size() - 1)];
+    pick = repeatable ? ready_jobs[0] : ready_jobs[$urandom_range(ready_jobs.size() - 1)];
     cpl = new();
     cpl.tc = jobs[pick].req.tc;
     cpl.ro = jobs[pick].req.ro;
@@ -759,7 +762,7 @@ class bpsw_completer;
     end else begin
       start = int'(jobs[pick].req.addr[11:0]) + jobs[pick].done_bytes;
       chunk = 64 - (start % 64);
-      while (chunk + 64 <= max_chunk && $urandom_range(1)) chunk += 64;
+      while (!repeatable && chunk + 64 <= max_chunk && $urandom_range(1)) chunk += 64;
       if (chunk > jobs[pick].total_bytes - jobs[pick].done_bytes)
         chunk = jobs[pick].total_bytes - jobs[pick].done_bytes;
       cpl.kind = TK_CPLD;
@@ -767,10 +770,12 @@ class bpsw_completer;
       cpl.byte_count = 12'(jobs[pick].total_bytes - jobs[pick].done_bytes);
       cpl.lower_addr = 7'(start);
       jobs[pick].done_bytes += chunk;
-      jobs[pick].ready = cycle + $urandom_range(6);
+      jobs[pick].ready = cycle + (repeatable ? 2 : $urandom_range(6));
       if (jobs[pick].done_bytes >= jobs[pick].total_bytes) jobs.delete(pick);
     end
     cpl.fill();
+    if (repeatable)
+      foreach (cpl.payload[i]) cpl.payload[i] = 8'(i + cpl.byte_count + {cpl.tag_hi, cpl.tag});
     env.send(port, cpl);
   endfunction
 

@@ -45,6 +45,10 @@ class bpsw_env;
   // Downstream ports that were down or contained when a broadcast entered, by serial
   bit bcast_blocked[int][int];
 
+  // Entered and delivered TLPs, kept while record_traffic is set
+  bit record_traffic;
+  bpsw_tlp ingress_record[$];
+  bpsw_tlp egress_record[][$];
   bpsw_expect last_out[];
   longint last_eop[];
 
@@ -66,6 +70,7 @@ class bpsw_env;
     optional_ingress = new[num_ports];
     last_out = new[num_ports];
     last_eop = new[num_ports];
+    egress_record = new[num_ports];
     foreach (rx[p]) begin
       rx[p] = new(p, this, vif);
       tx[p] = new(p, this, vif);
@@ -172,11 +177,12 @@ class bpsw_env;
     bpsw_expect other_items[$];
     bit relaxed;
     if (trace) $display("[%0d] in  port %0d: %s", cycle, port, tlp.describe());
+    if (record_traffic) ingress_record.push_back(tlp);
     if (model.malformed(tlp, port)) begin
       if (tlp.body_dw >= 0 && tlp.body_dw != tlp.payload_dw_field())
         nullify_cause[header_bits(tlp)] = CV_NULLIFY_LENGTH;
       release_tag(tlp);
-      if (tlp.kind == TK_UNKNOWN && port != 0 && rst_n) contain_fatal(port);
+      if (tlp.no_class() && port != 0 && rst_n) contain_fatal(port);
       return;
     end
     if (!rst_n) return;
@@ -446,6 +452,7 @@ class bpsw_env;
   function void on_egress(int port, bpsw_tlp tlp, int beats);
     bpsw_expect item;
     if (trace) $display("[%0d] out port %0d: %s", cycle, port, tlp.describe());
+    if (record_traffic) egress_record[port].push_back(tlp);
     item = sb.deliver(port, tlp);
     if (item != null) cover_delivery(port, item, tlp, beats);
     if (item != null && record_egress) egress_of_serial[item.serial] = port;

@@ -164,6 +164,9 @@ class bpsw_tests;
       "top_sb_swap_check": sb_swap_check();
       "top_sb_progress_check": sb_progress_check();
       "top_stress": stress();
+      "top_ur_link_stamp": ur_link_stamp();
+      "top_reserved_fmt": reserved_fmt();
+      "top_reset_repeat": reset_repeat();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
@@ -3805,4 +3808,566 @@ class bpsw_tests;
               "stress stimulus incomplete: %0d stalls, %0d link cycles", stress_stalls_made,
               stress_links_cycled));
   endtask
+
+  // Limits of every VC and class of a port
+  function void read_limits(int port, output int hdr[NUM_VCS][NUM_CLASSES],
+                            output int data[NUM_VCS][NUM_CLASSES]);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hdr[v][c] = int'(env.vif.fc_hdr[port][v][c]);
+        data[v][c] = int'(env.vif.fc_data[port][v][c]);
+      end
+    end
+  endfunction
+
+  // Wait until a queued TLP has entered the switch
+  task wait_entered(bpsw_tlp tlp, string what);
+    longint start;
+    start = env.cycle;
+    while (tlp.in_cycle == 0) begin
+      if (env.cycle - start > 4000) env.give_up($sformatf("%s: not sent for 4000 cycles", what));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // One-beat I/O read, which no port routes
+  function bpsw_tlp io_read(int src);
+    bpsw_tlp tlp;
+    tlp = new();
+    tlp.kind = TK_IORD;
+    tlp.len_dw = 1;
+    tlp.fill();
+    tlp.req_id = env.requester(src);
+    tlp.addr = {32'h0, 16'h1000, 16'($urandom) & 16'hfffc};
+    env.take_tag10(tlp);
+    return tlp;
+  endfunction
+
+  // Writes and reads both ways through a port
+  task traffic_through(int port, int count, string what);
+    for (int n = 0; n < count; n++) begin
+      int other;
+      other = other_port(port);
+      env.send(other, write(other, port, 1 + $urandom_range(63)));
+      env.send(port, write(port, other, 1 + $urandom_range(63)));
+      if (n % 2 == 0) env.send(port, read(port, other, 1 + $urandom_range(15)));
+    end
+    env.drain(20000, what);
+  endtask
+
+  // A UR completion for a request received just before a short link-down stays off the new link
+  task ur_link_stamp();
+    int port;
+    int down_after[19];
+    int down_for[19];
+    int seen_old;
+    port = 2;
+    down_after = '{1, 1, 1, 1, 2, 2, 2, 3, 3, 4, 1, 5, 6, 8, 8, 12, 1, 16, 20};
+    down_for = '{1, 2, 3, 4, 1, 2, 3, 1, 2, 1, 8, 5, 2, 1, 8, 3, 100, 1, 20};
+    start();
+    env.enumerate();
+    env.record_traffic = 1;
+    seen_old = 0;
+    foreach (down_after[k]) begin
+      bpsw_tlp request;
+      bpsw_tlp ur;
+      longint fall;
+      longint up;
+      longint start_cycle;
+      int removed;
+      int on_new_link;
+      int on_old_link;
+      string what;
+      string outcome;
+      what = $sformatf("d/n %0d/%0d", down_after[k], down_for[k]);
+
+      // Send the I/O read alone and take the link down d cycles after its beat
+      request = io_read(port);
+      ur = env.model.ur_completion(request, port);
+      foreach (env.egress_record[p]) env.egress_record[p] = {};
+      env.send(port, request);
+      wait_entered(request, what);
+      while (env.cycle + 1 < request.in_cycle + down_after[k]) env.wait_cycles(1);
+      fall = env.cycle + 1;
+      env.set_link(port, 0);
+      env.check(fall == request.in_cycle + down_after[k], $sformatf(
+                "%s: link of port %0d falls at cycle %0d, not %0d cycles after the beat at %0d",
+                what, port, fall, down_after[k], request.in_cycle));
+
+      // The completion may have left on the old link, and must never leave on the new one
+      removed = 0;
+      for (int i = env.sb.pending[port].size() - 1; i >= 0; i--) begin
+        bpsw_expect item;
+        item = env.sb.pending[port][i];
+        if (item.serial == request.serial && item.ingress < 0) begin
+          env.sb.pending[port].delete(i);
+          removed++;
+        end
+      end
+      if (removed != 0) env.release_tag(request);
+      env.wait_cycles(down_for[k]);
+      up = env.cycle + 1;
+      env.set_link(port, 1);
+      env.check(up == fall + down_for[k], $sformatf(
+                "%s: link of port %0d rises at cycle %0d, not %0d cycles after its fall at %0d",
+                what, port, up, down_for[k], fall));
+
+      // The limits step to the minimum after the link-up, which the receive model checks
+      start_cycle = env.cycle;
+      while (env.rx[port].step_cycle < 0 && env.cycle - start_cycle < 1000) env.wait_cycles(1);
+      env.check(env.rx[port].step_cycle >= 0, $sformatf(
+                "%s: limits of port %0d still zero 1000 cycles after the link-up", what, port));
+      env.check(env.rx[port].up_cycle == up, $sformatf(
+                "%s: link-up of port %0d seen by the receive model at cycle %0d, not %0d", what,
+                port, env.rx[port].up_cycle, up));
+      for (int c = 0; c < NUM_CLASSES; c++)
+        env.check(env.vif.fc_hdr[port][1][c] == 0 && env.vif.fc_data[port][1][c] == 0,
+                  $sformatf("%s: port %0d VC1 class %0d limits nonzero with VC1 disabled", what,
+                            port, c));
+      env.wait_cycles(200);
+
+      // Count the UR completions of the request on either side of the link-down
+      on_new_link = 0;
+      on_old_link = 0;
+      foreach (env.egress_record[port][i]) begin
+        bpsw_tlp out;
+        out = env.egress_record[port][i];
+        if (!out.is_cpl() || out.status != CPL_UR || out.req_id != ur.req_id ||
+            out.tag != ur.tag || out.tag_hi != ur.tag_hi)
+          continue;
+        if (out.out_cycle >= up) on_new_link++;
+        else on_old_link++;
+      end
+      seen_old += on_old_link;
+      outcome = "dropped";
+      if (on_old_link != 0) outcome = "sent on the old link";
+      if (on_new_link != 0) outcome = "sent on the new link";
+      $display("[%0d] %s: link of port %0d down at %0d, up at %0d, limits stepped %0d cycles after the link-up, UR completion %s",
+               env.cycle, what, port, fall, up,
+               env.rx[port].step_cycle < 0 ? -1 : env.rx[port].step_cycle - up, outcome);
+      env.check(on_new_link == 0, $sformatf(
+                "%s: port %0d sent the UR completion (Completer ID %04h, requester %04h, tag %03h) of an I/O read whose beat entered at cycle %0d, on the new link after a link-down from cycle %0d to %0d",
+                what, port, ur.cpl_id, ur.req_id, {ur.tag_hi, ur.tag}, request.in_cycle, fall,
+                up));
+
+      // Traffic flows on the new link
+      traffic_through(port, 6, $sformatf("%s: traffic after the link-up", what));
+    end
+    env.record_traffic = 0;
+    $display("[%0d] %0d of %0d UR completions left on the old link", env.cycle, seen_old,
+             $size(down_after));
+  endtask
+
+  // Raw TLP with the given header DWs, charged to a class by the partner or to none
+  function bpsw_tlp raw_tlp(bit [31:0] dw0, bit [31:0] dw1, bit [31:0] dw2, bit [31:0] dw3,
+                            int raw_class);
+    bpsw_tlp tlp;
+    tlp = new();
+    tlp.kind = TK_UNKNOWN;
+    tlp.raw = 1;
+    tlp.raw_dw = '{dw0, dw1, dw2, dw3};
+    tlp.raw_class = raw_class;
+    return tlp;
+  endfunction
+
+  // Bring the VC0 NP advertisement of a port to its ceiling, then let every class go idle
+  task np_to_ceiling(int port);
+    longint start_cycle;
+    start_cycle = env.cycle;
+    while (np_outstanding(port, 0) < bpsw_env::ceiling_hdr(CLS_NP) &&
+           env.cycle - start_cycle < 4000) begin
+      if (env.rx[port].queued() == 0) begin
+        if (port == 0) begin
+          bpsw_tlp cfg;
+          cfg = new();
+          cfg.kind = TK_CFGRD0;
+          cfg.len_dw = 1;
+          cfg.fill();
+          cfg.req_id = 16'h0000;
+          cfg.tag = env.take_tag(16'h0000);
+          cfg.tgt_id = 16'h0000;
+          cfg.reg_num = 0;
+          env.send(0, cfg);
+        end else begin
+          env.send(port, read(port, other_port(port), 1));
+        end
+      end
+      env.wait_cycles(20);
+    end
+    env.drain(4000, $sformatf("reads of port %0d", port));
+    env.wait_cycles(600);
+    $display("[%0d] port %0d VC0 NP outstanding %0d/%0d", env.cycle, port,
+             np_outstanding(port, 0),
+             (int'(env.vif.fc_data[port][0][CLS_NP]) - env.rx[port].consumed_data[0][CLS_NP] +
+              4096) % 4096);
+    env.check(np_outstanding(port, 0) == bpsw_env::ceiling_hdr(CLS_NP), $sformatf(
+              "port %0d: VC0 NP holds %0d headers after reads, expected its ceiling of %0d", port,
+              np_outstanding(port, 0), bpsw_env::ceiling_hdr(CLS_NP)));
+  endtask
+
+  // Send one raw TLP at a port and compare every limit before and after it
+  task send_raw(int port, bpsw_tlp tlp, int np_step, string what);
+    int hdr_before[NUM_VCS][NUM_CLASSES];
+    int data_before[NUM_VCS][NUM_CLASSES];
+    int hdr_after[NUM_VCS][NUM_CLASSES];
+    int data_after[NUM_VCS][NUM_CLASSES];
+    read_limits(port, hdr_before, data_before);
+    env.send(port, tlp);
+    wait_entered(tlp, what);
+
+    // Take back the partner's charge of a TLP without class, so its count stays the switch's
+    if (tlp.no_class())
+      env.rx[port].consumed_hdr[0][CLS_NP] = (env.rx[port].consumed_hdr[0][CLS_NP] + 255) % 256;
+    env.wait_cycles(300);
+    read_limits(port, hdr_after, data_after);
+    $display("[%0d] %s at port %0d: VC0 limits P %0d/%0d NP %0d/%0d Cpl %0d/%0d, before %0d/%0d %0d/%0d %0d/%0d",
+             env.cycle, what, port, hdr_after[0][0], data_after[0][0], hdr_after[0][1],
+             data_after[0][1], hdr_after[0][2], data_after[0][2], hdr_before[0][0],
+             data_before[0][0], hdr_before[0][1], data_before[0][1], hdr_before[0][2],
+             data_before[0][2]);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int step;
+        step = (v == 0 && c == CLS_NP) ? np_step : 0;
+        env.check(hdr_after[v][c] == (hdr_before[v][c] + step) % 256 &&
+                  data_after[v][c] == data_before[v][c], $sformatf(
+                  "%s at port %0d: vc%0d class %0d limits went from %0d/%0d to %0d/%0d, expected a header step of %0d and no data step",
+                  what, port, v, c, hdr_before[v][c], data_before[v][c], hdr_after[v][c],
+                  data_after[v][c], step));
+      end
+    end
+  endtask
+
+  // Read and clear the error state of a port, and check its event and logged header
+  task expect_raw_event(int port, bpsw_tlp tlp, int kind, string what);
+    bit [31:0] status;
+    bit [31:0] log[5];
+    bit [31:0] counts;
+    error_state(port, status, log, counts);
+    env.check(status[8:0] == 9'(1 << kind) && log[0][0] && int'(log[0][7:4]) == kind &&
+              counts[15:0] == 1, $sformatf(
+              "%s at port %0d: Error Status %03h, log valid %0d kind %0d, count %0d; expected kind %0d alone",
+              what, port, status[8:0], log[0][0], log[0][7:4], counts[15:0], kind));
+    if (kind == 8)
+      env.check(log[1] == tlp.raw_dw[0] && log[2] == tlp.raw_dw[1] && log[3] == tlp.raw_dw[2] &&
+                log[4] == tlp.raw_dw[3], $sformatf(
+                "%s at port %0d: header log [%08h %08h %08h %08h], expected [%08h %08h %08h %08h]",
+                what, port, log[1], log[2], log[3], log[4], tlp.raw_dw[0], tlp.raw_dw[1],
+                tlp.raw_dw[2], tlp.raw_dw[3]));
+  endtask
+
+  // Reserved Fmt 101, 110 and 111 have no class, while Fmt 100 is one prefix on a read
+  task reserved_fmt();
+    int port;
+    bit [31:0] data;
+    bit [2:0] formats[3];
+    formats = '{3'b101, 3'b110, 3'b111};
+    start();
+    env.enumerate();
+
+    // Port 0 only logs them
+    foreach (formats[i]) begin
+      bpsw_tlp bad;
+      string what;
+      what = $sformatf("Fmt %03b Type 00000", formats[i]);
+      np_to_ceiling(0);
+      bad = raw_tlp({formats[i], 29'h0000_0001}, 32'h0100_0000, 32'h0, 32'h0, -1);
+      send_raw(0, bad, 0, what);
+      expect_raw_event(0, bad, 8, what);
+    end
+
+    // One prefix ahead of a one-DW read is charged to NP and logged as malformed
+    begin
+      bpsw_tlp prefixed;
+      np_to_ceiling(0);
+      prefixed = raw_tlp(32'h8e00_0000, 32'h0000_0001, 32'h0000_000f, 32'h8000_0000, CLS_NP);
+      send_raw(0, prefixed, 1, "one prefix ahead of a read");
+      expect_raw_event(0, prefixed, 0, "one prefix ahead of a read");
+    end
+
+    // A downstream port is contained by each, and is retrained and released after it
+    port = ppl + 1;
+    foreach (formats[i]) begin
+      bpsw_tlp bad;
+      string what;
+      what = $sformatf("Fmt %03b Type 00000", formats[i]);
+      np_to_ceiling(port);
+      bad = raw_tlp({formats[i], 29'h0000_0001}, 32'h0100_0000, 32'h0, 32'h0, -1);
+      send_raw(port, bad, 0, what);
+      env.cfg_read(port, CFG_VSEC_CONTAINED, data);
+      env.check(data[0], $sformatf("%s: port %0d not contained", what, port));
+      expect_raw_event(port, bad, 8, what);
+      env.set_link(port, 0);
+      env.wait_cycles(100);
+      env.set_link(port, 1);
+      env.wait_cycles(50);
+      release_port(port);
+      env.wait_cycles(50);
+      traffic_through(port, 20, $sformatf("%s: traffic after the release", what));
+    end
+  endtask
+
+  // Schedule of the repeated runs: TLPs and their offsets from the start of the load
+  bpsw_tlp repeat_tlps[$];
+  int repeat_ports[$];
+  longint repeat_offsets[$];
+
+  // Random TLPs of every kind at 40% of each link for a number of cycles
+  function void make_repeat_schedule(int cycles);
+    for (int p = 0; p < num_ports; p++) begin
+      real offset;
+      offset = $urandom_range(15);
+      while (offset < cycles) begin
+        bpsw_tlp tlp;
+        tlp = random_tlp(p, other_port(p));
+        repeat_tlps.push_back(tlp);
+        repeat_ports.push_back(p);
+        repeat_offsets.push_back(longint'(offset));
+        offset += real'(16 + 4 * tlp.payload_dw()) / (0.4 * 26.25);
+
+        // Configuration reads and broadcasts from port 0 now and then
+        if (p == 0 && $urandom_range(7) == 0) begin
+          tlp = new();
+          tlp.kind = TK_CFGRD1;
+          tlp.len_dw = 1;
+          tlp.fill();
+          tlp.req_id = 16'h0000;
+          tlp.tag = env.take_tag(16'h0000);
+          tlp.tgt_id = env.function_id(1 + $urandom_range(num_ports - 2));
+          tlp.reg_num = 10'($urandom_range('h18c / 4));
+          repeat_tlps.push_back(tlp);
+          repeat_ports.push_back(0);
+          repeat_offsets.push_back(longint'(offset));
+          tlp = new();
+          tlp.kind = TK_MSGD;
+          tlp.len_dw = 11'(1 + $urandom_range(15));
+          tlp.fill();
+          tlp.msg_route = MRT_BCAST;
+          tlp.tc = 3'($urandom_range(7));
+          repeat_tlps.push_back(tlp);
+          repeat_ports.push_back(0);
+          repeat_offsets.push_back(longint'(offset));
+          offset += 2 * 20 / (0.4 * 26.25);
+        end
+      end
+    end
+  endfunction
+
+  // Reset, configure and apply the schedule, recording inputs, deliveries and limits
+  longint repeat_load_start;
+  int repeat_limits[][$];
+  bit repeat_recording;
+
+  task record_limits();
+    while (repeat_recording) begin
+      for (int p = 0; p < num_ports; p++) begin
+        int sum;
+        sum = 0;
+        for (int v = 0; v < NUM_VCS; v++)
+          for (int c = 0; c < NUM_CLASSES; c++)
+            sum = sum * 33 + 4096 * int'(env.vif.fc_hdr[p][v][c]) + int'(env.vif.fc_data[p][v][c]);
+        repeat_limits[p].push_back(sum);
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task stop_recording();
+    repeat_recording = 0;
+    env.record_traffic = 0;
+    env.wait_cycles(1);
+  endtask
+
+  task repeat_run(int run, longint load_offset, output longint base);
+    int by_offset[longint][$];
+    longint last;
+    env.next_tag.delete();
+    foreach (env.rx[p]) env.rx[p].next_class = 0;
+    env.ingress_record = {};
+    foreach (env.egress_record[p]) env.egress_record[p] = {};
+    foreach (repeat_limits[p]) repeat_limits[p] = {};
+    $display("[%0d] run %0d: reset", env.cycle, run);
+    env.apply_reset(20);
+    base = env.cycle;
+    env.record_traffic = 1;
+    repeat_recording = 1;
+    fork
+      record_limits();
+    join_none
+    env.wait_cycles(10);
+    env.enumerate();
+    if (load_offset < 0) begin
+      stop_recording();
+      return;
+    end
+    env.check(env.cycle - base <= load_offset, $sformatf(
+              "run %0d: enumeration ended %0d cycles after the reset, later than %0d", run,
+              env.cycle - base, load_offset));
+    while (env.cycle - base < load_offset) env.wait_cycles(1);
+    $display("[%0d] run %0d: load of %0d TLPs starts %0d cycles after the reset", env.cycle, run,
+             repeat_tlps.size(), env.cycle - base);
+
+    // Queue each TLP at its cycle, in schedule order within a cycle
+    last = 0;
+    foreach (repeat_tlps[i]) begin
+      by_offset[repeat_offsets[i]].push_back(i);
+      if (repeat_offsets[i] > last) last = repeat_offsets[i];
+    end
+    for (longint t = 0; t <= last; t++) begin
+      if (!by_offset.exists(t)) continue;
+      while (env.cycle - base < load_offset + t) env.wait_cycles(1);
+      foreach (by_offset[t][k])
+        env.send(repeat_ports[by_offset[t][k]], repeat_tlps[by_offset[t][k]].copy());
+    end
+    env.drain(100000, $sformatf("run %0d", run));
+    env.wait_cycles(100);
+    stop_recording();
+  endtask
+
+  // Two runs after a reset with the same inputs at the same cycles deliver alike
+  task reset_repeat();
+    longint base;
+    longint load_offset;
+    int cycles;
+    bpsw_tlp inputs[2][$];
+    bpsw_tlp outputs[2][][$];
+    int limits[2][][$];
+    longint bases[2];
+    int differ;
+    longint input_cycle;
+    longint output_cycle;
+    if (!$value$plusargs("load_cycles=%d", cycles)) cycles = 800;
+    foreach (env.completer[p]) begin
+      env.completer[p].repeatable = 1;
+      env.completer[p].latency_min = 20;
+    end
+    foreach (env.rx[p]) env.rx[p].idle_percent = 0;
+    repeat_limits = new[num_ports];
+
+    // Configure once to learn the sizes and the time enumeration takes
+    repeat_run(0, -1, base);
+    load_offset = env.cycle - base + 64;
+    make_repeat_schedule(cycles);
+    $display("[%0d] %0d TLPs scheduled over %0d cycles at 40%% of each link", env.cycle,
+             repeat_tlps.size(), cycles);
+
+    // Two runs from reset, recorded
+    for (int run = 0; run < 2; run++) begin
+      repeat_run(run + 1, load_offset, bases[run]);
+      inputs[run] = env.ingress_record;
+      outputs[run] = new[num_ports];
+      limits[run] = new[num_ports];
+      for (int p = 0; p < num_ports; p++) begin
+        outputs[run][p] = env.egress_record[p];
+        limits[run][p] = repeat_limits[p];
+      end
+      $display("[%0d] run %0d: %0d TLPs entered, %0d delivered", env.cycle, run + 1,
+               inputs[run].size(), count_records(outputs[run]));
+    end
+
+    // Inputs: the same TLPs entered at the same ports and cycles
+    differ = -1;
+    for (int i = 0; i < inputs[0].size() && i < inputs[1].size(); i++) begin
+      bpsw_tlp a;
+      bpsw_tlp b;
+      a = inputs[0][i];
+      b = inputs[1][i];
+      if (a.src_port != b.src_port || a.in_cycle - bases[0] != b.in_cycle - bases[1] ||
+          !a.same(b)) begin
+        differ = i;
+        break;
+      end
+    end
+    if (differ < 0 && inputs[0].size() != inputs[1].size())
+      differ = inputs[0].size() < inputs[1].size() ? inputs[0].size() : inputs[1].size();
+    input_cycle = -1;
+    if (differ >= 0) begin
+      input_cycle = differ < inputs[0].size() ? inputs[0][differ].in_cycle - bases[0] :
+          inputs[1][differ].in_cycle - bases[1];
+      $display("[%0d] inputs differ from entry %0d on, cycle %0d after the reset", env.cycle,
+               differ, input_cycle);
+    end else begin
+      $display("[%0d] inputs: %0d TLPs entered alike in both runs", env.cycle, inputs[0].size());
+    end
+
+    // Deliveries and limits per port
+    output_cycle = -1;
+    for (int p = 0; p < num_ports; p++) begin
+      int first;
+      int limit_cycle;
+      first = -1;
+      for (int i = 0; i < outputs[0][p].size() && i < outputs[1][p].size(); i++) begin
+        bpsw_tlp a;
+        bpsw_tlp b;
+        a = outputs[0][p][i];
+        b = outputs[1][p][i];
+        if (a.out_cycle - bases[0] != b.out_cycle - bases[1] || !a.same(b)) begin
+          first = i;
+          break;
+        end
+      end
+      if (first < 0 && outputs[0][p].size() != outputs[1][p].size())
+        first = outputs[0][p].size() < outputs[1][p].size() ? outputs[0][p].size() :
+            outputs[1][p].size();
+      env.check(first < 0, $sformatf(
+                "port %0d: deliveries after the two resets differ from the %0d-th on (%0d and %0d delivered): run 1 %s, run 2 %s",
+                p, first + 1, outputs[0][p].size(), outputs[1][p].size(),
+                describe_at(outputs[0][p], first, bases[0]),
+                describe_at(outputs[1][p], first, bases[1])));
+      if (first >= 0) begin
+        longint at;
+        at = first < outputs[0][p].size() ? outputs[0][p][first].out_cycle - bases[0] :
+            outputs[1][p][first].out_cycle - bases[1];
+        if (output_cycle < 0 || at < output_cycle) output_cycle = at;
+      end
+      limit_cycle = -1;
+      for (int i = 0; i < limits[0][p].size() && i < limits[1][p].size(); i++) begin
+        if (limits[0][p][i] != limits[1][p][i]) begin
+          limit_cycle = i;
+          break;
+        end
+      end
+      env.check(limit_cycle < 0, $sformatf(
+                "port %0d: limits after the two resets differ from cycle %0d after the reset on",
+                p, limit_cycle));
+      if (limit_cycle >= 0 && (output_cycle < 0 || limit_cycle < output_cycle))
+        output_cycle = limit_cycle;
+    end
+
+    // Inputs follow the outputs through credits and completions, never ahead of them
+    env.check(input_cycle < 0 || (output_cycle >= 0 && output_cycle <= input_cycle), $sformatf(
+              "inputs of the two runs differ from cycle %0d after the reset, before any delivery or limit differs, so the runs are not comparable",
+              input_cycle));
+    $display("[%0d] run 1 delivered %0d TLPs with signature %08h, run 2 %0d with signature %08h",
+             env.cycle, count_records(outputs[0]), signature(outputs[0], bases[0]),
+             count_records(outputs[1]), signature(outputs[1], bases[1]));
+  endtask
+
+  // Hash of every delivery, its port, cycle and header
+  function bit [31:0] signature(bpsw_tlp records[][$], longint base);
+    bit [31:0] hash;
+    hash = 0;
+    foreach (records[p]) begin
+      foreach (records[p][i]) begin
+        bit [31:0] dw[4];
+        records[p][i].header(dw);
+        hash = hash * 31 + 32'(p) + 32'(records[p][i].out_cycle - base);
+        foreach (dw[j]) hash = hash * 31 + dw[j];
+      end
+    end
+    return hash;
+  endfunction
+
+  function int count_records(bpsw_tlp records[][$]);
+    int total;
+    total = 0;
+    foreach (records[p]) total += records[p].size();
+    return total;
+  endfunction
+
+  function string describe_at(bpsw_tlp records[$], int index, longint base);
+    if (index < 0 || index >= records.size()) return "nothing";
+    return $sformatf("at cycle %0d %s", records[index].out_cycle - base,
+                     records[index].describe());
+  endfunction
 endclass

@@ -62,6 +62,12 @@ class bpsw_tlp;
   // Fmt forced on the wire, for headers whose format the type does not allow
   int fmt_override = -1;
 
+  // Header sent as given, for prefixes and reserved formats; a raw TLP has the kind TK_UNKNOWN
+  // and is charged to raw_class by the partner, or has no class when raw_class is negative
+  bit raw;
+  bit [31:0] raw_dw[4];
+  int raw_class = -1;
+
   // Bookkeeping
   int serial;
   int src_port = -1;
@@ -165,9 +171,15 @@ class bpsw_tlp;
   endfunction
 
   function cls_e cls();
+    if (raw && raw_class >= 0) return cls_e'(raw_class);
     if (kind inside {TK_MWR, TK_MSG, TK_MSGD}) return CLS_P;
     if (is_cpl()) return CLS_CPL;
     return CLS_NP;
+  endfunction
+
+  // Reserved Fmt and Type, or two or more prefixes
+  function bit no_class();
+    return kind == TK_UNKNOWN && !(raw && raw_class >= 0);
   endfunction
 
   function bit four_dw();
@@ -201,6 +213,10 @@ class bpsw_tlp;
   function void header(output bit [31:0] dw[4]);
     bit [2:0] fmt;
     bit [4:0] typ;
+    if (raw) begin
+      dw = raw_dw;
+      return;
+    end
     fmt = {1'b0, has_data(), four_dw()};
     if (fmt_override >= 0) fmt = 3'(fmt_override);
     case (kind)
@@ -371,6 +387,9 @@ class bpsw_tlp;
     other.payload = payload;
     other.body_dw = body_dw;
     other.fmt_override = fmt_override;
+    other.raw = raw;
+    other.raw_dw = raw_dw;
+    other.raw_class = raw_class;
     other.serial = serial;
     other.src_port = src_port;
     other.in_cycle = in_cycle;
