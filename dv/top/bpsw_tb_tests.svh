@@ -4294,14 +4294,19 @@ class bpsw_tests;
     output_cycle = -1;
     for (int p = 0; p < num_ports; p++) begin
       int first;
+      int late;
       int limit_cycle;
+
+      // Same TLPs in the same order, then at the same cycles
       first = -1;
+      late = -1;
       for (int i = 0; i < outputs[0][p].size() && i < outputs[1][p].size(); i++) begin
         bpsw_tlp a;
         bpsw_tlp b;
         a = outputs[0][p][i];
         b = outputs[1][p][i];
-        if (a.out_cycle - bases[0] != b.out_cycle - bases[1] || !a.same(b)) begin
+        if (late < 0 && a.out_cycle - bases[0] != b.out_cycle - bases[1]) late = i;
+        if (!a.same(b)) begin
           first = i;
           break;
         end
@@ -4310,14 +4315,22 @@ class bpsw_tests;
         first = outputs[0][p].size() < outputs[1][p].size() ? outputs[0][p].size() :
             outputs[1][p].size();
       env.check(first < 0, $sformatf(
-                "port %0d: deliveries after the two resets differ from the %0d-th on (%0d and %0d delivered): run 1 %s, run 2 %s",
+                "port %0d: deliveries after the two resets differ in order or content from the %0d-th on (%0d and %0d delivered): run 1 %s, run 2 %s",
                 p, first + 1, outputs[0][p].size(), outputs[1][p].size(),
                 describe_at(outputs[0][p], first, bases[0]),
                 describe_at(outputs[1][p], first, bases[1])));
+      env.check(late < 0, $sformatf(
+                "port %0d: the %0d-th delivery after the two resets leaves at different cycles: run 1 %s, run 2 %s",
+                p, late + 1, describe_at(outputs[0][p], late, bases[0]),
+                describe_at(outputs[1][p], late, bases[1])));
+      if (late >= 0 && (first < 0 || late < first)) first = late;
       if (first >= 0) begin
         longint at;
-        at = first < outputs[0][p].size() ? outputs[0][p][first].out_cycle - bases[0] :
-            outputs[1][p][first].out_cycle - bases[1];
+        at = -1;
+        if (first < outputs[0][p].size()) at = outputs[0][p][first].out_cycle - bases[0];
+        if (first < outputs[1][p].size() &&
+            (at < 0 || outputs[1][p][first].out_cycle - bases[1] < at))
+          at = outputs[1][p][first].out_cycle - bases[1];
         if (output_cycle < 0 || at < output_cycle) output_cycle = at;
       end
       limit_cycle = -1;
