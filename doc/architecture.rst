@@ -998,22 +998,36 @@ Among the internal VCs whose oldest request fits, the one whose class holds
 the fewest cells is granted, and ties go in round-robin order.
 
 The two VCs take turns at the shared remainder, weighted as on the link.
-While both VCs have a P or Cpl request pending, the VC with the turn is
-lent first. A P or Cpl class of the other VC is granted only if the
-remainder still covers, after its own request, the smallest part of the
-remainder that a pending P or Cpl request of the VC with the turn needs.
-The turn passes to the other VC after weight + 1 grants to the P and Cpl
-classes of the VC that holds it (the VC Weight fields of the port), at once
-when that VC has no P or Cpl request pending (a class held back by the
-header credit rule below does not count), or after 128 cycles
-(``TURN_WAIT``) without a grant to it. NP classes take no part in the
-turn. Without the turn, credit is split evenly whatever the weights. The
-VC with the smaller weight then keeps TLPs staged that leave only one turn
-in several, while the other VC has too little credit in flight to keep a
-TLP staged at each of its turns, and its rounds end early. With the turn,
-the credit of each VC follows its share of the link. The wait bounds the
-hold on the other VC when the cells that the VC with the turn needs cannot
-leave, for example because its partner holds its credits at zero.
+The turn is active while its VC has a P or Cpl request pending, and for
+48 cycles (``TURN_IDLE``) after each grant to it, because a leaf has only
+one request outstanding per internal VC and a VC fed from one leaf has
+nothing pending for a round trip after each grant. While the turn is
+active, a P or Cpl class of the other VC is granted only if the remainder
+still covers, after its own request, what the VC with the turn needs: the
+smallest part of the remainder that one of its pending P or Cpl requests
+needs, or 14 cells (``ECR_ASK_MAX`` less ``ECR_RESERVE``, an ask for two
+TLPs) while it has none pending.
+
+The turn passes to the other VC once that VC has a P or Cpl request
+pending and one of the following holds:
+
+* The VC with the turn has had weight + 1 grants to its P and Cpl classes
+  (the VC Weight fields of the port).
+* The turn is no longer active, so the VC with the turn is idle.
+* The VC with the turn has asked for 128 cycles (``TURN_WAIT``) without a
+  grant.
+
+A class held back by the stall rule below does not count as pending, and
+NP classes take no part in the turn. Without the turn, credit is split
+evenly whatever the weights. The VC with the smaller weight then keeps
+TLPs staged that leave only one turn in several, while the other VC has
+too little credit in flight to keep a TLP staged at each of its turns, and
+its rounds end early. With the turn, the credit of each VC follows its
+share of the link, also when each VC is fed from a single leaf
+(``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``). The longer
+wait bounds the hold on the other VC when the cells that the VC with the
+turn needs cannot leave, for example because its partner holds its credits
+at zero.
 
 A large request must not wait behind smaller requests of other classes. An
 18-cell ask of a class that holds only its reserve needs 14 cells of the
@@ -1028,32 +1042,49 @@ covers the claimant's request after its own, and the claimant is granted as
 soon as it fits, which drops the claim. While both VCs have a P or Cpl
 request pending, only a class of the VC with the turn takes the claim, so
 that the VC with the smaller weight does not claim between its turns and
-hold off the other VC. The claimant needs at most 14 cells
+hold off the other VC. The claimant is not held back by the turn, so a
+claim that still stands when the turn passes does not leave both VCs
+waiting for each other. The claimant needs at most 14 cells
 of the remainder, so it waits at most until that many staged cells of other
 classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
 request that would fit a few cycles later, as credit comes back, from
 holding off the other classes while their staged TLPs drain. A class that
 holds part of the remainder never claims, so a class that stalls at its link
-never claims the cells that it holds itself. A class that stalls holding
-most of the remainder still delays a claimant and, through the claim, the
-other classes, until it drains.
+never claims the cells that it holds itself.
 Whether a request fits is registered, and a grant is never made in the
 cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles
 after the request was on ``i_ecr``.
 
-Once staged cells drain and idle leaves release their balances, every P and
-Cpl class can reach 36 cells, two 17-cell TLPs. An NP class that stalls at
-its link never holds any of the remainder.
+The partner can stop returning the credits of a class at any time, and the
+cells lent to that class then stay in staging or in the fabric until it
+returns them. A P or Cpl class is therefore lent beyond 18 cells of the
+remainder (``ECR_SHARED`` less ``ECR_ASK_MAX`` plus ``ECR_RESERVE``) only
+what the partner's credit surely lets leave. With ``H`` header and ``D``
+data credits available for the class, that is ``min(H, D / 2) - 16``
+cells, or none if this is below 1, and it is unlimited where both infinite
+flags are set. The TLPs that leave in class order come to at least
+``min(H, D / 2)`` cells, because a TLP of ``n`` cells takes one header
+and at most ``2n`` data credits, less the cells of the TLP that does not
+fit (at most 16 before the mark). The figure is registered from the
+available credit, which falls in the cycle after a send and before the
+sent cells come back, so it is never ahead of the cells it counts. A
+class that stalls at its link for lack of header or data credit, whether
+VC1 is enabled or not, thus holds at most its reserve and 18 cells of the
+remainder, and any other P or Cpl class can still reach an 18-cell ask
+once the cells that can leave have left (``tx_ecr_cpl_stall``,
+``tx_ecr_cpl_stall_data``, ``tx_ecr_cpl_stall_vc1``,
+``tx_ecr_p_stall_vc1``, ``tx_ecr_vc_stall``, ``tx_ecr_vc_stall_data``).
+This is a choice of what to lend and not part of the fit above. The rule
+protects against one stalled class. Two classes that stall together can
+hold 18 and 14 cells of the remainder, so a third class then waits until
+one of them drains.
 
-While VC1 is enabled, a P or Cpl class whose partner shows no header
-credit is granted only while the P and Cpl classes of its VC keep at most
-18 cells of the remainder (``ECR_SHARED`` less ``ECR_ASK_MAX`` plus
-``ECR_RESERVE``). This is a choice of what to lend and not part of the fit
-above. A VC whose partner holds its header credits at zero therefore takes
-no more than 18 cells of the remainder, and the other VC can still reach
-an 18-cell ask. A class that took more of the remainder while it was
-sending keeps it if it stalls later, until its cells drain.
+Once staged cells drain and idle leaves release their balances, every P and
+Cpl class whose partner's credit covers 14 cells in this way (for example
+30 header and 60 data credits available) can reach 36 cells, two 17-cell
+TLPs, and every other P and Cpl class 22 cells. An NP class that stalls at
+its link never holds any of the remainder.
 
 Credit comes back to the pool when a staged cell leaves staging (sent,
 dropped or nullified), a cycle after it is freed. For every TLP tx counts

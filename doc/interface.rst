@@ -481,6 +481,12 @@ share within 2 points of the weighted share.
      - 100%
      - 100%
 
+The bench also feeds each VC from a single leaf, which asks again 8 cycles
+after each grant, with 12 cycles from a grant to staging and the link
+ready in 82% of cycles (tests ``tx_vc_weights_3to1_leaf`` and
+``tx_vc_weights_2to1_leaf``). It measures 75.0% for weight fields 2, 0
+and 66.7% for 3, 1, with 99.9% of the ready cycles used.
+
 The next table gives the VC0 share of the egress bytes at one egress port
 of the switch at two ports per leaf, over 4,000 cycles, with 256-byte
 writes kept waiting for VC0 at two ingress ports and for VC1 at two others

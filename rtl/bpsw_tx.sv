@@ -192,7 +192,7 @@ module bpsw_tx
   logic [NEED_W-1:0] next_need_r;
   logic [NUM_IVCS-1:0] head_bad;
   logic [NUM_IVCS-1:0] fc_ok;
-  logic [NUM_IVCS-1:0] fc_hdr_none;
+  logic [NUM_IVCS-1:0][ECR_W-1:0] fc_cover;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
   logic [NUM_IVCS-1:0] drop_ok;
   logic [NUM_IVCS-1:0] drop_whole;
@@ -860,8 +860,7 @@ module bpsw_tx
       .i_cut_ivc   (cut_ivc_r),
       .i_cut_cells (cut_cells_r),
       .i_bank_used (used_r),
-      .i_vc1_en    (vc1_en_r),
-      .i_hdr_none  (fc_hdr_none),
+      .i_cover     (fc_cover),
       .i_weight    ({weight_r[1], weight_r[0]}),
       .o_ecg_valid (o_ecg_valid),
       .o_ecg       (o_ecg)
@@ -933,7 +932,7 @@ module bpsw_tx
       .i_refund_data  (FC_DATA_W'(out_credit)),
       .i_need_data    (need_data),
       .o_ok           (fc_ok),
-      .o_hdr_none     (fc_hdr_none)
+      .o_cover        (fc_cover)
   );
 
   // Find heads that may leave. NP and Cpl never pass an older P here, even with RO, because the

@@ -17,8 +17,7 @@ module bpsw_tx_ecr
     input  logic       [  TX_LANES-1:0][      IVC_W-1:0] i_cut_ivc,
     input  logic       [  TX_LANES-1:0][ CELL_CNT_W-1:0] i_cut_cells,
     input  logic       [ STG_BANKS-1:0][ BANK_CNT_W-1:0] i_bank_used,
-    input  logic                                         i_vc1_en,
-    input  logic       [  NUM_IVCS-1:0]                  i_hdr_none,
+    input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_cover,
     input  logic       [   NUM_VCS-1:0][VC_WEIGHT_W-1:0] i_weight,
     output logic                                         o_ecg_valid,
     output ecr_grant_t                                   o_ecg
@@ -30,7 +29,8 @@ module bpsw_tx_ecr
   localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
   localparam int CLAIM_WAIT = 32;
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
-  localparam int VC_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
+  localparam int STALL_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
+  localparam int TURN_IDLE = 48;
   localparam int TURN_WAIT = 128;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
 
@@ -67,9 +67,12 @@ module bpsw_tx_ecr
   // Lending turn between the VCs
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
+  logic turn_done_r;
   logic [TURN_WAIT_W-1:0] turn_wait_r;
   logic turn_grant;
   logic turn_pass;
+  logic turn_active;
+  logic [SUM_W-1:0] turn_need;
   logic [NUM_VCS-1:0] vc_asks;
   logic [NUM_VCS-1:0][SUM_W-1:0] vc_need;
 
@@ -86,7 +89,6 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] held_total;
   logic [SUM_W-1:0] shared_used;
-  logic [NUM_VCS-1:0][SUM_W-1:0] vc_shared_used;
   logic [SUM_W-1:0] bank_gap;
   logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
@@ -107,15 +109,12 @@ module bpsw_tx_ecr
 
   // Sum the credit held and the part of the shared remainder in use
   always_comb begin
-    held_total = '0;
+    held_total  = '0;
     shared_used = '0;
-    vc_shared_used = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       held_total = held_total + SUM_W'(held_r[c]);
       if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE)) begin
         shared_used = shared_used + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
-        vc_shared_used[c/NUM_CLASSES] = vc_shared_used[c/NUM_CLASSES]
-            + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
       end
     end
   end
@@ -145,13 +144,13 @@ module bpsw_tx_ecr
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else fits[c] = shared_used + extra[c] <= SUM_W'(ECR_SHARED);
 
-      // Lend a class whose partner shows no header credit only while its VC keeps less of the
-      // remainder than the largest ask leaves over. The partner can hold one VC's credits at
-      // zero for good, and lent credit never comes back early, so the other VC would otherwise
-      // find the remainder gone and never reach a grant. This stays out of the fit, because the
-      // header credit can run out between a registered fit and its grant.
-      capped[c] = c % NUM_CLASSES != int'(CLS_NP) && i_vc1_en && i_hdr_none[c]
-          && vc_shared_used[c/NUM_CLASSES] + extra[c] > SUM_W'(VC_SHARED);
+      // Keep the part of the remainder that a class holds beyond what its partner's credit
+      // surely lets leave within what the largest ask leaves over. The partner can stop returning
+      // credit at any time, and lent credit never comes back early, so a class that stalls would
+      // otherwise keep the cells that another class needs for a whole TLP. This stays out of the
+      // fit, because the partner's credit can fall between a registered fit and its grant.
+      capped[c] = c % NUM_CLASSES != int'(CLS_NP) && over_after > SUM_W'(i_cover[c])
+          && over_after - SUM_W'(i_cover[c]) > SUM_W'(STALL_SHARED);
       fits[c] = fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
     end
@@ -174,6 +173,14 @@ module bpsw_tx_ecr
     end
   end
 
+  // Keep the turn active between the asks of its VC. A leaf has one ask outstanding per internal
+  // VC, so a VC fed from one leaf has nothing queued for a round trip after each grant. Until
+  // TURN_IDLE cycles have passed without a grant, keep for it what an ask of two TLPs needs.
+  always_comb begin
+    turn_active = !turn_done_r && (vc_asks[turn_vc_r] || turn_wait_r < TURN_WAIT_W'(TURN_IDLE));
+    turn_need   = vc_asks[turn_vc_r] ? vc_need[turn_vc_r] : SUM_W'(ECR_ASK_MAX - ECR_RESERVE);
+  end
+
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
   // large head would otherwise wait for good while smaller heads of other classes take the cells
   // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
@@ -181,7 +188,8 @@ module bpsw_tx_ecr
   //
   // Likewise lend the VC without the turn only what the VC with the turn does not need. Credit
   // then follows the VC weights, as the link does, and the VC with the larger weight keeps enough
-  // TLPs staged for its turns on the link.
+  // TLPs staged for its turns on the link. The claimant is exempt, because it took the claim in
+  // its own turn and the classes of the VC with the turn wait for it.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
@@ -193,22 +201,24 @@ module bpsw_tx_ecr
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
-      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && vc_asks[turn_vc_r]
-          && shared_used + extra[c] + vc_need[turn_vc_r] > SUM_W'(ECR_SHARED))
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_active
+          && !(claim_valid_r && claim_ivc_r == IVC_W'(c))
+          && shared_used + extra[c] + turn_need > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
     end
   end
 
-  // Pass the turn after weight + 1 grants to the VC that holds it, at once when it has nothing to
-  // ask, or after TURN_WAIT cycles without a grant. The wait bounds the hold on the other VC when
-  // the cells that the turn needs are stuck at the link.
+  // Pass the turn to the other VC when it asks and the VC with the turn has had weight + 1 grants,
+  // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its grants
+  // passes as soon as the other VC asks. The longer wait bounds the hold on the other VC when the
+  // cells that the turn needs are stuck at the link.
   always_comb begin
     turn_grant = 1'b0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r)
         turn_grant = 1'b1;
     end
-    turn_pass = vc_asks[!turn_vc_r] && (!vc_asks[turn_vc_r] ||
+    turn_pass = vc_asks[!turn_vc_r] && (!turn_active ||
         turn_wait_r == TURN_WAIT_W'(TURN_WAIT) || turn_grant && turn_count_r >= i_weight[turn_vc_r]);
   end
 
@@ -216,15 +226,18 @@ module bpsw_tx_ecr
     if (!i_rst_n) begin
       turn_vc_r    <= 1'b0;
       turn_count_r <= '0;
-      turn_wait_r  <= '0;
+      turn_done_r  <= 1'b0;
+      turn_wait_r  <= TURN_WAIT_W'(TURN_IDLE);
     end else if (turn_pass) begin
       turn_vc_r    <= !turn_vc_r;
       turn_count_r <= '0;
+      turn_done_r  <= 1'b0;
       turn_wait_r  <= '0;
     end else begin
       if (turn_grant && turn_count_r < i_weight[turn_vc_r])
         turn_count_r <= turn_count_r + VC_WEIGHT_W'(1);
-      if (turn_grant || !vc_asks[turn_vc_r]) turn_wait_r <= '0;
+      else if (turn_grant) turn_done_r <= 1'b1;
+      if (turn_grant) turn_wait_r <= '0;
       else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
     end
   end
@@ -245,8 +258,8 @@ module bpsw_tx_ecr
   end
 
   // Take the claim for the next long-waiting head, rotating over the classes, and drop it at its
-  // grant. While both VCs ask, only a class of the VC with the turn claims, so the VC with the
-  // smaller weight cannot hold off the other between its turns.
+  // grant. While the turn is active, only a class of the VC with the turn claims, so the VC with
+  // the smaller weight cannot hold off the other between its turns.
   always_comb begin
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
@@ -255,8 +268,8 @@ module bpsw_tx_ecr
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;
-      if (!claim_valid_r && long_short[c]
-          && (1'(c / NUM_CLASSES) == turn_vc_r || !vc_asks[turn_vc_r])) begin
+      if (!claim_valid_r && long_short[c] && (1'(c / NUM_CLASSES) == turn_vc_r || !turn_active))
+      begin
         claim_valid_nxt = 1'b1;
         claim_ivc_nxt = IVC_W'(c);
         claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);

@@ -2,6 +2,7 @@
 
 module bpsw_tx_fc
   import bpsw_pkg::*;
+  import bpsw_tx_pkg::*;
 (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
@@ -19,7 +20,7 @@ module bpsw_tx_fc
     input  logic [FC_DATA_W-1:0]                                 i_refund_data,
     input  logic [ NUM_IVCS-1:0][  FC_DATA_W-1:0]                i_need_data,
     output logic [ NUM_IVCS-1:0]                                 o_ok,
-    output logic [ NUM_IVCS-1:0]                                 o_hdr_none
+    output logic [ NUM_IVCS-1:0][      ECR_W-1:0]                o_cover
 );
 
   logic [NUM_IVCS-1:0][FC_HDR_W-1:0] limit_hdr_r;
@@ -37,6 +38,7 @@ module bpsw_tx_fc
   logic cons_valid_r;
   logic [IVC_W-1:0] cons_ivc_r;
   logic [FC_DATA_W-1:0] cons_data_r;
+  logic [NUM_IVCS-1:0][ECR_W-1:0] leave_cells;
   logic refund_valid_r;
   logic [IVC_W-1:0] refund_ivc_r;
   logic [FC_DATA_W-1:0] refund_data_r;
@@ -111,6 +113,34 @@ module bpsw_tx_fc
     end
   end
 
+  // Count the cells of a class that the partner's credit surely lets leave. A TLP of n cells
+  // takes one header and at most 2n data credits, so with H header and D data credits the TLPs
+  // that leave in class order cover min(H, D / 2) cells, less at most 16 of a TLP across that mark.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [ECR_W-1:0] hdr_cells;
+      logic [ECR_W-1:0] data_cells;
+      logic [ECR_W-1:0] sure;
+      if (inf_hdr_r[c]) hdr_cells = ECR_W'(STG_CELLS);
+      else if (avail_hdr_r[c] > FC_HDR_W'(1 << (FC_HDR_W - 1))) hdr_cells = '0;
+      else if (avail_hdr_r[c] >= FC_HDR_W'(STG_CELLS)) hdr_cells = ECR_W'(STG_CELLS);
+      else hdr_cells = ECR_W'(avail_hdr_r[c]);
+      if (inf_data_r[c]) data_cells = ECR_W'(STG_CELLS);
+      else if (avail_data_r[c] > FC_DATA_W'(1 << (FC_DATA_W - 1))) data_cells = '0;
+      else if (avail_data_r[c] >= FC_DATA_W'(2 * STG_CELLS)) data_cells = ECR_W'(STG_CELLS);
+      else data_cells = ECR_W'(avail_data_r[c] >> 1);
+      sure = hdr_cells < data_cells ? hdr_cells : data_cells;
+      leave_cells[c] = '0;
+      if (vc_up_r[c/NUM_CLASSES] && sure >= ECR_W'(MAX_TLP_CELLS))
+        leave_cells[c] = sure - ECR_W'(MAX_TLP_CELLS - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_cover <= '0;
+    else o_cover <= leave_cells;
+  end
+
   // Gate on the modulo check of the flow-control rules. A class whose consumption is still on its
   // way into the counters waits a cycle.
   always_comb begin
@@ -119,7 +149,6 @@ module bpsw_tx_fc
       logic [FC_DATA_W-1:0] left_data;
       left_hdr = avail_hdr_r[c] - FC_HDR_W'(1);
       left_data = avail_data_r[c] - i_need_data[c];
-      o_hdr_none[c] = vc_up_r[c/NUM_CLASSES] && !inf_hdr_r[c] && avail_hdr_r[c] == '0;
       o_ok[c] = vc_up_r[c/NUM_CLASSES] && !(cons_valid_r && cons_ivc_r == IVC_W'(c)) &&
           (inf_hdr_r[c] || left_hdr <= FC_HDR_W'(1 << (FC_HDR_W - 1))) &&
           (inf_data_r[c] || left_data <= FC_DATA_W'(1 << (FC_DATA_W - 1)));

@@ -150,6 +150,10 @@ module tb_tx #(
   int idle_for[NUM_LEAVES][NUM_IVCS];
   int grant_order[NUM_IVCS][$];
   longint asked_at[NUM_LEAVES][NUM_IVCS];
+  // A remote leaf asks again only a round trip after its grant
+  int ask_gap;
+  bit pair_ask;
+  longint ask_from[NUM_LEAVES][NUM_IVCS];
   longint fastest_grant;
   int leaf_mask;
   bit ecr_auto;
@@ -418,6 +422,7 @@ module tb_tx #(
             ecg.cells, s, c, asked[s][c]));
       balance[s][c] += int'(ecg.cells);
       asked[s][c] = 0;
+      ask_from[s][c] = cycle + longint'(ask_gap);
       // The grant was on o_ecg in the cycle before this one
       if (cycle - 1 - asked_at[s][c] < fastest_grant) fastest_grant = cycle - 1 - asked_at[s][c];
     end
@@ -458,10 +463,14 @@ module tb_tx #(
         for (int k = 0; k < NUM_IVCS && !send; k++) begin
           int c;
           c = (k + int'(cycle)) % NUM_IVCS;
-          if (waiting[s][c].size() != 0 && asked[s][c] == 0 &&
+          if (waiting[s][c].size() != 0 && asked[s][c] == 0 && cycle >= ask_from[s][c] &&
               balance[s][c] < header_cells(tlps[waiting[s][c][0]])) begin
             int want;
             want = header_cells(tlps[waiting[s][c][0]]);
+            // Cover the next TLP as well while both fit in one ask
+            if (pair_ask && c % NUM_CLASSES != int'(CLS_NP) && waiting[s][c].size() > 1 &&
+                want + header_cells(tlps[waiting[s][c][1]]) <= ECR_ASK_MAX)
+              want += header_cells(tlps[waiting[s][c][1]]);
             if (want < ask_min(c)) want = ask_min(c);
             r.ivc = IVC_W'(c);
             r.ask = 1'b1;
@@ -958,8 +967,10 @@ module tb_tx #(
 
   // Two 17-cell writes meet in staging while every other class is stalled on link credits
   task automatic run_case2();
+    // The partner's window covers both writes with 14 cells to spare, so the lender may give VC0 P
+    // the whole remainder
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_HOLD, 0, 0);
-    set_window(ivc_of(0, CLS_P), FC_NORMAL, 4, 256);
+    set_window(ivc_of(0, CLS_P), FC_NORMAL, 32, 512);
     partner_restart();
     for (int round = 0; round < 20; round++) begin
       // Stalled classes stay within their reserves, so the writes can take the shared remainder
@@ -1056,12 +1067,14 @@ module tb_tx #(
       for (int k = 0; k < NUM_IVCS; k++) fc_mode[k] = FC_HOLD;
       fc_mode[c] = FC_NORMAL;
       fc_mode[p] = FC_NORMAL;
-      // Open a window above what was consumed, never more than half the counter range ahead
+      // Open a window above what was consumed, never more than half the counter range ahead. It
+      // covers the pair with 14 cells to spare, so the lender may give the class the whole
+      // remainder.
       foreach (pair[n]) begin
         int k;
         k = n == 0 ? c : p;
-        if (limit_hdr[k] < used_hdr[k] + 8) limit_hdr[k] = used_hdr[k] + 8;
-        if (limit_data[k] < used_data[k] + 256) limit_data[k] = used_data[k] + 256;
+        if (limit_hdr[k] < used_hdr[k] + 32) limit_hdr[k] = used_hdr[k] + 32;
+        if (limit_data[k] < used_data[k] + 512) limit_data[k] = used_data[k] + 512;
       end
       // Stalled classes stay within their reserves, so the pair can take the shared remainder
       for (int k = 0; k < NUM_IVCS; k++) begin
@@ -1493,6 +1506,19 @@ module tb_tx #(
     end
     for (n = 0; n < 300; n++) step();
     check(idle, "leaves idle with no balance before the pool check");
+
+    // A class is lent beyond its reserve and 18 cells of the remainder only what its partner's
+    // credit lets leave, so raise the limits of VC0 P to cover its two 17-cell asks
+    begin
+      int p;
+      p = ivc_of(0, CLS_P);
+      if (fc_mode[p] != FC_INF) begin
+        fc_mode[p] = FC_NORMAL;
+        limit_hdr[p] = used_hdr[p] + 64;
+        limit_data[p] = used_data[p] + 256;
+      end
+    end
+    for (n = 0; n < 10; n++) step();
     plan_leaf = '{0, 0, 0, 1, 2, 0, 0, 0};
     plan_ivc = '{ivc_of(0, CLS_NP), ivc_of(1, CLS_NP), ivc_of(0, CLS_P), ivc_of(0, CLS_P),
                  ivc_of(0, CLS_P), ivc_of(1, CLS_P), ivc_of(0, CLS_CPL), ivc_of(1, CLS_CPL)};
@@ -1634,7 +1660,8 @@ module tb_tx #(
   task automatic run_four();
     int p;
     p = ivc_of(0, CLS_P);
-    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    // A window that covers 14 cells beyond the four balances, so they may take the remainder
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 64, 512);
     partner_restart();
     for (int round = 0; round < 20; round++) begin
       for (int s = 0; s < NUM_LEAVES; s++) begin
@@ -1783,6 +1810,80 @@ module tb_tx #(
     wait_done(MAX_CYCLES);
   endtask
 
+  // A class takes the shared remainder while it sends and stalls when its partner credits run
+  // out. 17-cell TLPs of another class, on both lanes, must still be granted and sent, and the
+  // stalled class keeps no more than its reserve and 18 cells of the remainder.
+  task automatic run_class_stall();
+    int stall;
+    int move;
+    bit data_only;
+    int moved;
+    int on_lane[TX_LANES];
+    longint start;
+    Tlp movers[$];
+    if (!$value$plusargs("stall=%d", stall)) stall = ivc_of(0, CLS_CPL);
+    if (!$value$plusargs("move=%d", move)) move = ivc_of(0, CLS_P);
+    data_only = $test$plusargs("data_only");
+    if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
+    // Leave each lane idle often, so the moving TLPs start on either lane
+    idle_pct = 50;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+
+    // Give the stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
+    // and return none
+    set_window(stall, FC_HOLD, data_only ? 64 : 8, 256);
+    partner_restart();
+    $display("class %0d stalls after 8 TLPs (%s), class %0d must pass it, VC1 %s", stall,
+             data_only ? "data credits" : "header and data credits", move,
+             cfg.vc1_en ? "enabled" : "disabled");
+
+    // Queue 12 TLPs of the stalled class at each of three leaves
+    for (int k = 0; k < 36; k++) begin
+      Tlp t;
+      t = make_sized(stall / NUM_CLASSES, cls_e'(stall % NUM_CLASSES), MAX_TLP_CELLS);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+    end
+    for (int n = 0; n < 600; n++) step();
+    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
+             u_dut.u_ecr.held_r[stall]);
+
+    // Queue eight 17-cell TLPs of the other class at the same leaves
+    start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      Tlp t;
+      t = make_sized(move / NUM_CLASSES, cls_e'(move % NUM_CLASSES), MAX_TLP_CELLS);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+      movers.push_back(t);
+    end
+    moved = 0;
+    while (moved < movers.size() && cycle - start < 4000) begin
+      step();
+      moved = 0;
+      foreach (movers[i]) if (movers[i].delivered) moved++;
+    end
+    on_lane = '{default: 0};
+    foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
+    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1",
+             cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1]);
+    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
+             u_dut.u_ecr.held_r[stall]);
+    check(moved == movers.size(), $sformatf("class %0d sent while class %0d is stalled", move,
+                                            stall));
+    check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
+    check(used_hdr[stall] == 8, "the stalled class sent what its partner allowed");
+    check(int'(u_dut.u_ecr.held_r[stall]) <= POOL_RESERVE + POOL_SHARED - 14, $sformatf(
+          "stalled class keeps %0d cells, at most its reserve and 18 of the remainder",
+          u_dut.u_ecr.held_r[stall]));
+
+    // Release the stalled class
+    fc_mode[stall] = FC_NORMAL;
+    limit_hdr[stall] += 32;
+    limit_data[stall] += 1024;
+    wait_done(MAX_CYCLES);
+  endtask
+
   function automatic bit vc1_p_done();
     foreach (tlps[i]) if (tlps[i].vc == 1 && tlps[i].cls == CLS_P && !tlps[i].delivered) return 0;
     return 1;
@@ -1828,6 +1929,7 @@ module tb_tx #(
     int weight[NUM_VCS];
     int loaded[NUM_VCS];
     int window;
+    bit one_leaf;
     real expect_share;
     real share;
     real link_share;
@@ -1837,21 +1939,28 @@ module tb_tx #(
     if (!$value$plusargs("window=%d", window)) window = 8000;
     loaded[0] = 1;
     loaded[1] = !$test$plusargs("vc1_idle");
+    one_leaf = $test$plusargs("one_leaf");
     tolerance = 0.02;
     cfg.vc0_weight = 4'(weight[0]);
     cfg.vc1_weight = 4'(weight[1]);
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
     partner_restart();
-    ready_force = 1;
+    if (!$test$plusargs("ready=")) ready_force = 1;
     idle_pct = 0;
     fixed_len = 64;
-    $display("VC weight fields %0d and %0d, VC1 %s", weight[0], weight[1],
-             loaded[1] ? "loaded" : "idle");
+    $display("VC weight fields %0d and %0d, VC1 %s, %s, leaves ask again %0d cycles after a grant",
+             weight[0], weight[1], loaded[1] ? "loaded" : "idle",
+             one_leaf ? "each VC from one leaf" : "both VCs from every leaf", ask_gap);
 
     // Queue both VCs deep enough to stay loaded through the window
     for (int k = 0; k < 1600; k++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (loaded[v]) queue_tlp(make_tlp(v, CLS_P, 64));
+        if (loaded[v]) begin
+          Tlp t;
+          t = make_tlp(v, CLS_P, 64);
+          if (one_leaf) t.leaf = v;
+          queue_tlp(t);
+        end
       end
     end
 
@@ -2088,6 +2197,8 @@ module tb_tx #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
     if (!$value$plusargs("fabric_delay=%d", fabric_delay)) fabric_delay = 0;
+    if (!$value$plusargs("ask_gap=%d", ask_gap)) ask_gap = 0;
+    pair_ask = $test$plusargs("pair_ask");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 82;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("drain_pop=%d", drain_pop_base)) drain_pop_base = 30;
@@ -2146,6 +2257,7 @@ module tb_tx #(
     else if (test_name == "release") run_release();
     else if (test_name == "np_stall") run_np_stall();
     else if (test_name == "vc_stall") run_vc_stall();
+    else if (test_name == "class_stall") run_class_stall();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
