@@ -998,24 +998,25 @@ Among the internal VCs whose oldest request fits, the one whose class holds
 the fewest cells is granted, and ties go in round-robin order.
 
 The two VCs take turns at the shared remainder, weighted as on the link.
-The turn is active while its VC has a P or Cpl request pending, and for
-48 cycles (``TURN_IDLE``) after each grant to it, because a leaf has only
-one request outstanding per internal VC and a VC fed from one leaf has
-nothing pending for a round trip after each grant. While the turn is
-active, a P or Cpl class of the other VC is granted only if the remainder
-still covers, after its own request, what the VC with the turn needs: the
-smallest part of the remainder that one of its pending P or Cpl requests
-needs, or 14 cells (``ECR_ASK_MAX`` less ``ECR_RESERVE``, an ask for two
-TLPs) while it has none pending.
-
-The turn passes to the other VC once that VC has a P or Cpl request
-pending and one of the following holds:
+While the VC with the turn has a P or Cpl request pending, a P or Cpl
+class of the other VC is granted only if the remainder still covers, after
+its own request, the smallest part of the remainder that a pending P or
+Cpl request of the VC with the turn needs. The turn passes to the other VC
+once that VC has a P or Cpl request pending and one of the following
+holds:
 
 * The VC with the turn has had weight + 1 grants to its P and Cpl classes
-  (the VC Weight fields of the port).
-* The turn is no longer active, so the VC with the turn is idle.
+  (the VC Weight fields of the port), in the cycle of the last grant or
+  later.
+* The VC with the turn has had no request pending and no grant for 48
+  cycles (``TURN_IDLE``), so it is idle.
 * The VC with the turn has asked for 128 cycles (``TURN_WAIT``) without a
   grant.
+
+A leaf has only one request outstanding per internal VC, so a VC fed from
+one leaf has nothing pending for a round trip after each grant. The turn
+therefore stays with it over that gap. Passing it at once would hand every
+other grant to the other VC and split the credit evenly.
 
 A class held back by the stall rule below does not count as pending, and
 NP classes take no part in the turn. Without the turn, credit is split
@@ -1024,10 +1025,11 @@ TLPs staged that leave only one turn in several, while the other VC has
 too little credit in flight to keep a TLP staged at each of its turns, and
 its rounds end early. With the turn, the credit of each VC follows its
 share of the link, also when each VC is fed from a single leaf
-(``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``). The longer
-wait bounds the hold on the other VC when the cells that the VC with the
-turn needs cannot leave, for example because its partner holds its credits
-at zero.
+(``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``), and a VC
+with less traffic than its share still leaves the rest of the link to the
+other VC (``tx_vc_weights_light_leaf``). The 128-cycle wait bounds the
+hold on the other VC when the cells that the VC with the turn needs cannot
+leave, for example because its partner holds its credits at zero.
 
 A large request must not wait behind smaller requests of other classes. An
 18-cell ask of a class that holds only its reserve needs 14 cells of the
@@ -1039,10 +1041,10 @@ When the oldest request of a P or Cpl class has not fitted for 32 cycles
 takes the claim if it is free, the classes taking it in turn. While the
 claim stands, another P or Cpl class is granted only if the remainder still
 covers the claimant's request after its own, and the claimant is granted as
-soon as it fits, which drops the claim. While both VCs have a P or Cpl
-request pending, only a class of the VC with the turn takes the claim, so
-that the VC with the smaller weight does not claim between its turns and
-hold off the other VC. The claimant is not held back by the turn, so a
+soon as it fits, which drops the claim. Unless the VC with the turn is
+idle (as for ``TURN_IDLE`` above) or has had its weight + 1 grants, only a
+class of that VC takes the claim, so that the VC with the smaller weight
+does not claim between its turns and hold off the other VC. The claimant is not held back by the turn, so a
 claim that still stands when the turn passes does not leave both VCs
 waiting for each other. The claimant needs at most 14 cells
 of the remainder, so it waits at most until that many staged cells of other

@@ -72,7 +72,6 @@ module bpsw_tx_ecr
   logic turn_grant;
   logic turn_pass;
   logic turn_active;
-  logic [SUM_W-1:0] turn_need;
   logic [NUM_VCS-1:0] vc_asks;
   logic [NUM_VCS-1:0][SUM_W-1:0] vc_need;
 
@@ -174,11 +173,10 @@ module bpsw_tx_ecr
   end
 
   // Keep the turn active between the asks of its VC. A leaf has one ask outstanding per internal
-  // VC, so a VC fed from one leaf has nothing queued for a round trip after each grant. Until
-  // TURN_IDLE cycles have passed without a grant, keep for it what an ask of two TLPs needs.
+  // VC, so a VC fed from one leaf has nothing queued for a round trip after each grant, and
+  // passing the turn then would hand every other grant to the other VC.
   always_comb begin
     turn_active = !turn_done_r && (vc_asks[turn_vc_r] || turn_wait_r < TURN_WAIT_W'(TURN_IDLE));
-    turn_need   = vc_asks[turn_vc_r] ? vc_need[turn_vc_r] : SUM_W'(ECR_ASK_MAX - ECR_RESERVE);
   end
 
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
@@ -201,9 +199,9 @@ module bpsw_tx_ecr
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
-      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_active
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && vc_asks[turn_vc_r]
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c))
-          && shared_used + extra[c] + turn_need > SUM_W'(ECR_SHARED))
+          && shared_used + extra[c] + vc_need[turn_vc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
     end
   end

@@ -1929,6 +1929,7 @@ module tb_tx #(
     int weight[NUM_VCS];
     int loaded[NUM_VCS];
     int window;
+    int vc0_every;
     bit one_leaf;
     real expect_share;
     real share;
@@ -1937,7 +1938,9 @@ module tb_tx #(
     if (!$value$plusargs("w0=%d", weight[0])) weight[0] = 0;
     if (!$value$plusargs("w1=%d", weight[1])) weight[1] = 0;
     if (!$value$plusargs("window=%d", window)) window = 8000;
-    loaded[0] = 1;
+    // VC0 may instead get one TLP every vc0_every cycles, less than its weighted share
+    if (!$value$plusargs("vc0_every=%d", vc0_every)) vc0_every = 0;
+    loaded[0] = vc0_every == 0;
     loaded[1] = !$test$plusargs("vc1_idle");
     one_leaf = $test$plusargs("one_leaf");
     tolerance = 0.02;
@@ -1965,12 +1968,16 @@ module tb_tx #(
     end
 
     // Measure after the staging has filled
-    for (int n = 0; n < 2000; n++) step();
+    for (int n = 0; n < 2000; n++) begin
+      if (vc0_every != 0 && n % vc0_every == 0) queue_slow_vc0(one_leaf);
+      step();
+    end
     ready_cycles = 0;
     beats = 0;
     vc_dws = '{default: 0};
     vc_tlps = '{default: 0};
     for (int n = 0; n < window; n++) begin
+      if (vc0_every != 0 && n % vc0_every == 0) queue_slow_vc0(one_leaf);
       step();
       if (n % 2000 == 1999)
         $display(
@@ -1986,8 +1993,13 @@ module tb_tx #(
         check(undelivered(ivc_of(v, CLS_P)) > 20, $sformatf("VC%0d still loaded at window end", v));
     end
 
-    // Compare with the weighted share
-    if (loaded[1]) expect_share = real'(weight[0] + 1) / real'(weight[0] + weight[1] + 2);
+    // A VC0 that asks for less than its share takes what it asks, and VC1 the rest of the link
+    if (vc0_every != 0) begin
+      $display("VC0 offered one TLP every %0d cycles: %0d TLPs sent, %0d waiting at the window end",
+               vc0_every, vc_tlps[0], undelivered(ivc_of(0, CLS_P)));
+      check(undelivered(ivc_of(0, CLS_P)) <= 4, "VC0 keeps up with what it is offered");
+      expect_share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
+    end else if (loaded[1]) expect_share = real'(weight[0] + 1) / real'(weight[0] + weight[1] + 2);
     else expect_share = 1.0;
     share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
     link_share = real'(beats) / real'(ready_cycles);
@@ -2000,6 +2012,14 @@ module tb_tx #(
     check(link_share >= 0.98, "the VCs together keep the link busy");
     wait_done(MAX_CYCLES);
   endtask
+
+  // Queue one VC0 write of the weights test
+  function automatic void queue_slow_vc0(bit one_leaf);
+    Tlp t;
+    t = make_tlp(0, CLS_P, 64);
+    if (one_leaf) t.leaf = 0;
+    queue_tlp(t);
+  endfunction
 
   // One leaf asks for 17 cells of VC0 P while 9-cell asks of three other classes from the other
   // leaves arrive faster than the link drains them. Each ask must be granted within a bound.
