@@ -1005,9 +1005,12 @@ Cpl request of the VC with the turn needs. The turn passes to the other VC
 once that VC has a P or Cpl request pending and one of the following
 holds:
 
-* The VC with the turn has had weight + 1 grants to its P and Cpl classes
-  (the VC Weight fields of the port), in the cycle of the last grant or
-  later.
+* The VC with the turn has been granted weight + 1 TLPs of its P and Cpl
+  classes (the VC Weight fields of the port), in the cycle of the last
+  grant or later. A grant of more than 17 cells (``MAX_TLP_CELLS``) counts
+  as two TLPs, because only an ask for two TLPs is that large, and a TLP
+  beyond weight + 1 counts toward the VC's next turn, which a VC of weight
+  0 then gives up at once.
 * The VC with the turn has had no request pending and no grant for 48
   cycles (``TURN_IDLE``), so it is idle.
 * The VC with the turn has asked for 128 cycles (``TURN_WAIT``) without a
@@ -1016,7 +1019,10 @@ holds:
 A leaf has only one request outstanding per internal VC, so a VC fed from
 one leaf has nothing pending for a round trip after each grant. The turn
 therefore stays with it over that gap. Passing it at once would hand every
-other grant to the other VC and split the credit evenly.
+other grant to the other VC and split the credit evenly. Counting TLPs
+rather than grants keeps the split when the leaves of one VC ask for two
+TLPs at a time and those of the other for one, as a leaf with a short
+round trip to the egress port does.
 
 A class held back by the stall rule below does not count as pending, and
 NP classes take no part in the turn. Without the turn, credit is split

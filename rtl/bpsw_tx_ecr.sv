@@ -33,6 +33,7 @@ module bpsw_tx_ecr
   localparam int TURN_IDLE = 48;
   localparam int TURN_WAIT = 128;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
+  localparam int TURN_CNT_W = VC_WEIGHT_W + 1;
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -68,6 +69,12 @@ module bpsw_tx_ecr
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
   logic turn_done_r;
+  logic [NUM_VCS-1:0] turn_carry_r;
+  logic [1:0] turn_tlps;
+  logic [TURN_CNT_W-1:0] turn_after;
+  logic turn_last;
+  logic turn_over;
+  logic turn_start;
   logic [TURN_WAIT_W-1:0] turn_wait_r;
   logic turn_grant;
   logic turn_pass;
@@ -206,18 +213,30 @@ module bpsw_tx_ecr
     end
   end
 
-  // Pass the turn to the other VC when it asks and the VC with the turn has had weight + 1 grants,
-  // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its grants
+  // Pass the turn to the other VC when it asks and the VC with the turn has had weight + 1 TLPs,
+  // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its TLPs
   // passes as soon as the other VC asks. The longer wait bounds the hold on the other VC when the
   // cells that the turn needs are stuck at the link.
+  //
+  // Count an ask of more than MAX_TLP_CELLS as two TLPs. A leaf asks for two TLPs only when a
+  // second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
+  // would then split the link by the ask sizes. A TLP beyond weight + 1 is carried into the VC's
+  // next turn, which it ends at once when the weight is zero.
   always_comb begin
     turn_grant = 1'b0;
+    turn_tlps  = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r)
+      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r) begin
         turn_grant = 1'b1;
+        turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+      end
     end
-    turn_pass = vc_asks[!turn_vc_r] && (!turn_active ||
-        turn_wait_r == TURN_WAIT_W'(TURN_WAIT) || turn_grant && turn_count_r >= i_weight[turn_vc_r]);
+    turn_after = TURN_CNT_W'(turn_count_r) + TURN_CNT_W'(turn_tlps);
+    turn_last = turn_grant && !turn_done_r && turn_after > TURN_CNT_W'(i_weight[turn_vc_r]);
+    turn_over = turn_after > TURN_CNT_W'(i_weight[turn_vc_r]) + TURN_CNT_W'(1);
+    turn_start = turn_carry_r[!turn_vc_r];
+    turn_pass = vc_asks[!turn_vc_r] && (!turn_active || turn_last ||
+        turn_wait_r == TURN_WAIT_W'(TURN_WAIT));
   end
 
   always_ff @(posedge i_clk) begin
@@ -225,16 +244,23 @@ module bpsw_tx_ecr
       turn_vc_r    <= 1'b0;
       turn_count_r <= '0;
       turn_done_r  <= 1'b0;
+      turn_carry_r <= '0;
       turn_wait_r  <= TURN_WAIT_W'(TURN_IDLE);
     end else if (turn_pass) begin
-      turn_vc_r    <= !turn_vc_r;
-      turn_count_r <= '0;
-      turn_done_r  <= 1'b0;
-      turn_wait_r  <= '0;
+      turn_vc_r <= !turn_vc_r;
+      turn_count_r <= VC_WEIGHT_W'(turn_start);
+      turn_done_r <= turn_start && i_weight[!turn_vc_r] == '0;
+      turn_carry_r[!turn_vc_r] <= 1'b0;
+      if (turn_last) turn_carry_r[turn_vc_r] <= turn_over;
+      else if (!turn_done_r) turn_carry_r[turn_vc_r] <= 1'b0;
+      turn_wait_r <= '0;
     end else begin
-      if (turn_grant && turn_count_r < i_weight[turn_vc_r])
-        turn_count_r <= turn_count_r + VC_WEIGHT_W'(1);
-      else if (turn_grant) turn_done_r <= 1'b1;
+      if (turn_last) begin
+        turn_done_r <= 1'b1;
+        turn_carry_r[turn_vc_r] <= turn_over;
+      end else if (turn_grant && !turn_done_r) begin
+        turn_count_r <= turn_after[VC_WEIGHT_W-1:0];
+      end
       if (turn_grant) turn_wait_r <= '0;
       else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
     end

@@ -153,6 +153,7 @@ module tb_tx #(
   // A remote leaf asks again only a round trip after its grant
   int ask_gap;
   bit pair_ask;
+  int pair_ask_vc;
   longint ask_from[NUM_LEAVES][NUM_IVCS];
   longint fastest_grant;
   int leaf_mask;
@@ -468,7 +469,8 @@ module tb_tx #(
             int want;
             want = header_cells(tlps[waiting[s][c][0]]);
             // Cover the next TLP as well while both fit in one ask
-            if (pair_ask && c % NUM_CLASSES != int'(CLS_NP) && waiting[s][c].size() > 1 &&
+            if (pair_ask && (pair_ask_vc < 0 || c / NUM_CLASSES == pair_ask_vc) &&
+                c % NUM_CLASSES != int'(CLS_NP) && waiting[s][c].size() > 1 &&
                 want + header_cells(tlps[waiting[s][c][1]]) <= ECR_ASK_MAX)
               want += header_cells(tlps[waiting[s][c][1]]);
             if (want < ask_min(c)) want = ask_min(c);
@@ -2219,6 +2221,8 @@ module tb_tx #(
     if (!$value$plusargs("fabric_delay=%d", fabric_delay)) fabric_delay = 0;
     if (!$value$plusargs("ask_gap=%d", ask_gap)) ask_gap = 0;
     pair_ask = $test$plusargs("pair_ask");
+    // Only the leaves of one VC may ask for two TLPs at once
+    if (!$value$plusargs("pair_ask_vc=%d", pair_ask_vc)) pair_ask_vc = -1;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 82;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("drain_pop=%d", drain_pop_base)) drain_pop_base = 30;
