@@ -1033,7 +1033,11 @@ its rounds end early. With the turn, the credit of each VC follows its
 share of the link, also when each VC is fed from a single leaf
 (``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``), and a VC
 with less traffic than its share still leaves the rest of the link to the
-other VC (``tx_vc_weights_light_leaf``). The 128-cycle wait bounds the
+other VC (``tx_vc_weights_light_leaf``). While the VC with the turn has
+no request pending, the other VC is still lent whatever fits, so when the
+two VCs ask for different numbers of TLPs at a time the shares can fall
+short of the weights (``tx_vc_weights_3to1_mixed``, a known issue). The
+128-cycle wait bounds the
 hold on the other VC when the cells that the VC with the turn needs cannot
 leave, for example because its partner holds its credits at zero.
 
@@ -1048,12 +1052,12 @@ takes the claim if it is free, the classes taking it in turn. While the
 claim stands, another P or Cpl class is granted only if the remainder still
 covers the claimant's request after its own, and the claimant is granted as
 soon as it fits, which drops the claim. Unless the VC with the turn is
-idle (as for ``TURN_IDLE`` above) or has had its weight + 1 grants, only a
-class of that VC takes the claim, so that the VC with the smaller weight
-does not claim between its turns and hold off the other VC. The claimant is not held back by the turn, so a
-claim that still stands when the turn passes does not leave both VCs
-waiting for each other. The claimant needs at most 14 cells
-of the remainder, so it waits at most until that many staged cells of other
+idle (as for ``TURN_IDLE`` above) or has been granted its weight + 1 TLPs,
+only a class of that VC takes the claim, so that the VC with the smaller
+weight does not claim between its turns and hold off the other VC. The
+claimant is not held back by the turn, so a claim that still stands when
+the turn passes does not leave both VCs waiting for each other. The
+claimant needs at most 14 cells of the remainder, so it waits at most until that many staged cells of other
 classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
 request that would fit a few cycles later, as credit comes back, from
 holding off the other classes while their staged TLPs drain. A class that
