@@ -725,8 +725,15 @@ for it. When the grant arrives, its cells become the balance and are held
 for the port that asked. Only a TLP of that port can spend them, and what
 that TLP leaves joins the balance for every port. The hold is by port, not
 by descriptor, so another TLP of the asking port to the same egress port
-and internal VC may spend the grant first. If it needs more than the
-grant, the port asks again and gives the grant back.
+and internal VC may spend the grant first. A request of the asking port
+that is short of the held balance, with the path rule and its own limits
+allowing it, ends the hold, and the balance joins the balance for every
+port. The port then asks again at once if no other
+port waits for the entry, and otherwise in its turn of the round (below).
+The hold must end there, because a waiting port cannot ask for an entry
+held for another port, the holder cannot ask ahead of a waiting port, and
+the holder's own requests keep the balance from going stale. The leaf's
+path to that egress port and internal VC would otherwise stay closed.
 
 An ask also covers a second TLP of the asking port. When a TLP of the port
 other than the one that asked requests the same entry while the port's ask
@@ -736,8 +743,8 @@ than ``ECR_ASK_MAX`` (18) cells together. The note keeps the latest such
 TLP, is dropped when that TLP is granted, and is not used when that TLP is
 itself the one that asks. NP asks stay at one TLP. The grant of an ask that
 covers two TLPs stays held for the asking port after its first spend and
-joins the balance for every port only at its second spend. Otherwise the
-other ports of the leaf would spend the second TLP's cells, and that TLP
+joins the balance for every port only at its second spend, or at a request
+of the port that is short of the rest. Otherwise the other ports of the leaf would spend the second TLP's cells, and that TLP
 would ask again, and again, while other leaves ask at a pool too small for
 two grants. Each port keeps one record of such an ask (the entry and a valid
 bit), so a port has at most one two-TLP ask outstanding or held, and its

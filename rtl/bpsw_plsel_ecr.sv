@@ -68,6 +68,10 @@ module bpsw_plsel_ecr
   logic [PPL-1:0] rec_take;
   logic [PPL-1:0] own_pending;
 
+  // Short request of the port that holds the entry's grant. It ends the hold,
+  // because while another port waits for the entry neither port may ask.
+  logic [PPL-1:0] hold_end;
+
   // Another TLP of the port that asked for the entry while the port's own ask
   // was outstanding or held, and its cells
   logic [PPL-1:0][DESC_IDX_W-1:0] ask_desc_r;
@@ -150,6 +154,8 @@ module bpsw_plsel_ecr
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
+      hold_end[p] = i_short[p] && tbl_r[chk_entry[p]].state == ECR_HELD
+          && int'(tbl_r[chk_entry[p]].owner) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
       round_end[p] = o_ask_sent[p] && !rec_others[p];
@@ -269,11 +275,11 @@ module bpsw_plsel_ecr
     end
   end
 
-  // Forget a paired ask at the port's first spend of its entry, or when the
-  // entry is released or asked for again
+  // Forget a paired ask at the port's first spend of its entry, at the end of
+  // its hold, or when the entry is released or asked for again
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      pair_drop[p] = i_spend[p] && pair_entry_r[p] == chk_entry[p];
+      pair_drop[p] = (i_spend[p] || hold_end[p]) && pair_entry_r[p] == chk_entry[p];
       for (int q = 0; q < PPL; q++) begin
         if (o_ask_sent[q] && pair_entry_r[p] == chk_entry[q]) pair_drop[p] = 1'b1;
       end
@@ -375,6 +381,11 @@ module bpsw_plsel_ecr
             entry.used = 1'b1;
         end
 
+        // Give a held balance to every port, unless its holder asks again
+        for (int p = 0; p < PPL; p++) begin
+          if (hold_end[p] && int'(chk_entry[p]) == e) entry.state = ECR_IDLE;
+        end
+
         // Apply the spends, asks, grants and releases
         for (int p = 0; p < PPL; p++) begin
           if (i_spend[p] && int'(chk_entry[p]) == e) begin
@@ -436,6 +447,9 @@ module bpsw_plsel_ecr
     a_ask_short :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ask[p] |-> o_can_ask[p] && !o_crd_ok[p] && !i_spend[p]);
+    a_short_not_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_end[p] |=> tbl_r[$past(chk_entry[p])].state != ECR_HELD);
   end
 `endif
 

@@ -191,6 +191,7 @@ module tb_plsel;
   bit m_out[NUM_PORTS][NUM_IVCS];
   bit m_owner[NUM_PORTS][NUM_IVCS][PPL];
   bit m_held[NUM_PORTS][NUM_IVCS];
+  bit m_hold_short[NUM_PORTS][NUM_IVCS];
   bit m_pair[NUM_PORTS][NUM_IVCS];
   longint m_touch[NUM_PORTS][NUM_IVCS];
   longint m_grant_at[NUM_PORTS][NUM_IVCS];
@@ -224,6 +225,9 @@ module tb_plsel;
   bit credit_rotate = 1'b0;
   bit credits_held = 1'b0;
   int held_flow = -1;
+  // TLP that each port offers alone, and the modelled tx pools held at zero
+  Tlp offer_only[PPL];
+  bit pool_frozen[NUM_PORTS][NUM_IVCS];
 
   // Conflict test: port 0 asks only in its phase, port 1 asks every cycle but not for its held TLP
   bit steady_on = 1'b0;
@@ -540,7 +544,9 @@ module tb_plsel;
         m_bal[e][v] = 0;
         m_out[e][v] = 1'b0;
         m_held[e][v] = 1'b0;
+        m_hold_short[e][v] = 1'b0;
         m_pair[e][v] = 1'b0;
+        pool_frozen[e][v] = 1'b0;
         m_touch[e][v] = now;
         m_grant_at[e][v] = 0;
         for (int i = 0; i < PPL; i++) begin
@@ -561,13 +567,14 @@ module tb_plsel;
     check(!m_out[t.dst][v], $sformatf("%s granted while an ask for its egress credit is outstanding", kind(t)));
     check(m_bal[t.dst][v] >= t.cells, $sformatf("%s granted %0d cells against a balance of %0d", kind(t), t.cells,
                                                 m_bal[t.dst][v]));
-    if (m_held[t.dst][v]) begin
+    if (m_held[t.dst][v] && !m_hold_short[t.dst][v]) begin
       check(m_owner[t.dst][v][t.port], $sformatf("%s spent a grant that another port asked for", kind(t)));
       n_held_spends++;
     end
     m_bal[t.dst][v] -= t.cells;
     // A grant for two TLPs stays with the asking port for its second spend
-    m_held[t.dst][v] = m_held[t.dst][v] && m_pair[t.dst][v] && m_bal[t.dst][v] > 0;
+    m_held[t.dst][v] = m_held[t.dst][v] && !m_hold_short[t.dst][v] && m_pair[t.dst][v] && m_bal[t.dst][v] > 0;
+    m_hold_short[t.dst][v] = 1'b0;
     m_pair[t.dst][v] = 1'b0;
     m_touch[t.dst][v] = now;
     returns.push_back('{at: now + urand(10, 60), port: t.dst, ivc: v, cells: t.cells});
@@ -595,7 +602,7 @@ module tb_plsel;
         ecr_pend_t h;
         if (txq[e][v].size() == 0) continue;
         h = txq[e][v][0];
-        if (h.at + ECG_DELAY > now || pool[e][v] < h.cells) continue;
+        if (h.at + ECG_DELAY > now || pool[e][v] < h.cells || pool_frozen[e][v]) continue;
         if (np_stall[e] && v % NUM_CLASSES == int'(CLS_NP)) continue;
         void'(txq[e][v].pop_front());
         pool[e][v] -= h.cells;
@@ -605,6 +612,7 @@ module tb_plsel;
           m_bal[e][v] += h.cells;
           m_out[e][v] = 1'b0;
           m_held[e][v] = 1'b1;
+          m_hold_short[e][v] = 1'b0;
           m_touch[e][v] = now;
           m_grant_at[e][v] = now;
           n_ecr_grants++;
@@ -644,6 +652,7 @@ module tb_plsel;
       pool[e][v] += int'(ecr[d].give);
       m_bal[e][v] = 0;
       m_held[e][v] = 1'b0;
+      m_hold_short[e][v] = 1'b0;
       m_pair[e][v] = 1'b0;
       if (ecr[d].ask) begin
         bit found = 1'b0;
@@ -738,6 +747,11 @@ module tb_plsel;
             // Grants driven after the request's cycle reached the table after the decision
             t.credit_seen = !m_out[t.dst][v] && m_grant_at[t.dst][v] <= t.req_at && m_bal[t.dst][v] >= t.cells
                 && (!m_held[t.dst][v] || m_owner[t.dst][v][t.port]);
+            // A request of the holding port that the held grant does not
+            // cover ends the hold when only the balance refused it, which
+            // the bench cannot tell from other refusals
+            if (m_held[t.dst][v] && m_owner[t.dst][v][t.port] && !m_out[t.dst][v] && m_bal[t.dst][v] < t.cells)
+              m_hold_short[t.dst][v] = 1'b1;
           end
           continue;
         end
@@ -863,7 +877,12 @@ module tb_plsel;
     for (int i = 0; i < PPL; i++) begin
       int pick = -1;
       int choices[$];
-      if (steady_on) begin
+      if (offer_only[i] != null) begin
+        foreach (queue[i][k])
+          if (queue[i][k] == offer_only[i] && eligible(i, k)) choices.push_back(k);
+        if (choices.size() == 0) continue;
+        pick = choices[0];
+      end else if (steady_on) begin
         if (i > 1 || (i == 0 && now % steady_period != steady_phase)) continue;
         foreach (queue[i][k])
           if (eligible(i, k) && queue[i][k] != steady_held) choices.push_back(k);
@@ -1826,6 +1845,119 @@ module tb_plsel;
     pool[dst][v] = pool_size[v];
   endtask
 
+  // Offer one TLP of a port alone until it is granted or the time runs out
+  task automatic offer_until(int port, Tlp t, int limit);
+    longint start = now;
+    offer_only[port] = t;
+    while (!t.granted && now < start + limit) step();
+  endtask
+
+  // Wait until an ask of this leaf for the balance is outstanding
+  task automatic wait_ask(int dst, int v, int limit);
+    longint start = now;
+    while (!m_out[dst][v] && now < start + limit) step();
+  endtask
+
+  // A port holds a grant smaller than its next TLP while another port of the
+  // leaf waits for the same balance. The hold must end, so that the waiting
+  // port asks and then the holding port asks again. The odd rounds reach the
+  // held grant through an ask that covers two TLPs, whose grant stays held
+  // after its first spend.
+  task automatic ecr_hold_wait(int rounds);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    generate_on = 1'b0;
+    credits_full = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int holder = round % PPL;
+      int waiter = (round + 1) % PPL;
+      bit paired = round % 2 == 1;
+      int asks = n_asks;
+      Tlp first;
+      Tlp part;
+      Tlp big;
+      Tlp wait_big;
+      longint start;
+      drain_credit(dst, v);
+
+      // The holding port asks, and its grant is kept back at the modelled tx
+      pool_frozen[dst][v] = 1'b1;
+      first = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, paired ? 9 : 5);
+      queue[holder].push_back(first);
+      offer_only[holder] = first;
+      wait_ask(dst, v, 100);
+      check(m_out[dst][v] && n_asks == asks + 1, $sformatf("ecr_hold_wait round %0d: %s did not ask", round,
+                                                         kind(first)));
+
+      // Pair a 4-cell write with a 10-cell one in the holding port's next ask
+      if (paired) begin
+        Tlp second;
+        part = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 4);
+        second = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 10);
+        queue[holder].push_back(part);
+        queue[holder].push_back(second);
+        offer_only[holder] = part;
+        repeat (12) step();
+        pool_frozen[dst][v] = 1'b0;
+        offer_until(holder, first, 100);
+        check(first.granted, $sformatf("ecr_hold_wait round %0d: %s not granted", round, kind(first)));
+        pool_frozen[dst][v] = 1'b1;
+        asks = n_asks;
+        offer_only[holder] = second;
+        wait_ask(dst, v, 100);
+        check(m_out[dst][v] && n_asks == asks + 1 && m_pair[dst][v], $sformatf(
+              "ecr_hold_wait round %0d: %s did not ask for two TLPs", round, kind(second)));
+      end
+
+      // The other port waits while the ask is outstanding
+      wait_big = make_tlp(waiter, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 12);
+      queue[waiter].push_back(wait_big);
+      offer_only[waiter] = wait_big;
+      repeat (12) step();
+      check(!wait_big.granted && wait_big.denies > 0, $sformatf(
+            "ecr_hold_wait round %0d: %s not refused while the ask is outstanding", round, kind(wait_big)));
+
+      // The grant arrives, and the holding port spends part of it when paired
+      pool_frozen[dst][v] = 1'b0;
+      if (paired) begin
+        offer_until(holder, part, 100);
+        check(part.granted && m_held[dst][v] && m_bal[dst][v] == 10, $sformatf(
+              "ecr_hold_wait round %0d: %s granted %0b, then held %0b with %0d cells", round, kind(part),
+              part.granted, m_held[dst][v], m_bal[dst][v]));
+      end else begin
+        Tlp nothing = new();
+        start = now;
+        offer_only[holder] = nothing;
+        while (!m_held[dst][v] && now < start + 100) step();
+        check(m_held[dst][v] && m_bal[dst][v] == ECR_ASK_MIN, $sformatf(
+              "ecr_hold_wait round %0d: held %0b with %0d cells after the grant", round, m_held[dst][v],
+              m_bal[dst][v]));
+      end
+
+      // Now the holding port offers only a TLP that the held grant does not cover
+      big = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 12);
+      queue[holder].push_back(big);
+      offer_only[holder] = big;
+      start = now;
+      while (!(big.granted && wait_big.granted) && now < start + 2 * ECR_IDLE_CYCLES + 200) step();
+      $display("[%0d] ecr_hold_wait round %0d (%s): waiting port granted %0b after %0d cycles, holding port %0b after %0d",
+               now, round, paired ? "two-TLP ask" : "one-TLP ask", wait_big.granted,
+               wait_big.granted ? wait_big.granted_at - start : now - start, big.granted,
+               big.granted ? big.granted_at - start : now - start);
+      // Each needs one ask, answered ECG_DELAY cycles after it arrives
+      check(wait_big.granted && wait_big.granted_at - start <= 60, $sformatf(
+            "ecr_hold_wait round %0d: %s waits behind a held grant that does not cover the holding port's next TLP",
+            round, kind(wait_big)));
+      check(big.granted && big.granted_at - start <= 120, $sformatf(
+            "ecr_hold_wait round %0d: %s not granted after the waiting port's turn", round, kind(big)));
+      check(!big.granted || !wait_big.granted || wait_big.granted_at < big.granted_at, $sformatf(
+            "ecr_hold_wait round %0d: %s asked again before the waiting port", round, kind(big)));
+      for (int i = 0; i < PPL; i++) offer_only[i] = null;
+      drain();
+    end
+    credits_full = 1'b0;
+  endtask
+
   // Zero-load grant latency with and without an ask round trip
   task automatic ecr_latency(int rounds);
     int cold_total = 0;
@@ -2076,6 +2208,7 @@ module tb_plsel;
       "ecr_np_stall": ecr_np_stall(cycles);
       "ecr_e1": ecr_e1(cycles / 500);
       "ecr_latency": ecr_latency(cycles / 200);
+      "ecr_hold_wait": ecr_hold_wait(cycles / 2000);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
