@@ -767,6 +767,9 @@ that needs to ask but cannot, because another port's ask is outstanding or
 held or because it lost the channel, records the entry as waiting. While
 any port waits for an entry, only waiting ports may ask for it, and a port
 that asks becomes served and may ask again only when no other port waits.
+A waiting port that spends from the entry instead, because the balance
+covers its TLP, becomes served too. Its record would otherwise hold off the
+served ports until it was dropped, although the port no longer needs to ask.
 The round ends when a port asks while no other port waits. The ports then
 served for that entry wait again from their next request that is short of
 credit, so every port that wants the entry asks once in each round. Without

@@ -51,11 +51,12 @@ module bpsw_plsel_ecr
   logic [TICK_W-1:0] tick_r;
   logic tick;
 
-  // Entry each port waits to ask for, or last asked for (served). A waiting
-  // port asks before ports that do not wait, and a served port asks again
-  // only when no other port waits, so the ports that want one entry take turns.
-  // When the last waiting port asks, the ports served for that entry are due to
-  // wait again at their next short request, which starts the next round.
+  // Entry each port waits to ask for, or last asked for or spent from while
+  // waiting (served). A waiting port asks before ports that do not wait, and a
+  // served port asks again only when no other port waits, so the ports that
+  // want one entry take turns. When the last waiting port asks, the ports served
+  // for that entry are due to wait again at their next short request, which
+  // starts the next round.
   logic [PPL-1:0] rec_valid_r;
   logic [PPL-1:0] rec_served_r;
   logic [PPL-1:0] rec_again_r;
@@ -214,6 +215,9 @@ module bpsw_plsel_ecr
       for (int p = 0; p < PPL; p++) begin
         if (o_ask_sent[p]) begin
           rec_valid_r[p]  <= 1'b1;
+          rec_served_r[p] <= 1'b1;
+          rec_old_r[p]    <= 1'b0;
+        end else if (i_spend[p] && rec_mine[p]) begin
           rec_served_r[p] <= 1'b1;
           rec_old_r[p]    <= 1'b0;
         end else if (rec_take[p]) begin
