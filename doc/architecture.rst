@@ -728,8 +728,8 @@ by descriptor, so another TLP of the asking port to the same egress port
 and internal VC may spend the grant first. A request of the asking port
 that is short of the held balance, with the path rule and its own limits
 allowing it, ends the hold, and the balance joins the balance for every
-port. The port then asks again at once if no other
-port waits for the entry, and otherwise in its turn of the round (below).
+port. The port then asks again at once if no other port waits for the
+entry, and otherwise in its turn of the round (below).
 The hold must end there, because a waiting port cannot ask for an entry
 held for another port, the holder cannot ask ahead of a waiting port, and
 the holder's own requests keep the balance from going stale. The leaf's
@@ -744,12 +744,13 @@ TLP, is dropped when that TLP is granted, and is not used when that TLP is
 itself the one that asks. NP asks stay at one TLP. The grant of an ask that
 covers two TLPs stays held for the asking port after its first spend and
 joins the balance for every port only at its second spend, or at a request
-of the port that is short of the rest. Otherwise the other ports of the leaf would spend the second TLP's cells, and that TLP
-would ask again, and again, while other leaves ask at a pool too small for
-two grants. Each port keeps one record of such an ask (the entry and a valid
+of the port that is short of the rest. Otherwise the other ports of the
+leaf would spend the second TLP's cells, and that TLP would ask again, and
+again, while other leaves ask at a pool too small for two grants. Each port keeps one record of such an ask (the entry and a valid
 bit), so a port has at most one two-TLP ask outstanding or held, and its
 other asks cover one TLP each. The record is dropped at the port's first
-spend from the entry, and when the entry is released or asked for again.
+spend from the entry, at the end of the hold, and when the entry is
+released or asked for again.
 
 With two-TLP asks, a flow of 256-byte writes from one port gets two 9-cell
 TLPs for every round trip of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
