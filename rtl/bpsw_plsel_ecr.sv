@@ -51,11 +51,12 @@ module bpsw_plsel_ecr
   logic [TICK_W-1:0] tick_r;
   logic tick;
 
-  // Entry each port waits to ask for, or last asked for (served). A waiting
-  // port asks before ports that do not wait, and a served port asks again
-  // only when no other port waits, so the ports that want one entry take turns.
-  // When the last waiting port asks, the ports served for that entry are due to
-  // wait again at their next short request, which starts the next round.
+  // Entry each port waits to ask for, or last asked for or spent from while
+  // waiting (served). A waiting port asks before ports that do not wait, and a
+  // served port asks again only when no other port waits, so the ports that
+  // want one entry take turns. When the last waiting port asks, the ports served
+  // for that entry are due to wait again at their next short request, which
+  // starts the next round.
   logic [PPL-1:0] rec_valid_r;
   logic [PPL-1:0] rec_served_r;
   logic [PPL-1:0] rec_again_r;
@@ -67,6 +68,10 @@ module bpsw_plsel_ecr
   logic [PPL-1:0] rec_others;
   logic [PPL-1:0] rec_take;
   logic [PPL-1:0] own_pending;
+
+  // Short request of the port that holds the entry's grant. It ends the hold,
+  // because while another port waits for the entry neither port may ask.
+  logic [PPL-1:0] hold_end;
 
   // Another TLP of the port that asked for the entry while the port's own ask
   // was outstanding or held, and its cells
@@ -150,6 +155,8 @@ module bpsw_plsel_ecr
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
+      hold_end[p] = i_short[p] && tbl_r[chk_entry[p]].state == ECR_HELD
+          && int'(tbl_r[chk_entry[p]].owner) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
       round_end[p] = o_ask_sent[p] && !rec_others[p];
@@ -208,6 +215,9 @@ module bpsw_plsel_ecr
       for (int p = 0; p < PPL; p++) begin
         if (o_ask_sent[p]) begin
           rec_valid_r[p]  <= 1'b1;
+          rec_served_r[p] <= 1'b1;
+          rec_old_r[p]    <= 1'b0;
+        end else if (i_spend[p] && rec_mine[p]) begin
           rec_served_r[p] <= 1'b1;
           rec_old_r[p]    <= 1'b0;
         end else if (rec_take[p]) begin
@@ -269,11 +279,11 @@ module bpsw_plsel_ecr
     end
   end
 
-  // Forget a paired ask at the port's first spend of its entry, or when the
-  // entry is released or asked for again
+  // Forget a paired ask at the port's first spend of its entry, at the end of
+  // its hold, or when the entry is released or asked for again
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      pair_drop[p] = i_spend[p] && pair_entry_r[p] == chk_entry[p];
+      pair_drop[p] = (i_spend[p] || hold_end[p]) && pair_entry_r[p] == chk_entry[p];
       for (int q = 0; q < PPL; q++) begin
         if (o_ask_sent[q] && pair_entry_r[p] == chk_entry[q]) pair_drop[p] = 1'b1;
       end
@@ -375,6 +385,11 @@ module bpsw_plsel_ecr
             entry.used = 1'b1;
         end
 
+        // Give a held balance to every port, unless its holder asks again
+        for (int p = 0; p < PPL; p++) begin
+          if (hold_end[p] && int'(chk_entry[p]) == e) entry.state = ECR_IDLE;
+        end
+
         // Apply the spends, asks, grants and releases
         for (int p = 0; p < PPL; p++) begin
           if (i_spend[p] && int'(chk_entry[p]) == e) begin
@@ -436,6 +451,9 @@ module bpsw_plsel_ecr
     a_ask_short :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ask[p] |-> o_can_ask[p] && !o_crd_ok[p] && !i_spend[p]);
+    a_short_not_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_end[p] |=> tbl_r[$past(chk_entry[p])].state != ECR_HELD);
   end
 `endif
 
