@@ -17,6 +17,7 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+RANDOM_STATE = "+verilator+rand+reset+2"
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
 VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
           "--x-assign", "unique", "--x-initial", "unique", "-Irtl"]
@@ -69,6 +70,9 @@ def parse_lists():
             if words[0] == "build":
                 builds[words[1]] = (words[2], words[3], words[4:])
             elif words[0] == "test":
+                # Start every simulation from random initial state
+                if RANDOM_STATE not in words[3:]:
+                    sys.exit(f"{path}: test {words[1]} does not pass {RANDOM_STATE}")
                 tests.append((words[1], words[2], words[3:]))
             else:
                 sys.exit(f"{path}: cannot parse: {line.strip()}")
