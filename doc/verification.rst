@@ -8,7 +8,9 @@ those documents decide which one is fixed. Expected values always come from
 the model or from an independent implementation, never from the design.
 
 All simulation runs on Verilator 5.052 with assertions on, from random
-initial state, on fixed seeds. The testbenches are class based and use plain
+initial state, on fixed seeds. Every test line passes
+``+verilator+rand+reset+2``, and the test runner refuses a line without it,
+because the builds otherwise start from all-zero state. The testbenches are class based and use plain
 classes, mailboxes and tasks. In the tables below a test "passes" when it
 passes in ``make test``, and "not yet run" means that it has never run to a
 result.
