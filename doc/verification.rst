@@ -53,6 +53,16 @@ rules. All unit tests run in ``make test``.
      - ``cfg_messages_ppl2``, ``cfg_messages_ppl8``,
        ``cfg_messages_stall_ppl8``
      - passes
+   * - ``bpsw_cfg`` with ``bpsw_err``
+     - UR events at ports 2 and 3, each arriving six cycles after its
+       request's beat with the stamp of the link that the request came on,
+       while the link falls d cycles after the beat for n cycles (d + n at
+       most 5). No UR completion may be injected for the new link, and each
+       must return its NP header. A request of the new link is still
+       answered. The eight-port test adds back-pressure on the completion
+       path.
+     - ``cfg_ur_stamp_ppl2``, ``cfg_ur_stamp_ppl8``
+     - passes
    * - ``bpsw_rx`` with ``bpsw_route``
      - Header decode and checks, routing, P2P redirect, error events and
        the credit advertisement with its minimum, ceiling and restarts
@@ -73,6 +83,22 @@ rules. All unit tests run in ``make test``.
        link-up, and the step within 40 cycles once the held answers are
        dropped as the error unit drops them
      - ``rx_linkup_ur``
+     - passes
+   * - ``bpsw_rx``
+     - With VC0 NP of both ports at its ceiling, TLPs with Fmt 101, 110
+       and 111, a prefix ahead of Fmt 101 and two prefixes. No limit may
+       move, and each is reported as a fatal event with its header and is
+       not stored. One prefix (Fmt 100) ahead of a locked read is reported
+       as malformed and returns its NP header.
+     - ``rx_reserved_fmt``
+     - passes
+   * - ``bpsw_rx``
+     - The link-down count that a UR event carries, for a request whose
+       link falls d cycles after its beat for n cycles (d + n at most 5) and
+       comes back before the event leaves. The event must carry the count
+       from before the link-down, and a request of the new link the new
+       count.
+     - ``rx_ur_stamp``
      - passes
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
@@ -157,7 +183,35 @@ rules. All unit tests run in ``make test``.
        ``tx_vc_weights_1to1_delay``, ``tx_ecr_vc_stall_data``,
        ``tx_ecr_shared_wait``,
        ``tx_ecr_shared_wait_p2``
-     - passes, except ``tx_ecr_vc_stall_data`` (known issue)
+     - passes
+   * - ``bpsw_tx``
+     - A class that takes the shared remainder while it sends and then
+       stalls at its link. Its partner gives credit for eight 17-cell TLPs,
+       in header and data credits or in data credits alone, and returns
+       none, while three leaves queue 36 such TLPs. Eight 17-cell TLPs of
+       another class must then leave within 4,000 cycles and start on both
+       lanes, the stalled class must have sent exactly eight, and it may
+       hold no more than its reserve and 18 cells of the remainder. VC0 Cpl
+       stalls and VC0 P moves with VC1 disabled (also with data credits
+       alone, and with two ports per leaf) and enabled, and VC0 P stalls
+       while VC1 P moves.
+     - ``tx_ecr_cpl_stall``, ``tx_ecr_cpl_stall_data``,
+       ``tx_ecr_cpl_stall_p2``, ``tx_ecr_cpl_stall_vc1``,
+       ``tx_ecr_p_stall_vc1``
+     - passes
+   * - ``bpsw_tx``
+     - VC weights with each VC fed from one leaf, whose asks cover two
+       256-byte writes and come 8 cycles after each grant, with 12 cycles
+       from a grant to staging and the link ready in 82% of cycles. The two
+       VCs must use at least 98% of the ready cycles. VC0 must take its
+       weighted share within 2 points at fields 2 and 0 and at 3 and 1, and
+       when it is offered one write every 30 cycles at fields 2 and 0, at
+       most four of its writes may wait at the end of the window.
+       ``tx_vc_weights_3to1_mixed`` lets only the leaf of VC1 ask for two
+       writes, at fields 2 and 0.
+     - ``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``,
+       ``tx_vc_weights_light_leaf``, ``tx_vc_weights_3to1_mixed``
+     - passes, except ``tx_vc_weights_3to1_mixed`` (known issue)
    * - ``bpsw_tx``
      - UR completions of the port's own requests held for lack of partner
        Cpl credit across nine one-cycle link-downs. Those stamped before a
@@ -205,6 +259,16 @@ rules. All unit tests run in ``make test``.
        ``rdp_stall_pass_reset_p8``, ``rdp_stall_pass_reset_p2``,
        ``rdp_reset_p2``
      - passes
+   * - ``bpsw_ordq_rdp``, ``bpsw_leaf``
+     - A second set of read ports and leaf (the ``TWIN`` build), started
+       from another random power-up state and fed the same inputs, except
+       that each copy gets don't-care fields of its own on the hand-over
+       and walk inputs while their valids are low. Every output of the two
+       copies must agree in every cycle out of reset, payloads while they
+       are valid, under random traffic and with a reset in mid-traffic.
+       The first two tests differ only in the power-up state.
+     - ``rdp_twin_p2_s1``, ``rdp_twin_p2_s2``, ``rdp_twin_reset_p2``
+     - passes
    * - ``bpsw_plsel``
      - Path rules, bound-plane dispatch and ack counts, off-bound counts,
        flow-table binds that collide, IDO bounds, rebinding with a write
@@ -213,7 +277,8 @@ rules. All unit tests run in ``make test``.
        request that loses no egress port to one whose flow entry is full,
        and egress credit against a modelled tx: four leaves asking for
        17 cells of a 17-cell pool, a grant for two TLPs spent only by the
-       port that asked until its second spend, release after idle, NP credit held for
+       port that asked until its second spend or a request of that port
+       that the rest does not cover, release after idle, NP credit held for
        5,000 cycles, small leftover balances on every leaf, zero-load
        latency with and without an ask, a request in the first cycle
        after reset, a read to a fifth stream while four reads held for
@@ -221,7 +286,12 @@ rules. All unit tests run in ``make test``.
        9-cell writes from every port to one leaf that move to new egress
        ports, where no rebind may take a plane that another stream holds
        while a free plane exists and two streams may share a plane in at
-       most 1% of the cycles after the first 400 of each round. Every
+       most 1% of the cycles after the first 400 of each round. A port
+       that holds a grant smaller than its next TLP, after a one-TLP ask
+       or after the first spend of a two-TLP ask, while another port waits
+       for the same balance must give up the hold. The waiting port must
+       be granted within 60 cycles and ahead of the holder, and the holder
+       within 120. Every
        test also checks that a stream whose plane another stream holds is
        refused while it has writes in flight and a free plane would be
        found, and that it leaves the plane once drained. Only
@@ -242,6 +312,7 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_release_p2``, ``plsel_ecr_np_stall_p8``,
        ``plsel_ecr_np_stall_p2``, ``plsel_ecr_e1_p8``, ``plsel_ecr_e1_p2``,
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
+       ``plsel_ecr_hold_wait_p8``, ``plsel_ecr_hold_wait_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
      - all pass in the last run of these tests
@@ -316,7 +387,10 @@ the two differ, the scoreboard accepts either outcome, and exactly one of
 them must arrive. The model collapses INTx messages and gathers PME_TO_Ack
 messages as the section "Messages terminated by the switch" of the Interface
 document gives, and contains a downstream port that receives a reserved Fmt
-and Type.
+and Type. A broadcast copy for a port whose link or containment changes
+while the broadcast is in the switch may be sent or dropped (Interface,
+Where requests meet), so the scoreboard accepts either. The broadcast
+counts as in the switch while any of its copies is still predicted.
 
 The scoreboard matches every TLP that leaves against the model and reports
 any lost, duplicated, corrupted or unexpected TLP. The ordering checker
@@ -451,9 +525,9 @@ Top-level tests
 
 The tests run at two ports per leaf and two planes (``top_small``), and
 those whose name ends in ``_full`` and the performance tests run the full
-build (``top_full``). The section Results gives which of them pass. The
-last column names the rows of the Design review document that the test is
-meant to check.
+build (``top_full``). The known-issues list names every one of them that
+fails. The last column names the rows of the Design review document that
+the test is meant to check.
 
 .. list-table::
    :header-rows: 1
@@ -784,7 +858,7 @@ meant to check.
        their ``_full`` lines
      - As ``top_vc_weights`` at the last port with weight fields 2,0 or
        3,1, VC0 fed from ports 0 and 1 on TC0 and VC1 from ports PPL and
-       PPL + 1 on TC5, so both VCs come from other leaves. A second window
+       PPL + 1 on TC4, so both VCs come from other leaves. A second window
        feeds VC0 from the port beside the egress port alone. In each window
        VC0 must carry 75.0% or 66.7% of the bytes, within 5 points, at no
        less than 95% of the link rate.
@@ -797,6 +871,36 @@ meant to check.
        every read still held for it must come back as UR or leave. After
        the release, with the NP credits returned, and again after a
        1,500-cycle link-down, four more rounds must drain.
+     -
+   * - ``top_ur_link_stamp``, ``top_ur_link_stamp_full``
+     - Port 2 receives a one-beat I/O read, which the switch answers with
+       UR, and its link falls d cycles after the read's beat for n cycles,
+       for 19 pairs of d and n from 1/1 to 20/20, one of them a 100-cycle
+       link-down. The UR completion may leave on the old link or be
+       dropped, but never leave on the new one. The limits must step after
+       each link-up, and writes and reads through the port must then drain.
+     -
+   * - ``top_reserved_fmt``
+     - At port 0 and then at port PPL + 1, each with VC0 NP at its ceiling,
+       a TLP with Fmt 101, 110 or 111 and Type 00000 must leave every limit
+       unchanged and be logged as kind 8 with its header. Port PPL + 1 must
+       be contained by each, and after a link cycle and the release traffic
+       must run through it. One prefix (Fmt 100) ahead of a one-DW read at
+       port 0 must return its NP header and be logged as malformed.
+     -
+   * - ``top_reset_repeat``, ``top_reset_repeat_power2``,
+       ``top_reset_repeat_power3``, ``top_reset_repeat_power4``,
+       ``top_reset_repeat_full``
+     - Random TLPs of every kind at 40% of each link for 800 cycles, with
+       configuration reads and broadcasts from port 0 and device models of
+       fixed latency, are sent twice, each time after a reset and
+       enumeration and at the same cycles after the reset. Both runs must
+       deliver the same TLPs in the same order at every port, at the same
+       cycles, and show the same limits in every cycle. The inputs may
+       differ only after a delivery or a limit has differed. The
+       ``power`` lines start from the power-up states of
+       ``+verilator+seed+2``, ``+verilator+seed+3`` and
+       ``+verilator+seed+4``.
      -
    * - ``top_sb_swap_check``
      - The scoreboard alone, without the switch: a write, a smaller write
@@ -1332,55 +1436,17 @@ Results
      - Result
      - Measured by
    * - Unit tests
-     - Every unit test passes except those listed as known issues
-       (``plsel_ecr_np_stall_p8`` and ``tx_ecr_vc_stall_data``)
+     - The known-issues list names every unit test that fails.
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - 59 of 64 pass with the progress count, the numbered writes and the
-       ambiguous-match check. ``top_vc_weights``,
-       ``top_plsel_conflict_room``, ``top_plsel_conflict_control``,
-       ``top_vc0_stall_vc1_flow`` and ``top_linkup_ur_held`` fail and are
-       listed as known issues. ``top_vc0_stall_vc1_flow`` ran before the
-       ambiguous-match check was added, the other 63 after it. No test
-       reached the progress bound (the longest count was 304 cycles, in
-       ``top_np_credit_zero``) and no test had an ambiguous match. Since
-       the link stamp of UR completions, ``top_linkup_ur_held`` passes and
-       ``top_smoke`` still passes. The other top-level tests have not run
-       with the link stamp. With the weighted lending turn of the egress
-       credit and the registered link writes of ``bpsw_tx``,
-       ``top_vc_weights`` passes (VC0 share 75.0% at 3:1), and
-       ``top_vc0_stall_vc1_flow``, ``top_ecr_port0_hold``,
-       ``top_ecr_mixed_sizes``, ``top_ecr_cut_short`` and
-       ``top_ecr_np_zero`` pass. The other top-level tests have not run with
-       those changes.
-     - ``make test`` (its runner, filtered to these tests)
-   * - Top-level stress tests at two ports per leaf
-     - Of 18 seeds (``top_stress_seed201`` to ``top_stress_seed218``),
-       only seed 204 passes. The other 17 fail and are listed as known
-       issues with their first case. In 14 of them TLPs, mostly
-       completions, wait over 2,000 cycles counted while their egress
-       port idles with partner credits. In 11 a broadcast copy reaches a
-       port whose link was down when the broadcast entered, and in one a
-       UR completion that the model does not expect leaves port 0. Every
-       seed drained after its load, and none reached the 20,000-cycle
-       bound or the posted bound (longest progress count 1,808 cycles).
-       Four shorter runs of 400 TLPs (seeds 231 to 234) pass, and
-       ``top_stress_short_seed231`` and ``top_stress_short_seed232`` keep
-       two of them. No seed has run at full size.
-     - The ``top_small`` build of ``make test``, each seed run with the
-       arguments of its line in the test list
+     - The 94 lines of the ``top_small`` build, among them the 20
+       ``top_stress`` seeds. The known-issues list names every one that
+       fails, with its first failing check.
+     - ``make test``
    * - Top-level tests at full size
-     - Of the 16 tests that ran before the posted bound was checked in
-       every test, 14 passed, and ``top_perf_uniform`` and
-       ``top_perf_perm`` missed their targets. Those 16 have not run with
-       the present testbench. Of the 10 tests added since,
-       ``top_src_valid_full``, ``top_ecr_port0_hold_full``,
-       ``top_p2p_redirect_full`` and ``top_contained_np_injection_full``
-       pass, ``top_bcast_cfg_wait_full``, ``top_ecr_np_zero_full`` and
-       ``top_vc_weights_full`` fail and are listed as known issues, and the
-       other three have not run. ``top_linkup_ur_held_full``,
-       ``top_intx_contained_full`` and ``top_vc1_enable_np_ceiling_full``
-       have not run. No full-size test has run with the weighted lending turn.
+     - The 38 lines of the ``top_full`` build, among them the performance
+       tests. The known-issues list names every one that fails or misses
+       its target.
      - ``make test``
    * - Zero-load latency across leaves
      - 30 cycles, target at most 36
