@@ -1932,6 +1932,7 @@ module tb_tx #(
     int loaded[NUM_VCS];
     int window;
     int vc0_every;
+    int offered;
     bit one_leaf;
     real expect_share;
     real share;
@@ -2000,16 +2001,19 @@ module tb_tx #(
       $display("VC0 offered one TLP every %0d cycles: %0d TLPs sent, %0d waiting at the window end",
                vc0_every, vc_tlps[0], undelivered(ivc_of(0, CLS_P)));
       check(undelivered(ivc_of(0, CLS_P)) <= 4, "VC0 keeps up with what it is offered");
-      expect_share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
+      offered = (window + vc0_every - 1) / vc0_every;
+      check(vc_tlps[0] >= offered - 5 && vc_tlps[0] <= offered + 5, $sformatf(
+            "VC0 sends the %0d TLPs offered in the window within 5, sent %0d", offered, vc_tlps[0]));
     end else if (loaded[1]) expect_share = real'(weight[0] + 1) / real'(weight[0] + weight[1] + 2);
     else expect_share = 1.0;
     share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
     link_share = real'(beats) / real'(ready_cycles);
-    $display("VC0 %0d DWs in %0d TLPs, VC1 %0d DWs in %0d TLPs: VC0 share %0.4f, expected %0.4f",
-             vc_dws[0], vc_tlps[0], vc_dws[1], vc_tlps[1], share, expect_share);
+    $display("VC0 %0d DWs in %0d TLPs, VC1 %0d DWs in %0d TLPs: VC0 share %0.4f",
+             vc_dws[0], vc_tlps[0], vc_dws[1], vc_tlps[1], share);
     $display("%0d beats in %0d cycles, %0.4f of the link", beats, ready_cycles, link_share);
-    check(share >= expect_share - tolerance && share <= expect_share + tolerance, $sformatf(
-          "VC0 byte share %0.4f within %0.2f of %0.4f", share, tolerance, expect_share));
+    if (vc0_every == 0)
+      check(share >= expect_share - tolerance && share <= expect_share + tolerance, $sformatf(
+            "VC0 byte share %0.4f within %0.2f of %0.4f", share, tolerance, expect_share));
     if (!loaded[1]) check(vc_tlps[1] == 0, "idle VC1 sends nothing");
     check(link_share >= 0.98, "the VCs together keep the link busy");
     wait_done(MAX_CYCLES);
