@@ -205,8 +205,9 @@ rules. All unit tests run in ``make test``.
        from a grant to staging and the link ready in 82% of cycles. The two
        VCs must use at least 98% of the ready cycles. VC0 must take its
        weighted share within 2 points at fields 2 and 0 and at 3 and 1, and
-       when it is offered one write every 30 cycles at fields 2 and 0, at
-       most four of its writes may wait at the end of the window.
+       when it is offered one write every 30 cycles at fields 2 and 0, it
+       must send the writes offered in the window within five, and at most
+       four of them may wait at the end of the window.
        ``tx_vc_weights_3to1_mixed`` lets only the leaf of VC1 ask for two
        writes, at fields 2 and 0.
      - ``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``,
