@@ -1322,7 +1322,7 @@ class bpsw_tests;
     env.cfg_read(p, 'h160, log[0]);
     for (int i = 1; i < 5; i++) env.cfg_read(p, 'h160 + 4 * i, log[i]);
     env.cfg_read(p, 'h174, counts);
-    env.cfg_write(p, CFG_VSEC_STATUS, 32'h7f);
+    env.cfg_write(p, CFG_VSEC_STATUS, 32'h17f);
     env.cfg_write(p, 'h160, 32'h1);
     env.cfg_write(p, 'h174, 32'hffff_ffff);
   endtask
