@@ -1017,7 +1017,7 @@ queued packet pass a held head. At two ports per leaf that change moved
    * - Egress utilization, uniform random destinations, 256-byte posted
        writes, unlimited partner credits, 20,000 cycles after warm-up
      - at least 92%
-     - 61.5%, target missed (``make test``, ``top_perf_uniform``)
+     - 61.4%, target missed (``make test``, ``top_perf_uniform``)
    * - Egress utilization, every port sending to the same index on the next
        leaf, 20,000 cycles after warm-up
      - at least 85%

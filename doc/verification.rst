@@ -1453,7 +1453,7 @@ Results
      - 30 cycles, target at most 36
      - ``make test`` (``top_perf_latency``)
    * - Egress utilization, uniform random destinations
-     - 61.5%, target at least 92%, missed
+     - 61.4%, target at least 92%, missed
      - ``make test`` (``top_perf_uniform``)
    * - Egress utilization, permutation to the next leaf
      - 85.9%, target at least 85%
@@ -1465,7 +1465,7 @@ Results
        ``top_ord_cpl_then_atomic``.
      - ``make coverage`` (on the data of those tests)
    * - Line and branch coverage
-     - 99.8% of RTL line points and 99.1% of branch points, target 90% each
+     - 99.8% of RTL line points and 99.3% of branch points, target 90% each
      - ``make coverage``
    * - Ordering models
      - five models pass, eleven planted faults caught

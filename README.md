@@ -47,7 +47,7 @@ target and feature that does not work yet, with its reason.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Zero-load cut-through latency across leaves | at most 36 cycles | 30 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.5%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.4%, missed | `make test` (`top_perf_uniform`) |
 | Egress utilization, next-leaf permutation | at least 85% | 85.9% | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
@@ -57,7 +57,7 @@ target and feature that does not work yet, with its reason.
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_rx reached detailed routing, as the layout table below gives) | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
-| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
@@ -82,11 +82,10 @@ builds of `make test` and `make mutants` then compile through one object cache i
 it prints the wall-clock and processor time of each target and of the whole run, with the core count.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
-two cores, and it aims at half an hour on 8 cores. The last complete run of `.ci/run`, on 8 cores shared with
-other work, took 7,040 s and used 27,779 s of processor time (`make test` 20,881 s, `make mutants` 4,639 s,
-`make elab` 1,068 s, `make formal` 675 s, `make lint` 495 s, `make coverage` 21 s), which is at least
-13,889 s on two cores. It ran before the object cache and the job counts above, and neither aim is met
-(`ci_time` in `dv/known_issues.txt`).
+two cores, and it aims at half an hour on 8 cores. The last complete run of `.ci/run`, on a clean clone on
+8 cores with little other load, took 1,969 s and used 15,291 s of processor time (`make test` 12,793 s, `make mutants`
+1,523 s, `make elab` 482 s, `make lint` 266 s, `make formal` 214 s, `make coverage` 13 s), which is at least 7,645 s on
+two cores. It misses both the half hour on 8 cores and the 2-core limit (`ci_time` in `dv/known_issues.txt`).
 
 The figures below were measured one build at a time with the runner of `make test` (`scripts/run_tests.py`)
 at nice 10 on an 8-core machine at a load of 35 to 47, with coverage as `make test` builds them. The
