@@ -5,6 +5,7 @@ class bpsw_tests;
   int num_ports;
   int ppl;
   bit stop_load;
+  longint trickle_bytes;
 
   function new(bpsw_env env);
     this.env = env;
@@ -167,6 +168,8 @@ class bpsw_tests;
       "top_ecr_cpl_held_writes": ecr_cpl_held_writes();
       "top_vc_weights_remote_2_0": vc_weights_remote(2, 0);
       "top_vc_weights_remote_3_1": vc_weights_remote(3, 1);
+      "top_vc_weights_remote_light": vc_weights_remote_light(0);
+      "top_vc_weights_remote_idle": vc_weights_remote_light(1);
       "top_ecr_held_wait": ecr_held_wait();
       "top_ur_link_stamp": ur_link_stamp();
       "top_reserved_fmt": reserved_fmt();
@@ -2511,16 +2514,17 @@ class bpsw_tests;
   endtask
 
   // Keep two sources per VC writing 256-byte TLPs to one egress
-  task vc_load(int dst, int sources[$], bit vc1_traffic);
+  task vc_load(int dst, int sources[$], bit vc1_traffic, int vc1_tc, bit vc0_light);
     while (!stop_load) begin
       foreach (sources[i]) begin
         int src;
         src = sources[i];
         if (i >= 2 && !vc1_traffic) continue;
+        if (i < 2 && vc0_light) continue;
         while (env.rx[src].queued() < 6) begin
           bpsw_tlp tlp;
           tlp = write(src, dst, 64);
-          tlp.tc = i < 2 ? 3'd0 : 3'd4;
+          tlp.tc = i < 2 ? 3'd0 : 3'(vc1_tc);
           env.send(src, tlp);
         end
       end
@@ -2528,21 +2532,41 @@ class bpsw_tests;
     end
   endtask
 
-  // Share of each VC in the egress bytes over a window
-  task vc_window(int dst, int sources[$], bit vc1_traffic, output real share0,
-                 output real rate, output longint vc1_bytes);
+  // Offer one 256-byte VC0 write every gap cycles from one source
+  task vc_trickle(int src, int dst, int gap);
+    while (!stop_load) begin
+      env.send(src, write(src, dst, 64));
+      trickle_bytes += 16 + 4 * 64;
+      for (int c = 0; c < gap && !stop_load; c++) env.wait_cycles(1);
+    end
+  endtask
+
+  // Share of each VC in the egress bytes over a window. A nonzero gap makes
+  // sources[0] a light VC0 source that offers one write every gap cycles.
+  task vc_window(int dst, int sources[$], bit vc1_traffic, int vc1_tc, int gap,
+                 output real share0, output real rate, output longint vc1_bytes,
+                 output longint vc0_bytes, output longint vc0_offered);
     longint mark[NUM_VCS];
+    longint offered_mark;
     longint total;
     int window;
     int least[NUM_VCS];
+    int most[NUM_VCS];
     window = 4000;
     stop_load = 0;
+    trickle_bytes = 0;
     fork
-      vc_load(dst, sources, vc1_traffic);
+      vc_load(dst, sources, vc1_traffic, vc1_tc, gap > 0);
     join_none
+    if (gap > 0)
+      fork
+        vc_trickle(sources[0], dst, gap);
+      join_none
     env.wait_cycles(1500);
     foreach (mark[v]) mark[v] = env.tx[dst].bytes_vc[v];
+    offered_mark = trickle_bytes;
     least = '{1000, 1000};
+    most = '{0, 0};
 
     // Sample how many TLPs of each VC wait in the switch for the egress
     for (int k = 0; k < window / 50; k++) begin
@@ -2551,14 +2575,19 @@ class bpsw_tests;
       count = '{0, 0};
       foreach (env.sb.pending[dst][i])
         if (!env.sb.pending[dst][i].optional) count[env.sb.pending[dst][i].vc]++;
-      foreach (count[v]) if (count[v] < least[v]) least[v] = count[v];
+      foreach (count[v]) begin
+        if (count[v] < least[v]) least[v] = count[v];
+        if (count[v] > most[v]) most[v] = count[v];
+      end
     end
-    $display("[%0d] fewest TLPs in the switch for port %0d over the window: VC0 %0d, VC1 %0d",
-             env.cycle, dst, least[0], least[1]);
+    $display("[%0d] TLPs in the switch for port %0d over the window: VC0 %0d to %0d, VC1 %0d to %0d",
+             env.cycle, dst, least[0], most[0], least[1], most[1]);
     total = 0;
     foreach (mark[v]) total += env.tx[dst].bytes_vc[v] - mark[v];
+    vc0_bytes = env.tx[dst].bytes_vc[0] - mark[0];
     vc1_bytes = env.tx[dst].bytes_vc[1] - mark[1];
-    share0 = total == 0 ? 0.0 : real'(env.tx[dst].bytes_vc[0] - mark[0]) / real'(total);
+    vc0_offered = trickle_bytes - offered_mark;
+    share0 = total == 0 ? 0.0 : real'(vc0_bytes) / real'(total);
     rate = real'(total) / (26.25 * real'(window));
     stop_load = 1;
     env.drain(40000, "VC weight window");
@@ -2574,6 +2603,8 @@ class bpsw_tests;
     real rate;
     real both_rate;
     longint vc1_bytes;
+    longint vc0_bytes;
+    longint vc0_offered;
     real tolerance;
     foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
     start();
@@ -2596,7 +2627,7 @@ class bpsw_tests;
       env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
       env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
                                          value));
-      vc_window(dst, sources, vc1_traffic, share0, rate, vc1_bytes);
+      vc_window(dst, sources, vc1_traffic, 4, 0, share0, rate, vc1_bytes, vc0_bytes, vc0_offered);
       $display("[%0d] weights VC0 %0d VC1 %0d, VC1 traffic %0d: VC0 share %0.3f (expected %0.3f +- %0.2f), egress at %0.1f%% of link rate",
                env.cycle, weights[k][0] + 1, weights[k][1] + 1, vc1_traffic, share0, expected[k],
                tolerance, 100.0 * rate);
@@ -3616,11 +3647,11 @@ class bpsw_tests;
     env.drain(40000, "completions after the credit return");
   endtask
 
-  // Weighted VC share at an egress port fed from other leaves, and the mirror
+  // Weighted VC share at an egress port fed from other leaves, and with each VC from its leaf
   task vc_weights_remote(int vc0_weight, int vc1_weight);
     int dst;
-    int remote[$];
-    int mirror[$];
+    int sources[3][$];
+    string what[3];
     real expected;
     real tolerance;
     bit [31:0] value;
@@ -3638,29 +3669,85 @@ class bpsw_tests;
     env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
                                        value));
 
-    // VC0 from ports 0 and 1, VC1 from ports PPL and PPL + 1, both away from the egress leaf;
-    // then VC0 from the egress port's own leaf alone
-    remote = '{0, 1, ppl, ppl + 1};
-    mirror = '{dst - 1, dst - 1, ppl, ppl + 1};
-    for (int k = 0; k < 2; k++) begin
+    // Pick the sources, VC0 first; the egress leaf's source is the port beside the egress port
+    sources[0] = '{0, 1, ppl, ppl + 1};
+    sources[1] = '{dst - 1, dst - 1, ppl, ppl + 1};
+    sources[2] = '{0, 1, dst - 1, dst - 1};
+    what[0] = "both VCs from other leaves";
+    what[1] = $sformatf("VC0 from port %0d on the egress leaf, VC1 from other leaves", dst - 1);
+    what[2] = $sformatf("VC1 from port %0d on the egress leaf, VC0 from other leaves", dst - 1);
+
+    for (int k = 0; k < 3; k++) begin
       real share0;
       real rate;
       longint vc1_bytes;
-      string what;
-      what = k == 0 ? "both VCs from other leaves" : "VC0 from the egress leaf, VC1 from others";
+      longint vc0_bytes;
+      longint vc0_offered;
       $display("[%0d] port %0d, weight fields %0d,%0d: %s", env.cycle, dst, vc0_weight,
-               vc1_weight, what);
-      if (k == 0) vc_window(dst, remote, 1, share0, rate, vc1_bytes);
-      else vc_window(dst, mirror, 1, share0, rate, vc1_bytes);
+               vc1_weight, what[k]);
+      vc_window(dst, sources[k], 1, 5, 0, share0, rate, vc1_bytes, vc0_bytes, vc0_offered);
       $display("[%0d] %s: VC0 share %0.3f (expected %0.3f +- %0.2f), egress at %0.1f%% of link rate",
-               env.cycle, what, share0, expected, tolerance, 100.0 * rate);
+               env.cycle, what[k], share0, expected, tolerance, 100.0 * rate);
       env.check(share0 >= expected - tolerance && share0 <= expected + tolerance, $sformatf(
                 "weight fields %0d,%0d, %s: VC0 share %0.3f, expected %0.3f", vc0_weight,
-                vc1_weight, what, share0, expected));
+                vc1_weight, what[k], share0, expected));
       env.check(rate >= 0.95, $sformatf(
                 "weight fields %0d,%0d, %s: egress at %0.1f%% of link rate with both VCs saturated",
-                vc0_weight, vc1_weight, what, 100.0 * rate));
+                vc0_weight, vc1_weight, what[k], 100.0 * rate));
     end
+  endtask
+
+  // One VC light or idle at an egress port whose sources are all on other leaves
+  task vc_weights_remote_light(bit idle);
+    int dst;
+    int sources[$];
+    int gap;
+    bit [31:0] value;
+    bit [31:0] data;
+    real share0;
+    real rate;
+    longint vc1_bytes;
+    longint vc0_bytes;
+    longint vc0_offered;
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate(1, 1, 2, 1);
+    foreach (env.rx[p]) env.rx[p].pace = 1;
+    dst = num_ports - 1;
+    gap = idle ? 0 : 30;
+    value = idle ? 32'h0000_0f00 : 32'h0000_0002;
+    env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
+    env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
+    env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
+                                       value));
+
+    // Run the window, VC0 from port 1 alone or from ports 0 and 1, VC1 from PPL and PPL + 1
+    sources = idle ? '{0, 1, ppl, ppl + 1} : '{1, 1, ppl, ppl + 1};
+    if (idle)
+      $display("[%0d] port %0d, weight fields 0,15: VC0 from ports 0 and 1 at link rate, VC1 idle",
+               env.cycle, dst);
+    else
+      $display("[%0d] port %0d, weight fields 2,0: VC0 from port 1, one write every %0d cycles, VC1 from ports %0d and %0d at link rate",
+               env.cycle, dst, gap, ppl, ppl + 1);
+    vc_window(dst, sources, !idle, 5, gap, share0, rate, vc1_bytes, vc0_bytes, vc0_offered);
+    $display("[%0d] VC0 %0d bytes, VC1 %0d bytes, VC0 share %0.3f, egress at %0.1f%% of link rate",
+             env.cycle, vc0_bytes, vc1_bytes, share0, 100.0 * rate);
+    env.check(rate >= 0.95, $sformatf("egress at %0.1f%% of link rate, expected at least 95%%",
+                                      100.0 * rate));
+
+    // Check that the idle VC takes nothing
+    if (idle) begin
+      env.check(vc1_bytes == 0, $sformatf("VC1 sent %0d bytes with no traffic", vc1_bytes));
+      return;
+    end
+
+    // Check that the light VC0 leaves with what it offered, give or take the two TLPs
+    // that can straddle each end of the window
+    $display("[%0d] VC0 offered %0d bytes over the window and carried %0d", env.cycle,
+             vc0_offered, vc0_bytes);
+    env.check(vc0_offered > 0 && vc0_bytes >= vc0_offered - 2 * (16 + 4 * 64), $sformatf(
+              "light VC0 carried %0d of the %0d bytes offered over the window", vc0_bytes,
+              vc0_offered));
   endtask
 
   // Make each read held at a port come back either from the port or as its UR
