@@ -858,11 +858,26 @@ the test is meant to check.
    * - ``top_vc_weights_remote_2_0``, ``top_vc_weights_remote_3_1`` and
        their ``_full`` lines
      - As ``top_vc_weights`` at the last port with weight fields 2,0 or
-       3,1, VC0 fed from ports 0 and 1 on TC0 and VC1 from ports PPL and
-       PPL + 1 on TC4, so both VCs come from other leaves. A second window
-       feeds VC0 from the port beside the egress port alone. In each window
-       VC0 must carry 75.0% or 66.7% of the bytes, within 5 points, at no
-       less than 95% of the link rate.
+       3,1, with VC0 on TC0 and VC1 on TC5, in three windows. In the first,
+       VC0 is fed from ports 0 and 1 and VC1 from ports PPL and PPL + 1, so
+       both VCs come from other leaves. In the second, VC0 is fed from the
+       port beside the egress port alone, on the egress leaf, and VC1 as
+       before. In the third, VC1 is fed from that port alone and VC0 from
+       ports 0 and 1. In each window VC0 must carry 75.0% or 66.7% of the
+       bytes, within 5 points, at no less than 95% of the link rate.
+     -
+   * - ``top_vc_weights_remote_light``, ``top_vc_weights_remote_light_full``
+     - Weight fields 2,0 at the last port. Port 1 offers one 256-byte VC0
+       write every 30 cycles, about a third of the link, and ports PPL and
+       PPL + 1 keep VC1 writes on TC5 waiting at the link rate. Over a
+       4,000-cycle window after 1,500 cycles of warm-up, VC0 must carry
+       every byte offered in the window, less at most two TLPs for the
+       window's ends, at no less than 95% of the link rate.
+     -
+   * - ``top_vc_weights_remote_idle``, ``top_vc_weights_remote_idle_full``
+     - Weight fields 0,15 at the last port, with VC0 writes kept waiting at
+       ports 0 and 1 and no VC1 traffic. Over the same window VC1 must send
+       nothing and the link must be used at no less than 95%.
      -
    * - ``top_ecr_held_wait``, ``top_ecr_held_wait_full``
      - The partner of the last port stops returning VC0 NP credits. Ports 1,
@@ -1440,12 +1455,12 @@ Results
      - The known-issues list names every unit test that fails.
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - The 94 lines of the ``top_small`` build, among them the 20
+     - The 96 lines of the ``top_small`` build, among them the 20
        ``top_stress`` seeds. The known-issues list names every one that
        fails, with its first failing check.
      - ``make test``
    * - Top-level tests at full size
-     - The 38 lines of the ``top_full`` build, among them the performance
+     - The 40 lines of the ``top_full`` build, among them the performance
        tests. The known-issues list names every one that fails or misses
        its target.
      - ``make test``
