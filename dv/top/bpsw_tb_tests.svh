@@ -3647,7 +3647,7 @@ class bpsw_tests;
     env.drain(40000, "completions after the credit return");
   endtask
 
-  // Weighted VC share at an egress port fed from other leaves, and with each VC from its leaf
+  // Weighted VC share at an egress port, with each VC in turn fed only from other leaves
   task vc_weights_remote(int vc0_weight, int vc1_weight);
     int dst;
     int sources[3][$];
