@@ -31,6 +31,7 @@ module bpsw_tx_ecr
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
   localparam int STALL_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
   localparam int TURN_IDLE = 48;
+  localparam int TURN_HOLD = 16;
   localparam int TURN_WAIT = 128;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
   localparam int TURN_CNT_W = VC_WEIGHT_W + 1;
@@ -81,6 +82,12 @@ module bpsw_tx_ecr
   logic turn_active;
   logic [NUM_VCS-1:0] vc_asks;
   logic [NUM_VCS-1:0][SUM_W-1:0] vc_need;
+  logic [NUM_VCS-1:0][CELL_CNT_W-1:0] last_cells_r;
+  logic [NUM_VCS-1:0][IVC_W-1:0] last_ivc_r;
+  logic hold_on;
+  logic [SUM_W-1:0] hold_need;
+  logic turn_keep;
+  logic [SUM_W-1:0] turn_need;
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
@@ -186,15 +193,53 @@ module bpsw_tx_ecr
     turn_active = !turn_done_r && (vc_asks[turn_vc_r] || turn_wait_r < TURN_WAIT_W'(TURN_IDLE));
   end
 
+  // Keep the cells of the last ask of the VC with the turn for TURN_HOLD cycles after its grant.
+  // A leaf asks again only a round trip after its grant, and a VC fed from one leaf would
+  // otherwise find the remainder taken by the other VC at each ask and fall behind its weight.
+  // A VC that asks less often than that has no hold for the rest of each gap, so the other VC
+  // still takes what it leaves.
+  always_comb begin
+    logic [IVC_W-1:0] last;
+    logic [SUM_W-1:0] after;
+    logic [SUM_W-1:0] over_before;
+    logic [SUM_W-1:0] over_after;
+    last = last_ivc_r[turn_vc_r];
+    after = SUM_W'(held_r[last]) + SUM_W'(last_cells_r[turn_vc_r]);
+    over_before = held_r[last] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[last]) -
+        SUM_W'(ECR_RESERVE) : '0;
+    over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
+    hold_need = over_after - over_before;
+    hold_on = !turn_done_r && turn_wait_r < TURN_WAIT_W'(TURN_HOLD)
+        && last_cells_r[turn_vc_r] != '0;
+    turn_keep = vc_asks[turn_vc_r] || hold_on;
+    turn_need = vc_asks[turn_vc_r] ? vc_need[turn_vc_r] : hold_need;
+  end
+
+  // Record the last P or Cpl grant of each VC
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_cells_r <= '0;
+      last_ivc_r   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
+          last_cells_r[c/NUM_CLASSES] <= head_ask[c];
+          last_ivc_r[c/NUM_CLASSES]   <= IVC_W'(c);
+        end
+      end
+    end
+  end
+
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
   // large head would otherwise wait for good while smaller heads of other classes take the cells
   // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
   // stalls at its link never claims cells that it holds itself.
   //
-  // Likewise lend the VC without the turn only what the VC with the turn does not need. Credit
-  // then follows the VC weights, as the link does, and the VC with the larger weight keeps enough
-  // TLPs staged for its turns on the link. The claimant is exempt, because it took the claim in
-  // its own turn and the classes of the VC with the turn wait for it.
+  // Likewise lend the VC without the turn only what the VC with the turn needs for its pending
+  // ask, or keeps by the hold. Credit then follows the VC weights, as the link does, and the VC
+  // with the larger weight keeps enough TLPs staged for its turns on the link. The claimant is
+  // exempt, because it took the claim in its own turn and the classes of the VC with the turn
+  // wait for it.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
@@ -206,9 +251,9 @@ module bpsw_tx_ecr
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
-      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && vc_asks[turn_vc_r]
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c))
-          && shared_used + extra[c] + vc_need[turn_vc_r] > SUM_W'(ECR_SHARED))
+          && shared_used + extra[c] + turn_need > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
     end
   end
