@@ -1018,9 +1018,13 @@ The two VCs take turns at the shared remainder, weighted as on the link.
 While the VC with the turn has a P or Cpl request pending, a P or Cpl
 class of the other VC is granted only if the remainder still covers, after
 its own request, the smallest part of the remainder that a pending P or
-Cpl request of the VC with the turn needs. The turn passes to the other VC
-once that VC has a P or Cpl request pending and one of the following
-holds:
+Cpl request of the VC with the turn needs. For 16 cycles (``TURN_HOLD``)
+after each P or Cpl grant to the VC with the turn, while that VC has no
+such request pending and has not yet had its weight + 1 TLPs, the same
+holds for the part of the remainder that its last granted request would
+need again, reckoned from what its class holds now. The turn passes to
+the other VC once that VC has a P or Cpl request pending and one of the
+following holds:
 
 * The VC with the turn has been granted weight + 1 TLPs of its P and Cpl
   classes (the VC Weight fields of the port), in the cycle of the last
@@ -1036,10 +1040,16 @@ holds:
 A leaf has only one request outstanding per internal VC, so a VC fed from
 one leaf has nothing pending for a round trip after each grant. The turn
 therefore stays with it over that gap. Passing it at once would hand every
-other grant to the other VC and split the credit evenly. Counting TLPs
+other grant to the other VC and split the credit evenly. The hold keeps
+the cells of the next request over the first 16 cycles of the gap. Without
+it the other VC would be lent those cells at every gap, and a VC whose
+leaf asks for one TLP at a time, as a leaf with a short round trip to the
+egress port does, would find the remainder taken at each ask and fall
+behind its weight. A VC that asks less often than once in 16 cycles,
+because it has less traffic than its share, holds nothing for the rest of
+each gap, so the other VC is still lent what it leaves. Counting TLPs
 rather than grants keeps the split when the leaves of one VC ask for two
-TLPs at a time and those of the other for one, as a leaf with a short
-round trip to the egress port does.
+TLPs at a time and those of the other for one.
 
 A class held back by the stall rule below does not count as pending, and
 NP classes take no part in the turn. Without the turn, credit is split
@@ -1050,10 +1060,10 @@ its rounds end early. With the turn, the credit of each VC follows its
 share of the link, also when each VC is fed from a single leaf
 (``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``), and a VC
 with less traffic than its share still leaves the rest of the link to the
-other VC (``tx_vc_weights_light_leaf``). While the VC with the turn has
-no request pending, the other VC is still lent whatever fits, so when the
-two VCs ask for different numbers of TLPs at a time the shares can fall
-short of the weights (``tx_vc_weights_3to1_mixed``, a known issue). The
+other VC (``tx_vc_weights_light_leaf``). The shares also follow the
+weights when the leaves of one VC ask for two TLPs at a time and those of
+the other for one (``tx_vc_weights_3to1_mixed``,
+``tx_vc_weights_3to1_mixed_vc0``, ``tx_vc_weights_2to1_mixed_vc0``). The
 128-cycle wait bounds the
 hold on the other VC when the cells that the VC with the turn needs cannot
 leave, for example because its partner holds its credits at zero.

@@ -487,9 +487,79 @@ share within 2 points of the weighted share.
 
 The bench also feeds each VC from a single leaf, which asks again 8 cycles
 after each grant, with 12 cycles from a grant to staging and the link
-ready in 82% of cycles (tests ``tx_vc_weights_3to1_leaf`` and
-``tx_vc_weights_2to1_leaf``). It measures 75.0% for weight fields 2, 0
-and 66.7% for 3, 1, with 99.9% of the ready cycles used.
+ready in 82% of cycles. Each leaf asks for two writes at a time where a
+second one waits, or only the leaf of one VC does and the other asks for
+one. The VCs must together use at least 98% of the ready cycles. The
+following table gives the results (``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 14 12 14 14
+
+   * - Test
+     - Weight fields (VC0, VC1)
+     - Two-write asks
+     - Weighted share
+     - Measured share
+     - Link use
+   * - ``tx_vc_weights_3to1_leaf``
+     - 2, 0
+     - both VCs
+     - 75.0%
+     - 74.9%
+     - 99.9%
+   * - ``tx_vc_weights_2to1_leaf``
+     - 3, 1
+     - both VCs
+     - 66.7%
+     - 66.8%
+     - 100%
+   * - ``tx_vc_weights_3to1_mixed``
+     - 2, 0
+     - VC1
+     - 75.0%
+     - 74.4%
+     - 99.6%
+   * - ``tx_vc_weights_3to1_mixed_vc0``
+     - 2, 0
+     - VC0
+     - 75.0%
+     - 74.9%
+     - 100%
+   * - ``tx_vc_weights_2to1_mixed_vc0``
+     - 3, 1
+     - VC0
+     - 66.7%
+     - 66.7%
+     - 100%
+   * - ``tx_vc_weights_8to1_mixed``
+     - 7, 0
+     - VC1
+     - 88.9%
+     - 79.9%
+     - 98.4%
+   * - ``tx_vc_weights_3to1_long_loop``, 20 cycles to staging, asks 12
+       cycles after each grant
+     - 2, 0
+     - both VCs
+     - 75.0%
+     - 75.1%
+     - 92.7%
+   * - ``tx_vc_weights_light_leaf``, VC0 offered one write every 30
+       cycles
+     - 2, 0
+     - both VCs
+     - not applied
+     - 37.4%
+     - 100%
+
+Two of these tests fail and are known issues. In ``tx_vc_weights_8to1_mixed``
+the leaf of VC0 gets one write for each round trip of its ask, which is
+less than its weighted share of the link, so VC0 cannot reach that share
+whatever tx lends. In
+``tx_vc_weights_3to1_long_loop`` the 40 cells that the P classes can hold
+do not cover the longer loop with two-write asks, and the link idles while
+the granted TLPs are still in the fabric.
 
 The next table gives the VC0 share of the egress bytes at one egress port
 of the switch at two ports per leaf, over 4,000 cycles, with 256-byte
@@ -508,7 +578,7 @@ points of the weighted share.
    * - 2, 0
      - 75.0%
      - 75.0%
-     - 99.6%
+     - 99.7%
    * - 1, 1
      - 50.0%
      - 50.0%

@@ -203,16 +203,21 @@ rules. All unit tests run in ``make test``.
      - VC weights with each VC fed from one leaf, whose asks cover two
        256-byte writes and come 8 cycles after each grant, with 12 cycles
        from a grant to staging and the link ready in 82% of cycles. The two
-       VCs must use at least 98% of the ready cycles. VC0 must take its
-       weighted share within 2 points at fields 2 and 0 and at 3 and 1, and
-       when it is offered one write every 30 cycles at fields 2 and 0, it
-       must send the writes offered in the window within five, and at most
-       four of them may wait at the end of the window.
-       ``tx_vc_weights_3to1_mixed`` lets only the leaf of VC1 ask for two
-       writes, at fields 2 and 0.
+       VCs must use the part of the ready cycles that the Interface document
+       (Transmit interface) gives. VC0 must take its weighted share within 2
+       points at fields 2 and 0 and at 3 and 1, and when it is offered one
+       write every 30 cycles at fields 2 and 0, it must send the writes
+       offered in the window within five, and at most four of them may wait
+       at the end of the window. In the mixed tests only the leaf of one VC
+       asks for two writes: VC1 at fields 2 and 0 and at 7 and 0, VC0 at 2
+       and 0 and at 3 and 1. The long-loop test has 20 cycles from a grant
+       to staging and asks 12 cycles after each grant.
      - ``tx_vc_weights_3to1_leaf``, ``tx_vc_weights_2to1_leaf``,
-       ``tx_vc_weights_light_leaf``, ``tx_vc_weights_3to1_mixed``
-     - passes, except ``tx_vc_weights_3to1_mixed`` (known issue)
+       ``tx_vc_weights_light_leaf``, ``tx_vc_weights_3to1_mixed``,
+       ``tx_vc_weights_3to1_mixed_vc0``, ``tx_vc_weights_2to1_mixed_vc0``,
+       ``tx_vc_weights_8to1_mixed``, ``tx_vc_weights_3to1_long_loop``
+     - passes, except ``tx_vc_weights_8to1_mixed`` and
+       ``tx_vc_weights_3to1_long_loop`` (known issues)
    * - ``bpsw_tx``
      - UR completions of the port's own requests held for lack of partner
        Cpl credit across nine one-cycle link-downs. Those stamped before a
