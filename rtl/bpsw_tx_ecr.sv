@@ -35,6 +35,8 @@ module bpsw_tx_ecr
   localparam int TURN_WAIT = 128;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
   localparam int TURN_CNT_W = VC_WEIGHT_W + 1;
+  localparam int DEBT_MAX = 3;
+  localparam int DEBT_W = $clog2(DEBT_MAX + 1);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -70,12 +72,15 @@ module bpsw_tx_ecr
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
   logic turn_done_r;
-  logic [NUM_VCS-1:0] turn_carry_r;
+  logic [NUM_VCS-1:0][DEBT_W-1:0] turn_debt_r;
   logic [1:0] turn_tlps;
+  logic [1:0] other_tlps;
+  logic [TURN_CNT_W-1:0] owed;
+  logic [TURN_CNT_W-1:0] owed_rest;
+  logic [TURN_CNT_W-1:0] late;
   logic [TURN_CNT_W-1:0] turn_after;
   logic turn_last;
   logic turn_over;
-  logic turn_start;
   logic [TURN_WAIT_W-1:0] turn_wait_r;
   logic turn_grant;
   logic turn_pass;
@@ -265,21 +270,32 @@ module bpsw_tx_ecr
   //
   // Count an ask of more than MAX_TLP_CELLS as two TLPs. A leaf asks for two TLPs only when a
   // second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
-  // would then split the link by the ask sizes. A TLP beyond weight + 1 is carried into the VC's
-  // next turn, which it ends at once when the weight is zero.
+  // would then split the link by the ask sizes.
+  //
+  // Charge a VC, up to DEBT_MAX TLPs, for what it is granted beyond weight + 1 in its turn, after
+  // its turn is done, or while the other VC holds an active turn, and count the charge into its
+  // next turns. A grant that fits beside the needs of the turn would otherwise come on top of the
+  // weighted share. A turn that starts with weight + 1 TLPs or more owed ends at once.
   always_comb begin
     turn_grant = 1'b0;
     turn_tlps  = '0;
+    other_tlps = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r) begin
-        turn_grant = 1'b1;
-        turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
+        if (1'(c / NUM_CLASSES) == turn_vc_r) begin
+          turn_grant = 1'b1;
+          turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+        end else begin
+          other_tlps = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+        end
       end
     end
     turn_after = TURN_CNT_W'(turn_count_r) + TURN_CNT_W'(turn_tlps);
     turn_last = turn_grant && !turn_done_r && turn_after > TURN_CNT_W'(i_weight[turn_vc_r]);
     turn_over = turn_after > TURN_CNT_W'(i_weight[turn_vc_r]) + TURN_CNT_W'(1);
-    turn_start = turn_carry_r[!turn_vc_r];
+    owed = TURN_CNT_W'(turn_debt_r[!turn_vc_r]) + TURN_CNT_W'(other_tlps);
+    owed_rest = owed - TURN_CNT_W'(i_weight[!turn_vc_r]) - TURN_CNT_W'(1);
+    late = TURN_CNT_W'(turn_debt_r[turn_vc_r]) + TURN_CNT_W'(turn_tlps);
     turn_pass = vc_asks[!turn_vc_r] && (!turn_active || turn_last ||
         turn_wait_r == TURN_WAIT_W'(TURN_WAIT));
   end
@@ -289,22 +305,36 @@ module bpsw_tx_ecr
       turn_vc_r    <= 1'b0;
       turn_count_r <= '0;
       turn_done_r  <= 1'b0;
-      turn_carry_r <= '0;
+      turn_debt_r  <= '0;
       turn_wait_r  <= TURN_WAIT_W'(TURN_IDLE);
     end else if (turn_pass) begin
       turn_vc_r <= !turn_vc_r;
-      turn_count_r <= VC_WEIGHT_W'(turn_start);
-      turn_done_r <= turn_start && i_weight[!turn_vc_r] == '0;
-      turn_carry_r[!turn_vc_r] <= 1'b0;
-      if (turn_last) turn_carry_r[turn_vc_r] <= turn_over;
-      else if (!turn_done_r) turn_carry_r[turn_vc_r] <= 1'b0;
+      if (owed > TURN_CNT_W'(i_weight[!turn_vc_r])) begin
+        turn_count_r <= '0;
+        turn_done_r <= 1'b1;
+        turn_debt_r[!turn_vc_r] <= owed_rest > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) :
+            DEBT_W'(owed_rest);
+      end else begin
+        turn_count_r <= VC_WEIGHT_W'(owed);
+        turn_done_r <= 1'b0;
+        turn_debt_r[!turn_vc_r] <= '0;
+      end
+      if (turn_last) turn_debt_r[turn_vc_r] <= DEBT_W'(turn_over);
+      else if (!turn_done_r) turn_debt_r[turn_vc_r] <= '0;
+      else if (turn_grant)
+        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
       turn_wait_r <= '0;
     end else begin
+      if (other_tlps != '0 && turn_active) begin
+        turn_debt_r[!turn_vc_r] <= owed > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(owed);
+      end
       if (turn_last) begin
         turn_done_r <= 1'b1;
-        turn_carry_r[turn_vc_r] <= turn_over;
+        turn_debt_r[turn_vc_r] <= DEBT_W'(turn_over);
       end else if (turn_grant && !turn_done_r) begin
         turn_count_r <= turn_after[VC_WEIGHT_W-1:0];
+      end else if (turn_grant) begin
+        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
       end
       if (turn_grant) turn_wait_r <= '0;
       else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
