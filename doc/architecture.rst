@@ -1029,9 +1029,7 @@ following holds:
 * The VC with the turn has been granted weight + 1 TLPs of its P and Cpl
   classes (the VC Weight fields of the port), in the cycle of the last
   grant or later. A grant of more than 17 cells (``MAX_TLP_CELLS``) counts
-  as two TLPs, because only an ask for two TLPs is that large, and a TLP
-  beyond weight + 1 counts toward the VC's next turn, which a VC of weight
-  0 then gives up at once.
+  as two TLPs, because only an ask for two TLPs is that large.
 * The VC with the turn has had no request pending and no grant for 48
   cycles (``TURN_IDLE``), so it is idle.
 * The VC with the turn has asked for 128 cycles (``TURN_WAIT``) without a
@@ -1050,6 +1048,14 @@ because it has less traffic than its share, holds nothing for the rest of
 each gap, so the other VC is still lent what it leaves. Counting TLPs
 rather than grants keeps the split when the leaves of one VC ask for two
 TLPs at a time and those of the other for one.
+
+Every P and Cpl grant counts against the turns, except one made while the
+turn is idle. A VC is charged, up to 3 TLPs (``DEBT_MAX``), for the TLPs
+that it is granted beyond weight + 1 in its turn, after its turn is done,
+and while the other VC holds its turn. The charge counts toward the VC's
+next turns, and a turn that starts with weight + 1 TLPs or more owed ends
+at once. A grant to the VC without the turn that fits beside the needs of
+the turn would otherwise come on top of its weighted share.
 
 A class held back by the stall rule below does not count as pending, and
 NP classes take no part in the turn. Without the turn, credit is split

@@ -518,8 +518,8 @@ following table gives the results (``make test``).
      - 2, 0
      - VC1
      - 75.0%
-     - 74.4%
-     - 99.6%
+     - 75.0%
+     - 99.9%
    * - ``tx_vc_weights_3to1_mixed_vc0``
      - 2, 0
      - VC0
@@ -536,8 +536,8 @@ following table gives the results (``make test``).
      - 7, 0
      - VC1
      - 88.9%
-     - 79.9%
-     - 98.4%
+     - 81.6%
+     - 98.3%
    * - ``tx_vc_weights_3to1_long_loop``, 20 cycles to staging, asks 12
        cycles after each grant
      - 2, 0
@@ -550,8 +550,8 @@ following table gives the results (``make test``).
      - 2, 0
      - both VCs
      - not applied
-     - 37.4%
-     - 100%
+     - 37.2%
+     - 99.9%
 
 Two of these tests fail and are known issues. In ``tx_vc_weights_8to1_mixed``
 the leaf of VC0 gets one write for each round trip of its ask, which is
@@ -578,7 +578,7 @@ points of the weighted share.
    * - 2, 0
      - 75.0%
      - 75.0%
-     - 99.7%
+     - 99.6%
    * - 1, 1
      - 50.0%
      - 50.0%
