@@ -31,9 +31,12 @@ module bpsw_tx_ecr
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
   localparam int STALL_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
   localparam int TURN_IDLE = 48;
+  localparam int TURN_HOLD = 16;
   localparam int TURN_WAIT = 128;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT + 1);
   localparam int TURN_CNT_W = VC_WEIGHT_W + 1;
+  localparam int DEBT_MAX = 3;
+  localparam int DEBT_W = $clog2(DEBT_MAX + 1);
 
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
@@ -69,18 +72,27 @@ module bpsw_tx_ecr
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
   logic turn_done_r;
-  logic [NUM_VCS-1:0] turn_carry_r;
+  logic [NUM_VCS-1:0][DEBT_W-1:0] turn_debt_r;
   logic [1:0] turn_tlps;
+  logic [1:0] other_tlps;
+  logic [TURN_CNT_W-1:0] owed;
+  logic [TURN_CNT_W-1:0] owed_rest;
+  logic [TURN_CNT_W-1:0] late;
   logic [TURN_CNT_W-1:0] turn_after;
   logic turn_last;
   logic turn_over;
-  logic turn_start;
   logic [TURN_WAIT_W-1:0] turn_wait_r;
   logic turn_grant;
   logic turn_pass;
   logic turn_active;
   logic [NUM_VCS-1:0] vc_asks;
   logic [NUM_VCS-1:0][SUM_W-1:0] vc_need;
+  logic [NUM_VCS-1:0][CELL_CNT_W-1:0] last_cells_r;
+  logic [NUM_VCS-1:0][IVC_W-1:0] last_ivc_r;
+  logic hold_on;
+  logic [SUM_W-1:0] hold_need;
+  logic turn_keep;
+  logic [SUM_W-1:0] turn_need;
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
@@ -186,15 +198,53 @@ module bpsw_tx_ecr
     turn_active = !turn_done_r && (vc_asks[turn_vc_r] || turn_wait_r < TURN_WAIT_W'(TURN_IDLE));
   end
 
+  // Keep the cells of the last ask of the VC with the turn for TURN_HOLD cycles after its grant.
+  // A leaf asks again only a round trip after its grant, and a VC fed from one leaf would
+  // otherwise find the remainder taken by the other VC at each ask and fall behind its weight.
+  // A VC that asks less often than that has no hold for the rest of each gap, so the other VC
+  // still takes what it leaves.
+  always_comb begin
+    logic [IVC_W-1:0] last;
+    logic [SUM_W-1:0] after;
+    logic [SUM_W-1:0] over_before;
+    logic [SUM_W-1:0] over_after;
+    last = last_ivc_r[turn_vc_r];
+    after = SUM_W'(held_r[last]) + SUM_W'(last_cells_r[turn_vc_r]);
+    over_before = held_r[last] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[last]) -
+        SUM_W'(ECR_RESERVE) : '0;
+    over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
+    hold_need = over_after - over_before;
+    hold_on = !turn_done_r && turn_wait_r < TURN_WAIT_W'(TURN_HOLD)
+        && last_cells_r[turn_vc_r] != '0;
+    turn_keep = vc_asks[turn_vc_r] || hold_on;
+    turn_need = vc_asks[turn_vc_r] ? vc_need[turn_vc_r] : hold_need;
+  end
+
+  // Record the last P or Cpl grant of each VC
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_cells_r <= '0;
+      last_ivc_r   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
+          last_cells_r[c/NUM_CLASSES] <= head_ask[c];
+          last_ivc_r[c/NUM_CLASSES]   <= IVC_W'(c);
+        end
+      end
+    end
+  end
+
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
   // large head would otherwise wait for good while smaller heads of other classes take the cells
   // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
   // stalls at its link never claims cells that it holds itself.
   //
-  // Likewise lend the VC without the turn only what the VC with the turn does not need. Credit
-  // then follows the VC weights, as the link does, and the VC with the larger weight keeps enough
-  // TLPs staged for its turns on the link. The claimant is exempt, because it took the claim in
-  // its own turn and the classes of the VC with the turn wait for it.
+  // Likewise lend the VC without the turn only what the VC with the turn needs for its pending
+  // ask, or keeps by the hold. Credit then follows the VC weights, as the link does, and the VC
+  // with the larger weight keeps enough TLPs staged for its turns on the link. The claimant is
+  // exempt, because it took the claim in its own turn and the classes of the VC with the turn
+  // wait for it.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
@@ -206,9 +256,9 @@ module bpsw_tx_ecr
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
-      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && vc_asks[turn_vc_r]
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c))
-          && shared_used + extra[c] + vc_need[turn_vc_r] > SUM_W'(ECR_SHARED))
+          && shared_used + extra[c] + turn_need > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
     end
   end
@@ -220,21 +270,32 @@ module bpsw_tx_ecr
   //
   // Count an ask of more than MAX_TLP_CELLS as two TLPs. A leaf asks for two TLPs only when a
   // second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
-  // would then split the link by the ask sizes. A TLP beyond weight + 1 is carried into the VC's
-  // next turn, which it ends at once when the weight is zero.
+  // would then split the link by the ask sizes.
+  //
+  // Charge a VC, up to DEBT_MAX TLPs, for what it is granted beyond weight + 1 in its turn, after
+  // its turn is done, or while the other VC holds an active turn, and count the charge into its
+  // next turns. A grant that fits beside the needs of the turn would otherwise come on top of the
+  // weighted share. A turn that starts with weight + 1 TLPs or more owed ends at once.
   always_comb begin
     turn_grant = 1'b0;
     turn_tlps  = '0;
+    other_tlps = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP) && 1'(c / NUM_CLASSES) == turn_vc_r) begin
-        turn_grant = 1'b1;
-        turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+      if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
+        if (1'(c / NUM_CLASSES) == turn_vc_r) begin
+          turn_grant = 1'b1;
+          turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+        end else begin
+          other_tlps = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+        end
       end
     end
     turn_after = TURN_CNT_W'(turn_count_r) + TURN_CNT_W'(turn_tlps);
     turn_last = turn_grant && !turn_done_r && turn_after > TURN_CNT_W'(i_weight[turn_vc_r]);
     turn_over = turn_after > TURN_CNT_W'(i_weight[turn_vc_r]) + TURN_CNT_W'(1);
-    turn_start = turn_carry_r[!turn_vc_r];
+    owed = TURN_CNT_W'(turn_debt_r[!turn_vc_r]) + TURN_CNT_W'(other_tlps);
+    owed_rest = owed - TURN_CNT_W'(i_weight[!turn_vc_r]) - TURN_CNT_W'(1);
+    late = TURN_CNT_W'(turn_debt_r[turn_vc_r]) + TURN_CNT_W'(turn_tlps);
     turn_pass = vc_asks[!turn_vc_r] && (!turn_active || turn_last ||
         turn_wait_r == TURN_WAIT_W'(TURN_WAIT));
   end
@@ -244,22 +305,36 @@ module bpsw_tx_ecr
       turn_vc_r    <= 1'b0;
       turn_count_r <= '0;
       turn_done_r  <= 1'b0;
-      turn_carry_r <= '0;
+      turn_debt_r  <= '0;
       turn_wait_r  <= TURN_WAIT_W'(TURN_IDLE);
     end else if (turn_pass) begin
       turn_vc_r <= !turn_vc_r;
-      turn_count_r <= VC_WEIGHT_W'(turn_start);
-      turn_done_r <= turn_start && i_weight[!turn_vc_r] == '0;
-      turn_carry_r[!turn_vc_r] <= 1'b0;
-      if (turn_last) turn_carry_r[turn_vc_r] <= turn_over;
-      else if (!turn_done_r) turn_carry_r[turn_vc_r] <= 1'b0;
+      if (owed > TURN_CNT_W'(i_weight[!turn_vc_r])) begin
+        turn_count_r <= '0;
+        turn_done_r <= 1'b1;
+        turn_debt_r[!turn_vc_r] <= owed_rest > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) :
+            DEBT_W'(owed_rest);
+      end else begin
+        turn_count_r <= VC_WEIGHT_W'(owed);
+        turn_done_r <= 1'b0;
+        turn_debt_r[!turn_vc_r] <= '0;
+      end
+      if (turn_last) turn_debt_r[turn_vc_r] <= DEBT_W'(turn_over);
+      else if (!turn_done_r) turn_debt_r[turn_vc_r] <= '0;
+      else if (turn_grant)
+        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
       turn_wait_r <= '0;
     end else begin
+      if (other_tlps != '0 && turn_active) begin
+        turn_debt_r[!turn_vc_r] <= owed > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(owed);
+      end
       if (turn_last) begin
         turn_done_r <= 1'b1;
-        turn_carry_r[turn_vc_r] <= turn_over;
+        turn_debt_r[turn_vc_r] <= DEBT_W'(turn_over);
       end else if (turn_grant && !turn_done_r) begin
         turn_count_r <= turn_after[VC_WEIGHT_W-1:0];
+      end else if (turn_grant) begin
+        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
       end
       if (turn_grant) turn_wait_r <= '0;
       else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
