@@ -38,6 +38,21 @@ module bpsw_tx_ecr
   localparam int DEBT_MAX = 3;
   localparam int DEBT_W = $clog2(DEBT_MAX + 1);
 
+  // Cells of a class beyond its reserve
+  function automatic logic [SUM_W-1:0] over_reserve(logic [SUM_W-1:0] cells);
+    return cells > SUM_W'(ECR_RESERVE) ? cells - SUM_W'(ECR_RESERVE) : '0;
+  endfunction
+
+  // TLPs that a grant counts for in the lending turn
+  function automatic logic [1:0] ask_tlps(logic [CELL_CNT_W-1:0] cells);
+    return cells > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+  endfunction
+
+  // Debt kept for a VC's next turns
+  function automatic logic [DEBT_W-1:0] debt_cap(logic [TURN_CNT_W-1:0] tlps);
+    return tlps > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(tlps);
+  endfunction
+
   // Requests of this cycle, registered
   logic [NUM_LEAVES-1:0] req_valid_r;
   ecr_req_t [NUM_LEAVES-1:0] req_r;
@@ -131,9 +146,8 @@ module bpsw_tx_ecr
     shared_used = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       held_total = held_total + SUM_W'(held_r[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP) && held_r[c] > HELD_W'(ECR_RESERVE)) begin
-        shared_used = shared_used + SUM_W'(held_r[c] - HELD_W'(ECR_RESERVE));
-      end
+      if (c % NUM_CLASSES != int'(CLS_NP))
+        shared_used = shared_used + over_reserve(SUM_W'(held_r[c]));
     end
   end
 
@@ -156,8 +170,8 @@ module bpsw_tx_ecr
       head_leaf[c] = order_r[c][0];
       head_ask[c] = ask_r[c][head_leaf[c]];
       after = SUM_W'(held_r[c]) + SUM_W'(head_ask[c]);
-      over_before = held_r[c] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[c]) - SUM_W'(ECR_RESERVE) : '0;
-      over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
+      over_before = over_reserve(SUM_W'(held_r[c]));
+      over_after = over_reserve(after);
       extra[c] = over_after - over_before;
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else fits[c] = shared_used + extra[c] <= SUM_W'(ECR_SHARED);
@@ -205,15 +219,9 @@ module bpsw_tx_ecr
   // still takes what it leaves.
   always_comb begin
     logic [IVC_W-1:0] last;
-    logic [SUM_W-1:0] after;
-    logic [SUM_W-1:0] over_before;
-    logic [SUM_W-1:0] over_after;
     last = last_ivc_r[turn_vc_r];
-    after = SUM_W'(held_r[last]) + SUM_W'(last_cells_r[turn_vc_r]);
-    over_before = held_r[last] > HELD_W'(ECR_RESERVE) ? SUM_W'(held_r[last]) -
-        SUM_W'(ECR_RESERVE) : '0;
-    over_after = after > SUM_W'(ECR_RESERVE) ? after - SUM_W'(ECR_RESERVE) : '0;
-    hold_need = over_after - over_before;
+    hold_need = over_reserve(SUM_W'(held_r[last]) + SUM_W'(last_cells_r[turn_vc_r])) -
+        over_reserve(SUM_W'(held_r[last]));
     hold_on = !turn_done_r && turn_wait_r < TURN_WAIT_W'(TURN_HOLD)
         && last_cells_r[turn_vc_r] != '0;
     turn_keep = vc_asks[turn_vc_r] || hold_on;
@@ -284,9 +292,9 @@ module bpsw_tx_ecr
       if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
         if (1'(c / NUM_CLASSES) == turn_vc_r) begin
           turn_grant = 1'b1;
-          turn_tlps  = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+          turn_tlps  = ask_tlps(head_ask[c]);
         end else begin
-          other_tlps = head_ask[c] > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+          other_tlps = ask_tlps(head_ask[c]);
         end
       end
     end
@@ -312,8 +320,7 @@ module bpsw_tx_ecr
       if (owed > TURN_CNT_W'(i_weight[!turn_vc_r])) begin
         turn_count_r <= '0;
         turn_done_r <= 1'b1;
-        turn_debt_r[!turn_vc_r] <= owed_rest > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) :
-            DEBT_W'(owed_rest);
+        turn_debt_r[!turn_vc_r] <= debt_cap(owed_rest);
       end else begin
         turn_count_r <= VC_WEIGHT_W'(owed);
         turn_done_r <= 1'b0;
@@ -321,12 +328,11 @@ module bpsw_tx_ecr
       end
       if (turn_last) turn_debt_r[turn_vc_r] <= DEBT_W'(turn_over);
       else if (!turn_done_r) turn_debt_r[turn_vc_r] <= '0;
-      else if (turn_grant)
-        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
+      else if (turn_grant) turn_debt_r[turn_vc_r] <= debt_cap(late);
       turn_wait_r <= '0;
     end else begin
       if (other_tlps != '0 && turn_active) begin
-        turn_debt_r[!turn_vc_r] <= owed > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(owed);
+        turn_debt_r[!turn_vc_r] <= debt_cap(owed);
       end
       if (turn_last) begin
         turn_done_r <= 1'b1;
@@ -334,7 +340,7 @@ module bpsw_tx_ecr
       end else if (turn_grant && !turn_done_r) begin
         turn_count_r <= turn_after[VC_WEIGHT_W-1:0];
       end else if (turn_grant) begin
-        turn_debt_r[turn_vc_r] <= late > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(late);
+        turn_debt_r[turn_vc_r] <= debt_cap(late);
       end
       if (turn_grant) turn_wait_r <= '0;
       else if (turn_wait_r != TURN_WAIT_W'(TURN_WAIT)) turn_wait_r <= turn_wait_r + TURN_WAIT_W'(1);
