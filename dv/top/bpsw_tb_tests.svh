@@ -2513,6 +2513,25 @@ class bpsw_tests;
     env.drain(4000, "request from outside the range with validation off");
   endtask
 
+  // Start with infinite partner credits, VC1 enabled on every port and sources paced at link rate
+  task vc_weight_start();
+    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
+    start();
+    env.enumerate(1, 1, 2, 1);
+    foreach (env.rx[p]) env.rx[p].pace = 1;
+  endtask
+
+  // Write the VC weight fields of a port and read them back
+  task set_vc_weights(int dst, int vc0_weight, int vc1_weight);
+    bit [31:0] value;
+    bit [31:0] data;
+    value = {20'h0, 4'(vc1_weight), 4'h0, 4'(vc0_weight)};
+    env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
+    env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
+    env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
+                                       value));
+  endtask
+
   // Keep two sources per VC writing 256-byte TLPs to one egress
   task vc_load(int dst, int sources[$], bit vc1_traffic, int vc1_tc, bit vc0_light);
     while (!stop_load) begin
@@ -2606,10 +2625,7 @@ class bpsw_tests;
     longint vc0_bytes;
     longint vc0_offered;
     real tolerance;
-    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
-    start();
-    env.enumerate(1, 1, 2, 1);
-    foreach (env.rx[p]) env.rx[p].pace = 1;
+    vc_weight_start();
     dst = 2 * ppl + 1;
     sources = '{1, ppl, ppl + 1, 3 * ppl};
     tolerance = 0.05;
@@ -2619,14 +2635,8 @@ class bpsw_tests;
     expected = '{0.75, 0.5, 1.0};
     for (int k = 0; k < 3; k++) begin
       bit vc1_traffic;
-      bit [31:0] value;
-      bit [31:0] data;
       vc1_traffic = k < 2;
-      value = {20'h0, 4'(weights[k][1]), 4'h0, 4'(weights[k][0])};
-      env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
-      env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
-      env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
-                                         value));
+      set_vc_weights(dst, weights[k][0], weights[k][1]);
       vc_window(dst, sources, vc1_traffic, 4, 0, share0, rate, vc1_bytes, vc0_bytes, vc0_offered);
       $display("[%0d] weights VC0 %0d VC1 %0d, VC1 traffic %0d: VC0 share %0.3f (expected %0.3f +- %0.2f), egress at %0.1f%% of link rate",
                env.cycle, weights[k][0] + 1, weights[k][1] + 1, vc1_traffic, share0, expected[k],
@@ -3654,20 +3664,11 @@ class bpsw_tests;
     string what[3];
     real expected;
     real tolerance;
-    bit [31:0] value;
-    bit [31:0] data;
-    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
-    start();
-    env.enumerate(1, 1, 2, 1);
-    foreach (env.rx[p]) env.rx[p].pace = 1;
+    vc_weight_start();
     dst = num_ports - 1;
     expected = real'(vc0_weight + 1) / real'(vc0_weight + vc1_weight + 2);
     tolerance = 0.05;
-    value = {20'h0, 4'(vc1_weight), 4'h0, 4'(vc0_weight)};
-    env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
-    env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
-    env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
-                                       value));
+    set_vc_weights(dst, vc0_weight, vc1_weight);
 
     // Pick the sources, VC0 first; the egress leaf's source is the port beside the egress port
     sources[0] = '{0, 1, ppl, ppl + 1};
@@ -3702,24 +3703,16 @@ class bpsw_tests;
     int dst;
     int sources[$];
     int gap;
-    bit [31:0] value;
-    bit [31:0] data;
     real share0;
     real rate;
     longint vc1_bytes;
     longint vc0_bytes;
     longint vc0_offered;
-    foreach (env.tx[p]) env.tx[p].set_all(PC_INFINITE);
-    start();
-    env.enumerate(1, 1, 2, 1);
-    foreach (env.rx[p]) env.rx[p].pace = 1;
+    vc_weight_start();
     dst = num_ports - 1;
     gap = idle ? 0 : 30;
-    value = idle ? 32'h0000_0f00 : 32'h0000_0002;
-    env.cfg_write(dst, CFG_VSEC_WEIGHT, value);
-    env.cfg_read(dst, CFG_VSEC_WEIGHT, data);
-    env.check(data == value, $sformatf("VC weights read back %08h after writing %08h", data,
-                                       value));
+    if (idle) set_vc_weights(dst, 0, 15);
+    else set_vc_weights(dst, 2, 0);
 
     // Run the window, VC0 from port 1 alone or from ports 0 and 1, VC1 from PPL and PPL + 1
     sources = idle ? '{0, 1, ppl, ppl + 1} : '{1, 1, ppl, ppl + 1};
