@@ -286,7 +286,9 @@ the advertisement after reset and after every link-up.
 
 The outstanding credits of a class that has received a TLP within the
 last 480 cycles (800 ns) are topped up toward its ceiling, and those of an
-idle class only toward its minimum. Whether a TLP dropped as malformed
+idle class only toward its minimum. A class of a disabled VC is not
+active, and after VC1 is enabled its classes count only the TLPs received
+since then. Whether a TLP dropped as malformed
 makes its class active is free. While more than one P or Cpl class of
 the port is active in that sense, each of them is topped up instead toward
 the smaller of two targets, separately for headers and data. The first is
