@@ -35,6 +35,7 @@ package bpsw_ordq_pkg;
     disp_e disp;
     logic inj;
     logic cfg_t0;
+    logic [LINK_GEN_W-1:0] link_gen;
   } ord_entry_t;
 
   // Descriptor fields the scheduler compares
@@ -88,6 +89,7 @@ package bpsw_ordq_pkg;
     entry.disp = desc.disp;
     entry.inj = desc.inj;
     entry.cfg_t0 = desc.cfg_t0;
+    entry.link_gen = desc.link_gen;
     return entry;
   endfunction
 

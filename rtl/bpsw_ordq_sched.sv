@@ -600,6 +600,7 @@ module bpsw_ordq_sched
     o_start.rel.cls = o_start.ivc.cls;
     o_start.rel.cells = due_entry.cells;
     o_start.rel.inj = due_entry.inj;
+    o_start.link_gen = due_entry.link_gen;
   end
 
   // Read descriptors for the read port

@@ -42,6 +42,9 @@ package bpsw_pkg;
   localparam int MAX_TLP_CELLS = 17;
   localparam int CELL_CNT_W = $clog2(MAX_TLP_CELLS + 1);
 
+  // Link-down count of a port, modulo 8
+  localparam int LINK_GEN_W = 3;
+
   // Packet buffer
   localparam int NUM_BANKS = 64;
   localparam int BANK_ROWS = 64;
@@ -268,6 +271,7 @@ package bpsw_pkg;
     disp_e disp;
     logic inj;
     logic cfg_t0;
+    logic [LINK_GEN_W-1:0] link_gen;
   } desc_t;
 
   // Acknowledge tag carried on a start cell and returned in the ack
@@ -287,6 +291,9 @@ package bpsw_pkg;
     logic cfg_t0;
     logic ack_req;
     ack_tag_t tag;
+    // Injected by the switch, and the ingress port's link-down count at the first beat
+    logic inj;
+    logic [LINK_GEN_W-1:0] link_gen;
   } cell_sb_t;
 
   // Cell on every internal link
@@ -369,6 +376,7 @@ package bpsw_pkg;
     logic bcast;
     logic bcast_last;
     rel_t rel;
+    logic [LINK_GEN_W-1:0] link_gen;
   } rdp_pkt_t;
 
   // Granted packets a read port queues per internal VC behind its open
@@ -393,12 +401,13 @@ package bpsw_pkg;
     EV_FATAL      = 4'd8
   } err_ev_e;
 
-  // Link stamp of a UR completion for a port's own request, in start-cell bits
-  // that a completion without data leaves unused. Rx takes it as the request's
-  // first beat arrives and sends it with the error event. The port's tx drops
-  // such a completion once its link has gone down since the stamp, and clears
-  // the stamp before the link sees the cell.
-  localparam int LINK_GEN_W = 3;
+  // Link stamp of a UR completion that the switch makes for a request, in
+  // start-cell bits that a completion without data leaves unused. It is the
+  // requester port's link-down count when the request's first beat arrived,
+  // taken by rx and sent with the receive-side error event, or carried with the
+  // request to its egress port and returned in tx's containment event. The
+  // requester port's tx drops an injected completion whose stamp is older than
+  // its link, and clears the stamp before the link sees the cell.
   localparam int STAMP_VALID_BIT = CELL_W - 1;
   localparam int STAMP_GEN_LSB = STAMP_VALID_BIT - LINK_GEN_W;
 

@@ -442,6 +442,7 @@ module bpsw_rx
     o_enq_desc.disp = disp;
     o_enq_desc.inj = enq.inj;
     o_enq_desc.cfg_t0 = !enq.inj && disp == DISP_FWD && enq.rsp.cfg_t0;
+    o_enq_desc.link_gen = enq.link_gen;
   end
 
   // Report one error event per TLP
