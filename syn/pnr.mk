@@ -3,12 +3,12 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 
 # Floorplan and placement
-# The error and configuration units have thousands of pins and few cells
-# (about 10,600 and 6,600). At the usual utilization their die edge holds
-# too few positions, so they get a larger die, and pins sit one track apart
-# instead of two.
-PIN_LIMITED_UNITS = bpsw_err bpsw_cfg
-export CORE_UTILIZATION = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),20,35)
+# The error, configuration and routing units have thousands of pins and few
+# cells (about 10,600, 6,600 and 800 um2 of cells for 5,574 pins at two ports
+# per leaf). At the usual utilization their die edge holds too few positions,
+# so they get a larger die, and pins sit one track apart instead of two.
+PIN_LIMITED_UNITS = bpsw_err bpsw_cfg bpsw_route
+export CORE_UTILIZATION = $(if $(filter $(BPSW_UNIT),bpsw_route),10,$(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),20,35))
 export PLACE_PINS_ARGS = $(if $(filter $(BPSW_UNIT),$(PIN_LIMITED_UNITS)),-min_distance 1 -min_distance_in_tracks)
 export PLACE_DENSITY = 0.55
 
