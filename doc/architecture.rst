@@ -1057,7 +1057,7 @@ next turns, and a turn that starts with weight + 1 TLPs or more owed ends
 at once. A grant to the VC without the turn that fits beside the needs of
 the turn would otherwise come on top of its weighted share.
 
-A class held back by the stall rule below does not count as pending, and
+A class held back by the stall bounds below does not count as pending, and
 NP classes take no part in the turn. Without the turn, credit is split
 evenly whatever the weights. The VC with the smaller weight then keeps
 TLPs staged that leave only one turn in several, while the other VC has
@@ -1103,33 +1103,49 @@ after the request was on ``i_ecr``.
 
 The partner can stop returning the credits of a class at any time, and the
 cells lent to that class then stay in staging or in the fabric until it
-returns them. A P or Cpl class is therefore lent beyond 18 cells of the
-remainder (``ECR_SHARED`` less ``ECR_ASK_MAX`` plus ``ECR_RESERVE``) only
-what the partner's credit surely lets leave. With ``H`` header and ``D``
-data credits available for the class, that is ``min(H, D / 2) - 16``
-cells, or none if this is below 1, and it is unlimited where both infinite
-flags are set. The TLPs that leave in class order come to at least
-``min(H, D / 2)`` cells, because a TLP of ``n`` cells takes one header
-and at most ``2n`` data credits, less the cells of the TLP that does not
-fit (at most 16 before the mark). The figure is registered from the
-available credit, which falls in the cycle after a send and before the
-sent cells come back, so it is never ahead of the cells it counts. A
-class that stalls at its link for lack of header or data credit, whether
-VC1 is enabled or not, thus holds at most its reserve and 18 cells of the
-remainder, and any other P or Cpl class can still reach an 18-cell ask
-once the cells that can leave have left (``tx_ecr_cpl_stall``,
+returns them. Tx therefore reckons, for every P and Cpl class, the part of
+the remainder that it holds beyond what the partner's credit surely lets
+leave (its uncovered part). With ``H`` header and ``D`` data credits
+available for the class, the credit surely lets ``min(H, D / 2) - 16``
+cells leave, or none if this is below 1, and any number where both
+infinite flags are set. The TLPs that leave in class order come to at least
+``min(H, D / 2)`` cells, because a TLP of ``n`` cells takes one header and
+at most ``2n`` data credits, less the cells of the TLP that does not fit
+(at most 16 before the mark). The figure is registered from the available
+credit, which falls in the cycle after a send and before the sent cells
+come back, so it is never ahead of the cells it counts.
+
+A grant that raises the uncovered part of its class is made only if two
+bounds still hold after it, each 18 cells (``ECR_SHARED`` less
+``ECR_ASK_MAX`` plus ``ECR_RESERVE``). The uncovered part of the class
+itself stays within the bound. For every other guarded P or Cpl class, the
+uncovered parts of all classes but that one together stay within the bound.
+A class is guarded once its partner's credit has surely let 14 cells leave
+since its VC came up (for example 30 header and 60 data credits
+available), and until its VC goes down. Whatever classes stall at their
+link for lack of header or data credit, whether VC1 is enabled or not,
+they then hold at most 18 cells of the remainder between them beyond their
+reserves, as long as a guarded class waits. A guarded class can reach an
+18-cell ask once the cells that can leave have left, because its own part
+is covered and the remainder keeps 14 cells for it (``tx_ecr_two_stall``,
+``tx_ecr_two_stall_data``, ``tx_ecr_two_stall_p``,
+``tx_ecr_two_stall_p_data``, ``tx_ecr_two_stall_p2``). While no other
+class is guarded, only the first bound applies, so any class can still
+reach an 18-cell ask while one class stalls (``tx_ecr_cpl_stall``,
 ``tx_ecr_cpl_stall_data``, ``tx_ecr_cpl_stall_vc1``,
 ``tx_ecr_p_stall_vc1``, ``tx_ecr_vc_stall``, ``tx_ecr_vc_stall_data``).
-This is a choice of what to lend and not part of the fit above. The rule
-protects against one stalled class. Two classes that stall together can
-hold 18 and 14 cells of the remainder, so a third class then waits until
-one of them drains.
+Note that a class that is not guarded is not protected against two
+stalled classes. While another class is guarded, such a class can also wait
+for one stalled class, because its own grant would leave too little of the
+remainder for the guarded class if it stalled in turn. The bounds are a
+choice of what to lend and not part of the fit above. A class that a bound
+holds back does not take the claim, and a claimant that a bound holds back
+drops it, so it cannot hold off the other classes while it waits.
 
-Once staged cells drain and idle leaves release their balances, every P and
-Cpl class whose partner's credit covers 14 cells in this way (for example
-30 header and 60 data credits available) can reach 36 cells, two 17-cell
-TLPs, and every other P and Cpl class 22 cells. An NP class that stalls at
-its link never holds any of the remainder.
+Once staged cells drain and idle leaves release their balances, a P or Cpl
+class whose partner's credit surely lets 14 cells leave can reach 36 cells,
+two 17-cell TLPs, and every other P and Cpl class 22 cells. An NP class
+that stalls at its link never holds any of the remainder.
 
 Credit comes back to the pool when a staged cell leaves staging (sent,
 dropped or nullified), a cycle after it is freed. For every TLP tx counts

@@ -200,6 +200,20 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_p_stall_vc1``
      - passes
    * - ``bpsw_tx``
+     - Two classes take the shared remainder while they send and then stall
+       at their links, each as in the test above, while a third class with
+       a window of 32 header and 512 data credits is guarded. Eight 17-cell
+       TLPs of the third class must then leave within 4,000 cycles and start
+       on both lanes, and the stalled classes together may hold no more than
+       their reserves and 18 cells of the remainder. The Cpl classes of both
+       VCs stall while VC0 P moves (also with data credits alone, and with
+       two ports per leaf), and VC0 P and VC1 Cpl stall while VC1 P moves
+       (also with data credits alone).
+     - ``tx_ecr_two_stall``, ``tx_ecr_two_stall_data``,
+       ``tx_ecr_two_stall_p2``, ``tx_ecr_two_stall_p``,
+       ``tx_ecr_two_stall_p_data``
+     - passes
+   * - ``bpsw_tx``
      - VC weights with each VC fed from one leaf, whose asks cover two
        256-byte writes and come 8 cycles after each grant, with 12 cycles
        from a grant to staging and the link ready in 82% of cycles. The two

@@ -862,6 +862,7 @@ module bpsw_tx
       .i_bank_used (used_r),
       .i_cover     (fc_cover),
       .i_weight    ({weight_r[1], weight_r[0]}),
+      .i_vc_up     ({link_up_r && vc1_en_r, link_up_r}),
       .o_ecg_valid (o_ecg_valid),
       .o_ecg       (o_ecg)
   );

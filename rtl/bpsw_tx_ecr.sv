@@ -19,6 +19,7 @@ module bpsw_tx_ecr
     input  logic       [ STG_BANKS-1:0][ BANK_CNT_W-1:0] i_bank_used,
     input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_cover,
     input  logic       [   NUM_VCS-1:0][VC_WEIGHT_W-1:0] i_weight,
+    input  logic       [   NUM_VCS-1:0]                  i_vc_up,
     output logic                                         o_ecg_valid,
     output ecr_grant_t                                   o_ecg
 );
@@ -122,6 +123,12 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] held_total;
   logic [SUM_W-1:0] shared_used;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] uncovered;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] uncovered_after;
+  logic [SUM_W-1:0] uncovered_total;
+  logic [NUM_IVCS-1:0] guarded_r;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] spared;
+  logic [NUM_IVCS-1:0] joint_over;
   logic [SUM_W-1:0] bank_gap;
   logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
@@ -140,14 +147,22 @@ module bpsw_tx_ecr
     req_r <= i_ecr;
   end
 
-  // Sum the credit held and the part of the shared remainder in use
+  // Sum the credit held, the part of the shared remainder in use, and the part of it that the
+  // partner's credit does not surely let leave
   always_comb begin
-    held_total  = '0;
+    held_total = '0;
     shared_used = '0;
+    uncovered_total = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [SUM_W-1:0] over;
+      over = over_reserve(SUM_W'(held_r[c]));
+      uncovered[c] = '0;
       held_total = held_total + SUM_W'(held_r[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP))
-        shared_used = shared_used + over_reserve(SUM_W'(held_r[c]));
+      if (c % NUM_CLASSES != int'(CLS_NP)) begin
+        shared_used = shared_used + over;
+        if (over > SUM_W'(i_cover[c])) uncovered[c] = over - SUM_W'(i_cover[c]);
+      end
+      uncovered_total = uncovered_total + uncovered[c];
     end
   end
 
@@ -176,15 +191,45 @@ module bpsw_tx_ecr
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else fits[c] = shared_used + extra[c] <= SUM_W'(ECR_SHARED);
 
-      // Keep the part of the remainder that a class holds beyond what its partner's credit
-      // surely lets leave within what the largest ask leaves over. The partner can stop returning
-      // credit at any time, and lent credit never comes back early, so a class that stalls would
-      // otherwise keep the cells that another class needs for a whole TLP. This stays out of the
-      // fit, because the partner's credit can fall between a registered fit and its grant.
-      capped[c] = c % NUM_CLASSES != int'(CLS_NP) && over_after > SUM_W'(i_cover[c])
-          && over_after - SUM_W'(i_cover[c]) > SUM_W'(STALL_SHARED);
+      // Keep the uncovered part of a class within what the largest ask leaves over, and the
+      // uncovered parts of all other classes within the same bound for every guarded class. The
+      // partner can stop returning credit at any time, and lent credit never comes back early, so
+      // classes that stall would otherwise keep the cells that another class needs for a whole
+      // TLP. The bound for a guarded class leaves out its own part, because that class sends what
+      // it holds while it waits. A grant that adds nothing uncovered is never held back. This
+      // stays out of the fit, because the partner's credit can fall between a registered fit and
+      // its grant.
+      uncovered_after[c] = '0;
+      if (c % NUM_CLASSES != int'(CLS_NP) && over_after > SUM_W'(i_cover[c]))
+        uncovered_after[c] = over_after - SUM_W'(i_cover[c]);
+      spared[c] = '1;
+      joint_over[c] = 1'b0;
+      for (int d = 0; d < NUM_IVCS; d++) begin
+        if (d != c && guarded_r[d] && uncovered[d] < spared[c]) spared[c] = uncovered[d];
+        if (d != c && guarded_r[d]) joint_over[c] = 1'b1;
+      end
+      joint_over[c] = joint_over[c] && uncovered_total - uncovered[c] - spared[c] +
+          uncovered_after[c] > SUM_W'(STALL_SHARED);
+      capped[c] = uncovered_after[c] > uncovered[c] &&
+          (uncovered_after[c] > SUM_W'(STALL_SHARED) || joint_over[c]);
       fits[c] = fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask[c]) + bank_gap <= SUM_W'(STG_CELLS);
+    end
+  end
+
+  // Guard a P or Cpl class once its partner's credit has covered the remainder that an
+  // ECR_ASK_MAX ask needs, until its VC goes down. Only such a class can count on its own grant
+  // adding nothing uncovered, so guarding a class with less credit would hold back the others
+  // without letting that class through.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guarded_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (!i_vc_up[c/NUM_CLASSES]) guarded_r[c] <= 1'b0;
+        else if (c % NUM_CLASSES != int'(CLS_NP) && i_cover[c] >= ECR_W'(ECR_ASK_MAX - ECR_RESERVE))
+          guarded_r[c] <= 1'b1;
+      end
     end
   end
 
@@ -257,7 +302,7 @@ module bpsw_tx_ecr
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
       p_or_cpl = c % NUM_CLASSES != int'(CLS_NP);
-      short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c]
+      short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c] && !capped[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
       long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
       allowed[c] = fits[c] && !capped[c];
@@ -369,7 +414,7 @@ module bpsw_tx_ecr
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
     claim_rr_nxt = claim_rr_r;
-    if (claim_valid_r && grant[claim_ivc_r]) claim_valid_nxt = 1'b0;
+    if (claim_valid_r && (grant[claim_ivc_r] || capped[claim_ivc_r])) claim_valid_nxt = 1'b0;
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;

@@ -1812,43 +1812,63 @@ module tb_tx #(
     wait_done(MAX_CYCLES);
   endtask
 
-  // A class takes the shared remainder while it sends and stalls when its partner credits run
-  // out. 17-cell TLPs of another class, on both lanes, must still be granted and sent, and the
-  // stalled class keeps no more than its reserve and 18 cells of the remainder.
+  // One or two classes take the shared remainder while they send and stall when their partner
+  // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent,
+  // and the stalled classes together keep no more than their reserves and 18 cells of the
+  // remainder.
   task automatic run_class_stall();
     int stall;
+    int stall2;
     int move;
+    int move_hdr;
+    int move_data;
     bit data_only;
     int moved;
     int on_lane[TX_LANES];
+    int stalled[$];
+    int kept;
     longint start;
     Tlp movers[$];
     if (!$value$plusargs("stall=%d", stall)) stall = ivc_of(0, CLS_CPL);
+    if (!$value$plusargs("stall2=%d", stall2)) stall2 = -1;
     if (!$value$plusargs("move=%d", move)) move = ivc_of(0, CLS_P);
+    if (!$value$plusargs("move_hdr=%d", move_hdr)) move_hdr = 8;
+    if (!$value$plusargs("move_data=%d", move_data)) move_data = 256;
     data_only = $test$plusargs("data_only");
     if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
+    stalled.push_back(stall);
+    if (stall2 >= 0) stalled.push_back(stall2);
     // Leave each lane idle often, so the moving TLPs start on either lane
     idle_pct = 50;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(move, FC_NORMAL, move_hdr, move_data);
 
-    // Give the stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
+    // Give each stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
     // and return none
-    set_window(stall, FC_HOLD, data_only ? 64 : 8, 256);
+    foreach (stalled[i]) set_window(stalled[i], FC_HOLD, data_only ? 64 : 8, 256);
     partner_restart();
-    $display("class %0d stalls after 8 TLPs (%s), class %0d must pass it, VC1 %s", stall,
+    $display("classes %p stall after 8 TLPs each (%s), class %0d must pass them, VC1 %s", stalled,
              data_only ? "data credits" : "header and data credits", move,
              cfg.vc1_en ? "enabled" : "disabled");
 
-    // Queue 12 TLPs of the stalled class at each of three leaves
+    // Queue 12 TLPs of each stalled class at each of three leaves
     for (int k = 0; k < 36; k++) begin
-      Tlp t;
-      t = make_sized(stall / NUM_CLASSES, cls_e'(stall % NUM_CLASSES), MAX_TLP_CELLS);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
+      foreach (stalled[i]) begin
+        Tlp t;
+        t = make_sized(stalled[i] / NUM_CLASSES, cls_e'(stalled[i] % NUM_CLASSES), MAX_TLP_CELLS);
+        t.leaf = 1 + k % 3;
+        queue_tlp(t);
+      end
     end
-    for (int n = 0; n < 600; n++) step();
-    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
-             u_dut.u_ecr.held_r[stall]);
+    for (int n = 0; n < 600 * stalled.size(); n++) step();
+    foreach (stalled[i])
+      $display(
+          "[%0d] class %0d: %0d TLPs sent, %0d cells lent",
+          cycle,
+          stalled[i],
+          used_hdr[stalled[i]],
+          u_dut.u_ecr.held_r[stalled[i]]
+      );
 
     // Queue eight 17-cell TLPs of the other class at the same leaves
     start = cycle;
@@ -1869,20 +1889,30 @@ module tb_tx #(
     foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
     $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1",
              cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1]);
-    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
-             u_dut.u_ecr.held_r[stall]);
-    check(moved == movers.size(), $sformatf("class %0d sent while class %0d is stalled", move,
-                                            stall));
+    kept = 0;
+    foreach (stalled[i]) begin
+      int held;
+      held = int'(u_dut.u_ecr.held_r[stalled[i]]);
+      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stalled[i],
+               used_hdr[stalled[i]], held);
+      // Two stalled classes with small windows may each wait for the other's uncovered cells
+      if (stalled.size() == 1)
+        check(used_hdr[stalled[i]] == 8, $sformatf("stalled class %0d sent what its partner allowed",
+                                                   stalled[i]));
+      if (held > POOL_RESERVE) kept += held - POOL_RESERVE;
+    end
+    check(moved == movers.size(), $sformatf("class %0d sent while classes %p are stalled", move,
+                                            stalled));
     check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
-    check(used_hdr[stall] == 8, "the stalled class sent what its partner allowed");
-    check(int'(u_dut.u_ecr.held_r[stall]) <= POOL_RESERVE + POOL_SHARED - 14, $sformatf(
-          "stalled class keeps %0d cells, at most its reserve and 18 of the remainder",
-          u_dut.u_ecr.held_r[stall]));
+    check(kept <= POOL_SHARED - 14, $sformatf(
+          "stalled classes keep %0d cells of the remainder, at most 18", kept));
 
-    // Release the stalled class
-    fc_mode[stall] = FC_NORMAL;
-    limit_hdr[stall] += 32;
-    limit_data[stall] += 1024;
+    // Release the stalled classes
+    foreach (stalled[i]) begin
+      fc_mode[stalled[i]] = FC_NORMAL;
+      limit_hdr[stalled[i]] += 32;
+      limit_data[stalled[i]] += 1024;
+    end
     wait_done(MAX_CYCLES);
   endtask
 
