@@ -77,14 +77,18 @@ further cell carries 32 payload bytes. A TLP with L payload bytes takes
 17 for a 512-byte write. The DLL interfaces at the top level use the same
 layout, which the Interface document gives bit by bit.
 
-A UR completion that ``bpsw_err`` synthesizes for a port's own request has
-no payload, and its cell carries a link stamp in bits that the link never
+A UR completion that ``bpsw_err`` synthesizes for a request has no
+payload, and its cell carries a link stamp in bits that the link never
 sees. Bit 255 (``STAMP_VALID_BIT``) marks the stamp, and bits 254 to 252
-hold the count of the port's link-downs, modulo eight, at the time the
-first beat of the request arrived (``LINK_GEN_W``). Rx takes the count and
-sends it with the error event (``err_ev_t.link_gen``), and ``bpsw_err``
-drops a queued completion whose count is no longer the port's. The port's
-tx clears both fields as it stages the cell.
+hold the count of the requester port's link-downs, modulo eight, at the
+time the first beat of the request arrived (``LINK_GEN_W``). Rx takes the
+count and sends it with the error event (``err_ev_t.link_gen``), and
+``bpsw_err`` drops a queued completion whose count is no longer the port's.
+A request that reaches a contained or down egress port carries the count in
+its start cell's sideband (``cell_sb_t.link_gen``), and the egress tx
+returns it in the containment event of the request. The requester port's
+tx drops a completion whose stamp is no longer the port's count and clears
+both fields as it stages the cell.
 
 Every internal link carries a ``cell_t``. The types are defined once in the
 package ``bpsw_pkg``, and the tables below give their fields from the most
@@ -951,11 +955,15 @@ next cycle and read in the cycle after, and every other cell is reached
 through a link. A reader that catches up with a TLP still arriving
 follows it two cycles behind its cells.
 
-Tx counts the link-downs of its port as rx does. A start cell
-whose link stamp differs from that count is marked stale as it is staged,
-and at every link-down every staged UR completion of the port is marked
-stale. The marks are two 64-bit flag vectors, one for the UR completions of
-the port and one for the stale ones, cleared as a cell is freed. A stale
+Tx counts the link-downs of its port as rx does. It judges the stamp of
+every UR completion that the switch injected, whichever port injected it.
+Such a start cell is a Cpl without data with ``STAMP_VALID_BIT`` set and
+with ``cell_sb_t.inj`` set or the port's own number as ``src_port``. If its
+stamp differs from the count, or the link falls in the cycle it arrives,
+it is marked stale as it is staged, and at every link-down every staged
+stamped completion is marked stale. The marks are two 64-bit flag vectors,
+one for the stamped completions and one for the stale ones, cleared as a
+cell is freed. A stale
 head is dropped whenever nothing older of its VC blocks it, without a
 report, and it is never offered to the link. While any cell is marked
 stale, a Cpl class is not offered ahead of its head load.
@@ -1172,8 +1180,8 @@ per-TLP arrays over 64 bits: cell and class links (384), link data credits
 and the partner's data credit limit, used and available counts (72 each).
 The per-TLP arrays are 208 bits above the 1,024 bits a port of the storage
 table allows. The NP
-ingress-port queues (two of 40 bits, eight entries per VC, bounded by the NP
-allotment) and seven vectors of one bit per staging cell (448 bits: the
+origin queues (two of 64 bits, eight entries per VC of ingress port and its
+link-down count, bounded by the NP allotment) and seven vectors of one bit per staging cell (448 bits: the
 link, end and nullify flags, the free map, the two P marks and the group
 flag) are 64 bits or less each, so the count, which takes arrays over 64
 bits, leaves them out. The lender keeps the cells asked by each pending
@@ -1209,8 +1217,11 @@ is preferred over one still arriving. Every leaf and spine output
 arbitrates round robin among inputs. Tx drops and logs a TLP above the
 egress port's Max Payload Size, and it handles TLPs for a contained or down port (P and Cpl dropped,
 NP reported to ``bpsw_err`` for a UR completion). An NP or Cpl is dropped
-only once no older P of its VC is queued, like a send. The ingress port in
-an error event of tx is meaningful for ``EV_CONTAIN_NP`` only. Tx registers
+only once no older P of its VC is queued, like a send. An
+``EV_CONTAIN_NP`` event carries the NP's ingress port and the link-down
+count from its start cell's sideband (``src_port``, ``link_gen``), whether
+the NP is dropped from staging or lost on the link at a link-down. Other
+events of tx leave both at zero. Tx registers
 the drain queue's ready and counts only reports already seen by it, so a
 contained port reports at most one NP every five cycles. P and Cpl keep
 being dropped while NPs wait for drain room.

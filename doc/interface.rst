@@ -961,9 +961,13 @@ link-up on to make room for them.
 
 The switch tells the completions of the old link apart by a count of the
 port's link-downs, three bits wide, that is taken as the first beat of the
-request arrives and that each UR completion carries inside the switch. A completion that has not yet reached the transmit side
-after eight further link-downs of its port is therefore taken as one of the
-new link and sent.
+request arrives. The request carries it to its egress port, and each UR
+completion carries it inside the switch, including one that a contained or
+down egress port gives for a request that waited there. A completion is
+therefore taken as one of the new link and sent if the link of its
+requester port went down 8, 16 or any other multiple of eight times
+between the first beat of the request and the staging of the completion at
+that port.
 
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
 once and leaves nullified or is not sent. If a port's link goes down while

@@ -162,7 +162,10 @@ rules. All unit tests run in ``make test``.
        weighted share, also with granted TLPs held 20 cycles before they
        reach the lanes as the read port and fabric hold them, and an idle
        VC1 taking none), Max Payload Size drops, the
-       containment drain, latency, rate, and reset with requests and grants
+       containment drain (every ``EV_CONTAIN_NP`` event with the ingress
+       port and link-down count of the NP's start cell, whether it was
+       dropped from staging or lost on the link, and every other event with
+       a zero count), latency, rate, and reset with requests and grants
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
@@ -239,6 +242,12 @@ rules. All unit tests run in ``make test``.
        sent nor reported. Those stamped after it must be sent, with the
        stamp cleared, once the partner grants credit for exactly them.
      - ``tx_own_ur_linkdown``, ``tx_own_ur_linkdown_p2``
+     - passes
+   * - ``bpsw_tx``
+     - The same for UR completions that other ports injected
+       (``cell_sb_t.inj`` set, another ``src_port``), as the drain
+       completions of a contained or down egress port are.
+     - ``tx_remote_ur_linkdown``, ``tx_remote_ur_linkdown_p2``
      - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts

@@ -47,8 +47,8 @@ module bpsw_tx
   localparam int OWED_W = $clog2(TX_LANE_CRD_INIT + 1);
   localparam int ACKQ_CNT_W = $clog2(ACKQ_DEPTH + 1);
 
-  // Output beat: data, sop, eop, nullify, DW count, class, data credits, ingress port
-  localparam int BEAT_W = CELL_W + 3 + DW_CNT_W + IVC_W + NEED_W + PORT_W;
+  // Output beat: data, sop, eop, nullify, DW count, class, data credits, NP origin
+  localparam int BEAT_W = CELL_W + 3 + DW_CNT_W + IVC_W + NEED_W + $bits(np_origin_t);
 
   typedef enum logic [1:0] {
     EVENT_NONE = 2'd0,
@@ -114,7 +114,7 @@ module bpsw_tx
   logic [NUM_IVCS-1:0] blocked;
   logic [NUM_VCS-1:0] p_left;
   logic [NUM_VCS-1:0][ADDR_W-1:0] p_head;
-  logic [NUM_VCS-1:0][PORT_W-1:0] np_src;
+  np_origin_t [NUM_VCS-1:0] np_src;
 
   // Write stage, one cell per lane
   logic [TX_LANES-1:0] wr_valid;
@@ -225,7 +225,7 @@ module bpsw_tx
   logic [IVC_W-1:0] pick_ivc_r;
   logic [ADDR_W-1:0] pick_addr_r;
   logic [NEED_W-1:0] pick_need_r;
-  logic [PORT_W-1:0] pick_src_r;
+  np_origin_t pick_src_r;
   event_e pick_event_r;
   logic pick_take;
 
@@ -238,8 +238,8 @@ module bpsw_tx
   logic [IVC_W-1:0] rd_ivc_nxt;
   logic [NEED_W-1:0] rd_credit_r;
   logic [NEED_W-1:0] rd_credit_nxt;
-  logic [PORT_W-1:0] rd_src_r;
-  logic [PORT_W-1:0] rd_src_nxt;
+  np_origin_t rd_src_r;
+  np_origin_t rd_src_nxt;
   logic rd_known_r;
   logic rd_known_nxt;
   logic [ADDR_W-1:0] rd_addr_r;
@@ -273,7 +273,7 @@ module bpsw_tx
   logic rsp_nul_r;
   logic [IVC_W-1:0] rsp_ivc_r;
   logic [NEED_W-1:0] rsp_credit_r;
-  logic [PORT_W-1:0] rsp_src_r;
+  np_origin_t rsp_src_r;
   event_e rsp_event_r;
   logic [DW_CNT_W-1:0] end_dws_r;
   logic [DW_CNT_W-1:0] end_dws;
@@ -298,25 +298,25 @@ module bpsw_tx
   logic [NEED_W-1:0] out_credit;
   logic [CELL_W-1:0] out_data;
   logic [DW_CNT_W-1:0] out_dws;
-  logic [PORT_W-1:0] out_src;
+  np_origin_t out_src;
   logic out_np;
   logic out_np_r;
   logic [HDR_W-1:0] out_hdr_r;
-  logic [PORT_W-1:0] out_src_r;
+  np_origin_t out_src_r;
   logic beat_np;
   logic lost_np;
   logic [HDR_W-1:0] lost_hdr;
-  logic [PORT_W-1:0] lost_src;
+  np_origin_t lost_src;
   logic flush_r;
   logic purging;
   logic flushing;
 
-  // UR completions for this port's own requests, and those from before the last link-down
+  // Stamped UR completions for this port's requests, and those from before the last link-down
   logic link_fall;
   logic [LINK_GEN_W-1:0] link_gen_r;
-  logic [TX_LANES-1:0] wr_own;
+  logic [TX_LANES-1:0] wr_stamped;
   logic [TX_LANES-1:0] wr_stale;
-  logic [STG_CELLS-1:0] own_r;
+  logic [STG_CELLS-1:0] stamped_r;
   logic [STG_CELLS-1:0] stale_r;
   logic stale_any_r;
   logic [NUM_IVCS-1:0] head_stale;
@@ -372,12 +372,14 @@ module bpsw_tx
       if (dw0.fmt[1]) payload = dw0.length == '0 ? LEN_W'(1024) : LEN_W'(dw0.length);
       wr_need[l] = payload > mps_limit ? NEED_BAD : NEED_W'((payload + LEN_W'(3)) >> 2);
 
-      // Take the link stamp off a UR completion injected at this port
-      wr_own[l] = wr_start[l] && i_cell[l].ivc.cls == CLS_CPL && !dw0.fmt[1] &&
-          i_cell[l].sb.src_port == PORT_W'(PORT_ID) && i_cell[l].data[STAMP_VALID_BIT];
-      wr_stale[l] = wr_own[l] &&
+      // Take the link stamp off a UR completion that the switch injected, at this port or at the
+      // egress port of its request
+      wr_stamped[l] = wr_start[l] && i_cell[l].ivc.cls == CLS_CPL && !dw0.fmt[1] &&
+          (i_cell[l].sb.inj || i_cell[l].sb.src_port == PORT_W'(PORT_ID)) &&
+          i_cell[l].data[STAMP_VALID_BIT];
+      wr_stale[l] = wr_stamped[l] &&
           (i_cell[l].data[STAMP_GEN_LSB+:LINK_GEN_W] != link_gen_r || link_fall);
-      if (wr_own[l]) wr_data[l][STAMP_VALID_BIT:STAMP_GEN_LSB] = '0;
+      if (wr_stamped[l]) wr_data[l][STAMP_VALID_BIT:STAMP_GEN_LSB] = '0;
     end
   end
 
@@ -388,22 +390,22 @@ module bpsw_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_gen_r  <= '0;
-      own_r       <= '0;
+      stamped_r   <= '0;
       stale_r     <= '0;
       stale_any_r <= 1'b0;
     end else begin
       if (link_fall) begin
         link_gen_r <= link_gen_r + 1'b1;
-        stale_r    <= stale_r | own_r;
+        stale_r    <= stale_r | stamped_r;
       end
       if (free_valid) begin
-        own_r[free_addr]   <= 1'b0;
-        stale_r[free_addr] <= 1'b0;
+        stamped_r[free_addr] <= 1'b0;
+        stale_r[free_addr]   <= 1'b0;
       end
       for (int l = 0; l < TX_LANES; l++) begin
         if (wr_valid[l]) begin
-          own_r[wr_addr[l]]   <= wr_own[l];
-          stale_r[wr_addr[l]] <= wr_stale[l];
+          stamped_r[wr_addr[l]] <= wr_stamped[l];
+          stale_r[wr_addr[l]]   <= wr_stale[l];
         end
       end
       stale_any_r <= |stale_r;
@@ -790,15 +792,16 @@ module bpsw_tx
       .o_blocked    (blocked)
   );
 
-  // Keep the ingress port of each queued NP for its containment report
+  // Keep the ingress port and its link-down count of each queued NP for its containment report
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_srcq
     localparam int NP = v * NUM_CLASSES + int'(CLS_NP);
     logic [TX_LANES-1:0] push;
-    logic [TX_LANES-1:0][PORT_W-1:0] src;
+    np_origin_t [TX_LANES-1:0] src;
     always_comb begin
       for (int l = 0; l < TX_LANES; l++) begin
         push[l] = wr_start[l] && wr_ivc[l] == IVC_W'(NP);
-        src[l]  = i_cell[l].sb.src_port;
+        src[l].port = i_cell[l].sb.src_port;
+        src[l].link_gen = i_cell[l].sb.link_gen;
       end
     end
     bpsw_tx_srcq u_srcq (
@@ -1308,7 +1311,8 @@ module bpsw_tx
     end
   end
 
-  // Report drops. The ingress port is kept for NPs only, the drain queue needs it.
+  // Report drops. The ingress port and its link-down count are kept for NPs only, the drain
+  // queue needs them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_valid <= 1'b0;
@@ -1316,7 +1320,9 @@ module bpsw_tx
     end else begin
       o_err_valid <= rsp_event_r != EVENT_NONE || lost_np;
       o_err.kind <= rsp_event_r == EVENT_MPS ? EV_EGRESS_MPS : EV_CONTAIN_NP;
-      o_err.src_port <= lost_np ? lost_src : rsp_event_r == EVENT_NP ? rsp_src_r : '0;
+      o_err.src_port <= lost_np ? lost_src.port : rsp_event_r == EVENT_NP ? rsp_src_r.port : '0;
+      o_err.link_gen <= lost_np ? lost_src.link_gen :
+          rsp_event_r == EVENT_NP ? rsp_src_r.link_gen : '0;
       o_err.hdr <= lost_np ? lost_hdr : ram_rdata[HDR_W-1:0];
     end
   end
@@ -1426,8 +1432,8 @@ module bpsw_tx
       sel_valid && !sel_drop |-> send_ok[sel_ivc]);
 
   // A UR completion from before a link-down is never sent
-  a_stale_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stale_r & ~own_r) == '0);
+  a_stale_stamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stale_r & ~stamped_r) == '0);
   a_stale_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sel_valid && !sel_drop |-> !stale_r[head_addr[sel_ivc]]);

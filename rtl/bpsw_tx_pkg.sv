@@ -28,6 +28,12 @@ package bpsw_tx_pkg;
   localparam int ACKQ_DEPTH = 8;
   localparam int ACKQ_HOLD = 3;
 
+  // Ingress port of a staged NP, and that port's link-down count at its first beat
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [LINK_GEN_W-1:0] link_gen;
+  } np_origin_t;
+
   // Ack fields kept per queued start cell
   typedef struct packed {
     logic [PORT_W-1:0] src_port;

@@ -1,21 +1,21 @@
-// Tx ingress ports of queued NPs
+// Tx origins of queued NPs
 
 module bpsw_tx_srcq
   import bpsw_pkg::*;
   import bpsw_tx_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic [TX_LANES-1:0]             i_push,
-    input  logic [TX_LANES-1:0][PORT_W-1:0] i_src,
-    input  logic                            i_pop,
-    output logic [  PORT_W-1:0]             o_src
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic       [TX_LANES-1:0] i_push,
+    input  np_origin_t [TX_LANES-1:0] i_src,
+    input  logic                      i_pop,
+    output np_origin_t                o_src
 );
 
   localparam int DEPTH = NP_STG_CELLS;
   localparam int PTR_W = $clog2(DEPTH);
 
-  logic [PORT_W-1:0] src_r[DEPTH];
+  np_origin_t src_r[DEPTH];
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W:0] count_r;

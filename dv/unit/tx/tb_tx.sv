@@ -34,6 +34,8 @@ module tb_tx #(
     ack_tag_t ack_tag;
     bit [PLANE_W-1:0] plane;
     bit [PORT_W-1:0] src_port;
+    bit inj;
+    bit [LINK_GEN_W-1:0] link_gen;
     bit nullify;
     bit mps_bad;
     logic [CELL_W-1:0] cells[$];
@@ -299,6 +301,8 @@ module tb_tx #(
     t.req_id = 16'($urandom % 4);
     t.tag = 8'($urandom % 4);
     t.src_port = PORT_W'($urandom);
+    // Vary the ingress link-down count without drawing from the random stream
+    t.link_gen = LINK_GEN_W'(t.id * 3 + 1);
     t.plane = PLANE_W'($urandom);
     t.ack_req = ($urandom % 4) != 0;
     t.ack_tag = ack_tag_t'($urandom);
@@ -560,6 +564,8 @@ module tb_tx #(
           lane_word.sb.cfg_t0 = t.cfg_t0;
           lane_word.sb.ack_req = t.ack_req;
           lane_word.sb.tag = t.ack_tag;
+          lane_word.sb.inj = t.inj;
+          lane_word.sb.link_gen = t.link_gen;
         end
         f.due = cycle + LEAF_DELAY;
         f.word = lane_word;
@@ -738,9 +744,15 @@ module tb_tx #(
         t = tlps[id];
         check(!t.dropped && !t.delivered, $sformatf("TLP %0d dropped once", id));
         check(err.hdr == t.expect_cells[0][127:0], $sformatf("TLP %0d event header", id));
-        if (err.kind == EV_CONTAIN_NP)
+        if (err.kind == EV_CONTAIN_NP) begin
           check(err.src_port == t.src_port, $sformatf(
                 "TLP %0d event ingress port %0d, expected %0d", id, err.src_port, t.src_port));
+          check(err.link_gen == t.link_gen, $sformatf(
+                "TLP %0d event link-down count %0d, expected %0d", id, err.link_gen, t.link_gen));
+        end else begin
+          check(err.link_gen == '0, $sformatf(
+                "TLP %0d event link-down count %0d, expected 0", id, err.link_gen));
+        end
         if (err.kind == EV_EGRESS_MPS) check(t.mps_bad, $sformatf("TLP %0d MPS drop", id));
         else if (err.kind == EV_CONTAIN_NP)
           check(t.cls == CLS_NP && t.maybe_dropped, $sformatf("TLP %0d contained NP", id));
@@ -928,6 +940,8 @@ module tb_tx #(
     $display("two start cells in %0d cycles, of one class in %0d; ack queue peak %0d", two_starts,
              two_starts_one_class, ackq_peak);
     check(ackq_peak <= 7, "ack queue within seven entries");
+    $display("%0d containment NP reports, %0d of them for NPs flushed from the link", np_reports,
+             flushed_nps);
     $display("%0d TLPs: %0d delivered, %0d dropped, %0d lost, %0d cycles", tlps.size(),
              delivered_count, dropped_count, lost, cycle);
   endtask
@@ -1037,6 +1051,7 @@ module tb_tx #(
     t.req_id = 16'($urandom % 4);
     t.tag = 8'($urandom);
     t.src_port = PORT_W'($urandom);
+    t.link_gen = LINK_GEN_W'(t.id * 3 + 1);
     t.plane = PLANE_W'($urandom);
     t.ack_req = 1'b1;
     t.ack_tag = ack_tag_t'($urandom);
@@ -2137,7 +2152,7 @@ module tb_tx #(
   endtask
 
   // A UR completion that this port injected for its own request, with its link stamp
-  function automatic Tlp make_own_ur(int stamp);
+  function automatic Tlp make_own_ur(int stamp, bit remote);
     Tlp t;
     logic [31:0] hdr[4];
     t = new();
@@ -2148,6 +2163,11 @@ module tb_tx #(
     t.req_id = 16'h0100;
     t.tag = 8'(t.id);
     t.src_port = PORT_W'(PORT_ID);
+    // A drain completion is injected at the egress port of its request
+    if (remote) begin
+      t.src_port = PORT_W'(PORT_ID + 1 + int'($urandom % (MAX_PORTS - 1)));
+      t.inj = 1'b1;
+    end
     t.plane = PLANE_W'($urandom);
     t.ack_req = ($urandom % 4) != 0;
     t.ack_tag = ack_tag_t'($urandom);
@@ -2165,16 +2185,20 @@ module tb_tx #(
     return t;
   endfunction
 
-  // UR completions of this port held for lack of partner Cpl credit across a one-cycle
-  // link-down. Those stamped before it, staged or arriving after it, are dropped without a
-  // report; those stamped after it are sent once the partner grants credit.
+  // UR completions for this port's requests held for lack of partner Cpl credit across a
+  // one-cycle link-down, injected at this port or, with +remote, at another port. Those stamped
+  // before it, staged or arriving after it, are dropped without a report; those stamped after it
+  // are sent once the partner grants credit.
   task automatic run_own_ur();
     int cpl0;
     int downs;
+    bit remote;
     Tlp old_ones[$];
     Tlp new_ones[$];
     cpl0 = int'(CLS_CPL);
     downs = 0;
+    remote = $test$plusargs("remote");
+    $display("UR completions injected at %s", remote ? "other ports" : "this port");
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     set_window(cpl0, FC_HOLD, 0, 0);
     partner_restart();
@@ -2187,7 +2211,7 @@ module tb_tx #(
       // Stage completions that the partner has no credit for
       for (int k = 0; k < 8; k++) begin
         Tlp t;
-        t = make_own_ur(downs);
+        t = make_own_ur(downs, remote);
         queue_tlp(t);
         old_ones.push_back(t);
         held.push_back(t);
@@ -2213,7 +2237,7 @@ module tb_tx #(
       // Completions stamped before the link-down that arrive after it, mixed with new ones
       for (int k = 0; k < 6; k++) begin
         Tlp t;
-        t = make_own_ur(k % 2 == 0 ? downs - 1 : downs);
+        t = make_own_ur(k % 2 == 0 ? downs - 1 : downs, remote);
         if (k % 2 == 0) begin
           t.maybe_dropped = 1'b1;
           old_ones.push_back(t);
