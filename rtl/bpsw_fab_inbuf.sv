@@ -48,6 +48,8 @@ module bpsw_fab_inbuf
     logic cfg_t0;
     logic ack_req;
     ack_tag_t tag;
+    logic inj;
+    logic [LINK_GEN_W-1:0] link_gen;
   } route_t;
 
   // Head of a VC queue, kept in registers
@@ -94,6 +96,8 @@ module bpsw_fab_inbuf
     wr_route.cfg_t0 = i_wr_cell.sb.cfg_t0;
     wr_route.ack_req = i_wr_cell.sb.ack_req;
     wr_route.tag = i_wr_cell.sb.tag;
+    wr_route.inj = i_wr_cell.sb.inj;
+    wr_route.link_gen = i_wr_cell.sb.link_gen;
   end
 
   // Rebuild the fixed port of every VC's start from the buffer's leaf
@@ -157,6 +161,8 @@ module bpsw_fab_inbuf
     o_rd_cell.sb.cfg_t0 = route_r[pend_ivc_r].cfg_t0;
     o_rd_cell.sb.ack_req = route_r[pend_ivc_r].ack_req;
     o_rd_cell.sb.tag = route_r[pend_ivc_r].tag;
+    o_rd_cell.sb.inj = route_r[pend_ivc_r].inj;
+    o_rd_cell.sb.link_gen = route_r[pend_ivc_r].link_gen;
     o_rd_cell.data = data_r[i_rd_slot];
   end
 

@@ -135,6 +135,8 @@ module bpsw_ordq_rdp
     logic ack_req;
     ack_tag_t tag;
     logic bcast;
+    logic inj;
+    logic [LINK_GEN_W-1:0] link_gen;
   } slot_t;
 
   // Packets per internal VC, oldest first; the issue slot may run ahead of the oldest
@@ -294,6 +296,8 @@ module bpsw_ordq_rdp
     slot.ack_req = pkt.ack_req;
     slot.tag = pkt.tag;
     slot.bcast = pkt.bcast;
+    slot.inj = pkt.rel.inj;
+    slot.link_gen = pkt.link_gen;
     return slot;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -740,6 +744,8 @@ module bpsw_ordq_rdp
     o_cell.sb.cfg_t0 = i_show_cfg_t0;
     o_cell.sb.ack_req = show_pkt.ack_req;
     o_cell.sb.tag = show_pkt.tag;
+    o_cell.sb.inj = show_pkt.inj;
+    o_cell.sb.link_gen = show_pkt.link_gen;
     o_cell.data = i_rd_data;
   end
 

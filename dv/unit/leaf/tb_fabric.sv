@@ -166,6 +166,9 @@ module tb_fabric;
   localparam int SHARE_HOLD = 100;
   int share_cells[2];
 
+  // Start cells that crossed a fabric input buffer, by injected flag and link-down count
+  int stamp_seen[1<<(LINK_GEN_W+1)];
+
   task automatic fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -239,6 +242,12 @@ module tb_fabric;
       cell_t e;
       e = make_cell(id, idx, p);
       if (!e.sop) e.sb = c.sb;
+      if (c.sop && (c.sb.inj != e.sb.inj || c.sb.link_gen != e.sb.link_gen)) begin
+        fail($sformatf("packet %0d: start cell inj %0d link_gen %0d, sent %0d and %0d", id,
+                       c.sb.inj, c.sb.link_gen, e.sb.inj, e.sb.link_gen));
+      end
+      if (c.sop && int'(p.sb.src_port) / PPL != int'(p.sb.dst_port) / PPL)
+        stamp_seen[{e.sb.inj, e.sb.link_gen}]++;
       if (c != e) fail($sformatf("packet %0d: cell %0d corrupted", id, idx));
     end
     asm_idx[o][v]++;
@@ -573,6 +582,14 @@ module tb_fabric;
     end
     check(delivered == generated && generated > 0, $sformatf(
           "%0d of %0d packets delivered", delivered, generated));
+
+    // Every injected flag and link-down count crossed a fabric input buffer
+    if (!directed) begin
+      foreach (stamp_seen[k]) begin
+        check(stamp_seen[k] > 0, $sformatf("no start cell with inj %0d link_gen %0d crossed a buffer",
+                                           k >> LINK_GEN_W, k % (1 << LINK_GEN_W)));
+      end
+    end
 
     // Each of two VCs must get at least 40 percent of the shared plane
     if (share_mode) begin

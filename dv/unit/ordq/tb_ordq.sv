@@ -37,6 +37,7 @@ module tb_ordq;
     disp_e disp;
     bit inj;
     bit cfg_t0;
+    logic [LINK_GEN_W-1:0] link_gen;
     int head;
     longint arrival;
     int copies;
@@ -357,13 +358,19 @@ module tb_ordq;
     enq_tc = 3'(t.tc);
     enq_desc = '{head: buf_ptr_t'(t.head), cells: CELL_CNT_W'(t.cells), dst_port: PORT_W'(t.dst),
                  dst_vc: t.vc && t.disp != DISP_BCAST, cls: t.cls, ro: t.ro, ido: t.ido, pass_p: t.pass_p,
-                 flow_idx: FLOW_IDX_W'(t.flow), disp: t.disp, inj: t.inj, cfg_t0: t.cfg_t0};
+                 flow_idx: FLOW_IDX_W'(t.flow), disp: t.disp, inj: t.inj, cfg_t0: t.cfg_t0,
+                 link_gen: t.link_gen};
     n_arrivals++;
   endtask
+
+  // Step the link-down count given to new TLPs without drawing from the random stream
+  logic [LINK_GEN_W-1:0] next_link_gen = '0;
 
   function automatic Tlp new_tlp(int dst, bit vc, cls_e cls, bit ro, bit ido, bit with_data, int flow, int cells,
                                  disp_e disp);
     Tlp t = new();
+    t.link_gen = next_link_gen;
+    next_link_gen = next_link_gen + LINK_GEN_W'(3);
     t.dst = dst;
     t.vc = vc;
     t.cls = cls;
@@ -575,6 +582,8 @@ module tb_ordq;
           $sformatf("%s: leaf output %0d for port %0d plane %0d", kind(t), start.out, dst, ps_rsp.plane));
     check(start.rel.vc == t.vc && start.rel.cls == t.cls && int'(start.rel.cells) == t.cells && start.rel.inj == t.inj,
           $sformatf("%s: release record %p", kind(t), start.rel));
+    check(start.link_gen == t.link_gen, $sformatf("%s: start link_gen %0d, enqueued with %0d", kind(t),
+                                                  start.link_gen, t.link_gen));
     check(t.disp == DISP_BCAST ? dst != PORT_ID : dst == t.dst, $sformatf("%s: start to port %0d", kind(t), dst));
     check(!t.started.exists(dst), $sformatf("%s: second copy to port %0d", kind(t), dst));
     check(!t.last_seen, $sformatf("%s: copy to port %0d after the last copy", kind(t), dst), "broadcast");

@@ -681,10 +681,12 @@ module tb_rdp;
     p.sb.src_port = PORT_W'(LEAF_ID * PPL + port);
     p.sb.plane = PLANE_W'(p.plane);
     p.sb.ack_req = $urandom_range(1);
+    p.sb.inj = $urandom_range(1);
+    p.sb.link_gen = LINK_GEN_W'($urandom_range((1 << LINK_GEN_W) - 1));
     p.rel.vc = p.ivc.vc;
     p.rel.cls = p.ivc.cls;
     p.rel.cells = CELL_CNT_W'(cells);
-    p.rel.inj = $urandom_range(1);
+    p.rel.inj = p.sb.inj;
 
     // Take units, filling the spare cell of the previous packet first
     p.ptrs = {};
@@ -765,6 +767,7 @@ module tb_rdp;
     r.bcast = p.bcast;
     r.bcast_last = last;
     r.rel = p.rel;
+    r.link_gen = p.sb.link_gen;
     return r;
   endfunction
 
@@ -1038,6 +1041,10 @@ module tb_rdp;
       cell_t e;
       e = expect_cell(id, k);
       if (pkts[id].bcast) e.sb.dst_port = c.sb.dst_port;
+      if (c.sb.inj != e.sb.inj || c.sb.link_gen != e.sb.link_gen) begin
+        fail($sformatf("packet %0d: cell %0d inj %0d link_gen %0d, granted with %0d and %0d", id, k,
+                       c.sb.inj, c.sb.link_gen, e.sb.inj, e.sb.link_gen));
+      end
       if (c != e) begin
         fail($sformatf("packet %0d: cell %0d corrupted: sop %0d/%0d eop %0d/%0d dw %0d/%0d null %0d/%0d sb %0h/%0h data %0d",
              id, k, c.sop, e.sop, c.eop, e.eop, c.dw_cnt, e.dw_cnt, c.nullify, e.nullify, c.sb, e.sb, c.data == e.data));
