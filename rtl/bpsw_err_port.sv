@@ -58,6 +58,7 @@ module bpsw_err_port
 
   typedef struct packed {
     logic [PORT_W-1:0] src_port;
+    logic [LINK_GEN_W-1:0] gen;
     cpl_info_t info;
   } drain_entry_t;
 
@@ -240,10 +241,6 @@ module bpsw_err_port
   logic unused_wdata;
   assign unused_wdata = ^i_reg_wdata[30:STATUS_W];
 
-  // Link stamp that tx events leave at zero
-  logic unused_tx_gen;
-  assign unused_tx_gen = ^i_tx_ev.link_gen;
-
   assign o_contained = contained_r;
   assign o_irq = |(status_r & ~mask_r);
 
@@ -336,6 +333,7 @@ module bpsw_err_port
   // Queue UR completions for requests that reached this port while contained
   assign drain_push = i_tx_valid && i_tx_ev.kind == EV_CONTAIN_NP;
   assign drain_new.src_port = i_tx_ev.src_port;
+  assign drain_new.gen = i_tx_ev.link_gen;
   assign drain_new.info = cpl_info(
       i_tx_ev.hdr[23:19], i_tx_ev.hdr[13:12], i_tx_ev.hdr[63:48], i_tx_ev.hdr[47:40]
   );
@@ -355,12 +353,18 @@ module bpsw_err_port
       .o_count(drain_count)
   );
 
-  assign drain_head = drain_entry_t'(drain_head_bits);
-  assign o_drain_inj.dst_port = drain_head.src_port;
-  assign o_drain_inj.dst_vc = tc_vc(i_vc1_map[drain_head.src_port], drain_head.info.tc);
-  assign o_drain_inj.cls = CLS_CPL;
-  assign o_drain_inj.dw_cnt = DW_CNT_NO_DATA;
-  assign o_drain_inj.data = {128'h0, cpl_hdr(drain_head.info, i_func_id, CPL_UR, 1'b0)};
+  // Build the drain completion with the requester's link stamp. The requester's
+  // tx drops it if that port's link has gone down since the request arrived.
+  always_comb begin
+    drain_head = drain_entry_t'(drain_head_bits);
+    o_drain_inj.dst_port = drain_head.src_port;
+    o_drain_inj.dst_vc = tc_vc(i_vc1_map[drain_head.src_port], drain_head.info.tc);
+    o_drain_inj.cls = CLS_CPL;
+    o_drain_inj.dw_cnt = DW_CNT_NO_DATA;
+    o_drain_inj.data = {128'h0, cpl_hdr(drain_head.info, i_func_id, CPL_UR, 1'b0)};
+    o_drain_inj.data[STAMP_VALID_BIT] = 1'b1;
+    o_drain_inj.data[STAMP_GEN_LSB+:LINK_GEN_W] = drain_head.gen;
+  end
 
   // Take no drain event in reset
   always_ff @(posedge i_clk) begin

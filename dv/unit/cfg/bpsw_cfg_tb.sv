@@ -289,8 +289,10 @@ module bpsw_cfg_tb;
     check($sformatf("port %0d %s", port, what), 64'(value), 64'(exp));
   endtask
 
-  // Report an error event from a port's receive or transmit side
-  task automatic error_event(bit from_tx, int port, err_ev_e kind, logic [HDR_W-1:0] hdr, int src);
+  // Report an error event from a port's receive or transmit side. A transmit
+  // event carries the link-down count of the request's ingress port (gen).
+  task automatic error_event(bit from_tx, int port, err_ev_e kind, logic [HDR_W-1:0] hdr, int src,
+                             int gen = 0);
     int leaf;
     int local_index;
     leaf = port / PPL;
@@ -299,7 +301,12 @@ module bpsw_cfg_tb;
     if (from_tx) begin
       while (!drain_ready[leaf][local_index] && kind == EV_CONTAIN_NP) @(negedge clk);
       tx_err_valid[leaf][local_index] = 1'b1;
-      tx_err[leaf][local_index] = '{kind: kind, src_port: PORT_W'(src), link_gen: '0, hdr: hdr};
+      tx_err[leaf][local_index] = '{
+          kind: kind,
+          src_port: PORT_W'(src),
+          link_gen: LINK_GEN_W'(gen),
+          hdr: hdr
+      };
     end else begin
       rx_err_valid[leaf][local_index] = 1'b1;
       rx_err[leaf][local_index] = '{
@@ -320,15 +327,11 @@ module bpsw_cfg_tb;
     inj_t tlp;
     wait_inj(inject_port, tlp);
 
-    // Check the link stamp of a completion for the port's own request
-    if (inject_port == dst) begin
-      if (stamp < 0) stamp = link_downs[inject_port];
-      check("ur stamp valid", 64'(tlp.data[STAMP_VALID_BIT]), 1);
-      check("ur stamp", 64'(tlp.data[STAMP_GEN_LSB+:LINK_GEN_W]), 64'(stamp % (1 << LINK_GEN_W)));
-      check("ur rest of the cell", 64'(tlp.data[STAMP_GEN_LSB-1:128]), 0);
-    end else begin
-      check("drain cpl without stamp", 64'(tlp.data[255:128] != '0), 0);
-    end
+    // Check the link stamp, by default the requester's link-down count now
+    if (stamp < 0) stamp = link_downs[dst];
+    check("ur stamp valid", 64'(tlp.data[STAMP_VALID_BIT]), 1);
+    check("ur stamp", 64'(tlp.data[STAMP_GEN_LSB+:LINK_GEN_W]), 64'(stamp % (1 << LINK_GEN_W)));
+    check("ur rest of the cell", 64'(tlp.data[STAMP_GEN_LSB-1:128]), 0);
     check("ur dst_port", 64'(tlp.dst_port), 64'(dst));
     check("ur dst_vc", 64'(tlp.dst_vc), 64'(vc));
     check("ur class", 64'(tlp.cls), 64'(CLS_CPL));
@@ -472,6 +475,34 @@ module bpsw_cfg_tb;
       error_event(0, port, EV_UR_NP, mrd_header(16'h0D00, 10'h3F0, 3'd0, 2'b00), port);
       expect_ur_cpl(port, port, 16'h0D00, 10'h3F0, 3'd0, 2'b00, port_id(port), 1'b0);
     end
+  endtask
+
+  // Drain completions keep the stamp that the request arrived with. Two
+  // requesters each lose their link after their requests arrive, and both
+  // drain entries are queued at once, so each completion must carry its own
+  // entry's count and not the requester's present one.
+  task automatic drain_stamps();
+    int stamp_a;
+    int stamp_b;
+    $display("step: drain completion stamps");
+    set_link(7, 1'b0);
+    set_link(7, 1'b1);
+    stamp_a = link_downs[7];
+    for (int n = 0; n < 3; n++) begin
+      set_link(5, 1'b0);
+      set_link(5, 1'b1);
+    end
+    stamp_b = link_downs[5];
+    set_link(7, 1'b0);
+    set_link(7, 1'b1);
+    set_link(5, 1'b0);
+    set_link(5, 1'b1);
+    error_event(1, 2, EV_CONTAIN_NP, mrd_header(16'h0E00, 10'h3F1, 3'd0, 2'b00), 7, stamp_a);
+    error_event(1, 2, EV_CONTAIN_NP, mrd_header(16'h0C00, 10'h3F2, 3'd0, 2'b00), 5, stamp_b);
+    expect_ur_cpl(2, 7, 16'h0E00, 10'h3F1, 3'd0, 2'b00, port_id(2), 1'b0, stamp_a);
+    expect_ur_cpl(2, 5, 16'h0C00, 10'h3F2, 3'd0, 2'b00, port_id(2), 1'b0, stamp_b);
+    check("requester stamps differ from the present counts",
+          64'(stamp_a % 8 != link_downs[7] % 8 && stamp_b % 8 != link_downs[5] % 8), 1);
   endtask
 
   task automatic set_contained(int port, bit on);
@@ -1025,9 +1056,10 @@ module bpsw_cfg_tb;
     write_reg(2, 12'h158, 4'h8, 32'h8000_0000);
     expect_reg(2, 12'h15C, 32'h1, "contained");
     check("o_cfg[2].contained", 64'(cfg[2].contained), 1);
-    error_event(1, 2, EV_CONTAIN_NP, mrd_header(16'h0E00, 10'h3FF, 3'd4, 2'b10), 7);
+    error_event(1, 2, EV_CONTAIN_NP, mrd_header(16'h0E00, 10'h3FF, 3'd4, 2'b10), 7, link_downs[7]);
     expect_ur_cpl(2, 7, 16'h0E00, 10'h3FF, 3'd4, 2'b10, port_id(2), 1'b0);
     expect_reg(2, 12'h150, 32'h40, "status after drain");
+    drain_stamps();
     write_reg(2, 12'h15C, 4'hF, 32'h1);
     expect_reg(2, 12'h15C, 32'h0, "released");
     check("o_cfg[2].contained released", 64'(cfg[2].contained), 0);
