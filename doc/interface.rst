@@ -915,7 +915,9 @@ a port is contained:
 * TLPs it received before containment that are still in the switch are
   delivered or dropped, which is free.
 * TLPs for it are handled as follows: P dropped, NP answered with a UR
-  completion to the requester, Cpl dropped.
+  completion to the requester, Cpl dropped. The UR completion is not sent
+  when the requester's link has gone down since the request arrived (see
+  `Link down and link up`_).
 * Its configuration space stays reachable.
 
 After the release the port takes TLPs from its link again, starting with
@@ -942,15 +944,20 @@ from there. VC1 steps with VC0, or later when it is enabled,
 and its limits drop to zero when it is disabled.
 
 UR completions for NPs that a port received before its link went down are
-not sent on the new link, however short the link-down was. Those still
+not sent on the new link, however short the link-down was. This holds for
+every UR completion that the switch makes: those of the receiving port for
+requests without a route (kinds 1 and 5), and those of an egress port that
+is contained or has its link down (kind 6), in either order of the two
+ports' link-downs. Those of the receiving port still
 queued for injection when ``i_link_up`` falls, those queued while it is low,
 and those queued after the link-up for NPs that arrived before the
 link-down are dropped, one a cycle, and each returns its NP header to the UR
 limit as it goes. A completion that the switch is already offering for
 injection when the link goes down is injected first, and the ones behind it
 wait for that. It is dropped at the port's transmit side, as is every UR
-completion of the old link that was injected earlier, whether it is staged
-for the port or still on its way there. Such a drop is not an error and is
+completion of the old link that was injected earlier, at this port or at
+the egress port of the request, whether it is staged for the port or still
+on its way there. Such a drop is not an error and is
 not logged. Held UR completions therefore delay the step after a link-up by
 at most eight cycles beyond that injection, and not at all once the link
 has been down for eight cycles after it. The injection of such a completion
@@ -961,9 +968,13 @@ link-up on to make room for them.
 
 The switch tells the completions of the old link apart by a count of the
 port's link-downs, three bits wide, that is taken as the first beat of the
-request arrives and that each UR completion carries inside the switch. A completion that has not yet reached the transmit side
+request arrives and that travels with the request and its UR completion
+inside the switch. A completion that has not yet reached the transmit side
 after eight further link-downs of its port is therefore taken as one of the
-new link and sent.
+new link and sent. A request can wait that long at an egress port whose
+partner returns no NP credit, and if that port is then contained or its link
+goes down, the UR completion for the request is sent on the requester's
+link.
 
 If a port's link goes down while it is receiving a TLP, the TLP is closed at
 once and leaves nullified or is not sent. If a port's link goes down while

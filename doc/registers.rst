@@ -335,7 +335,9 @@ While a port is contained:
   it receives. The credits of dropped TLPs are returned to the link partner.
 * TLPs already routed to the port are handled at its transmit side. Posted
   requests and completions are dropped, and non-posted requests are completed
-  with UR (kind 6).
+  with UR (kind 6). The completion is not sent when the requester's link has
+  gone down since the request arrived, as the section "Link down and link up"
+  of the Interface document gives.
 * Other ports no longer route new TLPs to it. Their non-posted requests for it
   are completed with UR by the receiving port (kind 1 at that port), and their
   posted requests for it are dropped (kind 2 at that port).

@@ -42,7 +42,9 @@ rules. All unit tests run in ``make test``.
        and without back-pressure on the completion path, UR answers
        dropped at a link-down behind the one offered for injection, and the
        link stamp of every UR answer (the offered one keeps the stamp of
-       the old link)
+       the old link). Two drain completions queued together for requesters
+       whose links went down after their requests arrived must each carry
+       the count from its own event, not the requester's present count.
      - ``cfg_registers_ppl2``, ``cfg_registers_ppl8``,
        ``cfg_registers_stall_ppl8``
      - passes
@@ -103,7 +105,10 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
        internal VC on a lane, NP reservation, credit loops, the sustained
-       rate of one internal VC, races and reset in mid-traffic
+       rate of one internal VC, races and reset in mid-traffic. Every start
+       cell keeps its sideband. In the random tests both values of the
+       injected flag and all eight link-down counts must cross a fabric
+       input buffer.
      - ``leaf_random_p8_s1``, ``leaf_random_p8_s2``, ``leaf_random_p2_s1``,
        ``leaf_random_p2_s2``, ``leaf_rate_p8``, ``leaf_rate_p2``,
        ``leaf_reset_p8``, ``leaf_reset_p2``, ``leaf_race_p8``,
@@ -229,7 +234,9 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
        across sequence-number wrap, the broadcast side register, the local
-       path, read ports with one open packet per internal VC and reset
+       path, read ports with one open packet per internal VC and reset.
+       Each packet handed to the read port carries its descriptor's
+       link-down count.
      - ``ordq_random_p8_s1``, ``ordq_random_p8_s2``, ``ordq_random_p2_s1``,
        ``ordq_random_port0_p8``, ``ordq_random_port0_p2``,
        ``ordq_bcast_p8``, ``ordq_bcast_p2``, ``ordq_seq_wrap``,
@@ -237,6 +244,14 @@ rules. All unit tests run in ``make test``.
        ``ordq_local_path_p8``, ``ordq_local_path_p2``, ``ordq_reset_p8``,
        ``ordq_reset_port0_p2``, ``ordq_ahead_any_p_p8``,
        ``ordq_ahead_any_p_p2``
+     - passes
+   * - ``bpsw_ordq_rdp``, ``bpsw_leaf``
+     - Random traffic from every read port of a leaf against a behavioral
+       buffer. Every cell must reach its output intact, with the sideband
+       of its packet, including the injected flag and link-down count that
+       the read port was handed.
+     - ``rdp_random_p8_s1``, ``rdp_random_p8_s2``, ``rdp_random_p2_s1``,
+       ``rdp_cut_through_p8``, ``rdp_reset_p8``
      - passes
    * - ``bpsw_ordq_rdp``
      - A broadcast from port 0 freed while two configuration requests wait
