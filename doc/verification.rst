@@ -42,7 +42,9 @@ rules. All unit tests run in ``make test``.
        and without back-pressure on the completion path, UR answers
        dropped at a link-down behind the one offered for injection, and the
        link stamp of every UR answer (the offered one keeps the stamp of
-       the old link)
+       the old link). Two drain completions queued together for requesters
+       whose links went down after their requests arrived must each carry
+       the count from its own event, not the requester's present count.
      - ``cfg_registers_ppl2``, ``cfg_registers_ppl8``,
        ``cfg_registers_stall_ppl8``
      - passes
@@ -103,7 +105,10 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_leaf``, ``bpsw_spine``
      - Allocation over six internal VCs, packets never interleaved within an
        internal VC on a lane, NP reservation, credit loops, the sustained
-       rate of one internal VC, races and reset in mid-traffic
+       rate of one internal VC, races and reset in mid-traffic. Every start
+       cell keeps its sideband. In the random tests both values of the
+       injected flag and all eight link-down counts must cross a fabric
+       input buffer.
      - ``leaf_random_p8_s1``, ``leaf_random_p8_s2``, ``leaf_random_p2_s1``,
        ``leaf_random_p2_s2``, ``leaf_rate_p8``, ``leaf_rate_p2``,
        ``leaf_reset_p8``, ``leaf_reset_p2``, ``leaf_race_p8``,
@@ -162,7 +167,10 @@ rules. All unit tests run in ``make test``.
        weighted share, also with granted TLPs held 20 cycles before they
        reach the lanes as the read port and fabric hold them, and an idle
        VC1 taking none), Max Payload Size drops, the
-       containment drain, latency, rate, and reset with requests and grants
+       containment drain (every ``EV_CONTAIN_NP`` event with the ingress
+       port and link-down count of the NP's start cell, whether it was
+       dropped from staging or lost on the link, and every other event with
+       a zero count), latency, rate, and reset with requests and grants
        in flight. Egress credit: whole grants in arrival order, four leaves
        asking for 17 cells with less than two grants free, release after
        idle, NP held at zero for 5,000 cycles while P and Cpl keep the link
@@ -200,6 +208,20 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_p_stall_vc1``
      - passes
    * - ``bpsw_tx``
+     - Two classes take the shared remainder while they send and then stall
+       at their links, each as in the test above, while a third class with
+       a window of 32 header and 512 data credits is guarded. Eight 17-cell
+       TLPs of the third class must then leave within 4,000 cycles and start
+       on both lanes, and the stalled classes together may hold no more than
+       their reserves and 18 cells of the remainder. The Cpl classes of both
+       VCs stall while VC0 P moves (also with data credits alone, and with
+       two ports per leaf), and VC0 P and VC1 Cpl stall while VC1 P moves
+       (also with data credits alone).
+     - ``tx_ecr_two_stall``, ``tx_ecr_two_stall_data``,
+       ``tx_ecr_two_stall_p2``, ``tx_ecr_two_stall_p``,
+       ``tx_ecr_two_stall_p_data``
+     - passes
+   * - ``bpsw_tx``
      - VC weights with each VC fed from one leaf, whose asks cover two
        256-byte writes and come 8 cycles after each grant, with 12 cycles
        from a grant to staging and the link ready in 82% of cycles. The two
@@ -226,10 +248,18 @@ rules. All unit tests run in ``make test``.
        stamp cleared, once the partner grants credit for exactly them.
      - ``tx_own_ur_linkdown``, ``tx_own_ur_linkdown_p2``
      - passes
+   * - ``bpsw_tx``
+     - The same for UR completions that other ports injected
+       (``cell_sb_t.inj`` set, another ``src_port``), as the drain
+       completions of a contained or down egress port are.
+     - ``tx_remote_ur_linkdown``, ``tx_remote_ur_linkdown_p2``
+     - passes
    * - ``bpsw_ordq``
      - Pass and bypass choice against the ordering table, P-ahead counts
        across sequence-number wrap, the broadcast side register, the local
-       path, read ports with one open packet per internal VC and reset
+       path, read ports with one open packet per internal VC and reset.
+       Each packet handed to the read port carries its descriptor's
+       link-down count.
      - ``ordq_random_p8_s1``, ``ordq_random_p8_s2``, ``ordq_random_p2_s1``,
        ``ordq_random_port0_p8``, ``ordq_random_port0_p2``,
        ``ordq_bcast_p8``, ``ordq_bcast_p2``, ``ordq_seq_wrap``,
@@ -237,6 +267,14 @@ rules. All unit tests run in ``make test``.
        ``ordq_local_path_p8``, ``ordq_local_path_p2``, ``ordq_reset_p8``,
        ``ordq_reset_port0_p2``, ``ordq_ahead_any_p_p8``,
        ``ordq_ahead_any_p_p2``
+     - passes
+   * - ``bpsw_ordq_rdp``, ``bpsw_leaf``
+     - Random traffic from every read port of a leaf against a behavioral
+       buffer. Every cell must reach its output intact, with the sideband
+       of its packet, including the injected flag and link-down count that
+       the read port was handed.
+     - ``rdp_random_p8_s1``, ``rdp_random_p8_s2``, ``rdp_random_p2_s1``,
+       ``rdp_cut_through_p8``, ``rdp_reset_p8``
      - passes
    * - ``bpsw_ordq_rdp``
      - A broadcast from port 0 freed while two configuration requests wait

@@ -34,6 +34,8 @@ module tb_tx #(
     ack_tag_t ack_tag;
     bit [PLANE_W-1:0] plane;
     bit [PORT_W-1:0] src_port;
+    bit inj;
+    bit [LINK_GEN_W-1:0] link_gen;
     bit nullify;
     bit mps_bad;
     logic [CELL_W-1:0] cells[$];
@@ -299,6 +301,8 @@ module tb_tx #(
     t.req_id = 16'($urandom % 4);
     t.tag = 8'($urandom % 4);
     t.src_port = PORT_W'($urandom);
+    // Vary the ingress link-down count without drawing from the random stream
+    t.link_gen = LINK_GEN_W'(t.id * 3 + 1);
     t.plane = PLANE_W'($urandom);
     t.ack_req = ($urandom % 4) != 0;
     t.ack_tag = ack_tag_t'($urandom);
@@ -560,6 +564,8 @@ module tb_tx #(
           lane_word.sb.cfg_t0 = t.cfg_t0;
           lane_word.sb.ack_req = t.ack_req;
           lane_word.sb.tag = t.ack_tag;
+          lane_word.sb.inj = t.inj;
+          lane_word.sb.link_gen = t.link_gen;
         end
         f.due = cycle + LEAF_DELAY;
         f.word = lane_word;
@@ -738,9 +744,15 @@ module tb_tx #(
         t = tlps[id];
         check(!t.dropped && !t.delivered, $sformatf("TLP %0d dropped once", id));
         check(err.hdr == t.expect_cells[0][127:0], $sformatf("TLP %0d event header", id));
-        if (err.kind == EV_CONTAIN_NP)
+        if (err.kind == EV_CONTAIN_NP) begin
           check(err.src_port == t.src_port, $sformatf(
                 "TLP %0d event ingress port %0d, expected %0d", id, err.src_port, t.src_port));
+          check(err.link_gen == t.link_gen, $sformatf(
+                "TLP %0d event link-down count %0d, expected %0d", id, err.link_gen, t.link_gen));
+        end else begin
+          check(err.link_gen == '0, $sformatf(
+                "TLP %0d event link-down count %0d, expected 0", id, err.link_gen));
+        end
         if (err.kind == EV_EGRESS_MPS) check(t.mps_bad, $sformatf("TLP %0d MPS drop", id));
         else if (err.kind == EV_CONTAIN_NP)
           check(t.cls == CLS_NP && t.maybe_dropped, $sformatf("TLP %0d contained NP", id));
@@ -928,6 +940,8 @@ module tb_tx #(
     $display("two start cells in %0d cycles, of one class in %0d; ack queue peak %0d", two_starts,
              two_starts_one_class, ackq_peak);
     check(ackq_peak <= 7, "ack queue within seven entries");
+    $display("%0d containment NP reports, %0d of them for NPs flushed from the link", np_reports,
+             flushed_nps);
     $display("%0d TLPs: %0d delivered, %0d dropped, %0d lost, %0d cycles", tlps.size(),
              delivered_count, dropped_count, lost, cycle);
   endtask
@@ -1037,6 +1051,7 @@ module tb_tx #(
     t.req_id = 16'($urandom % 4);
     t.tag = 8'($urandom);
     t.src_port = PORT_W'($urandom);
+    t.link_gen = LINK_GEN_W'(t.id * 3 + 1);
     t.plane = PLANE_W'($urandom);
     t.ack_req = 1'b1;
     t.ack_tag = ack_tag_t'($urandom);
@@ -1812,43 +1827,63 @@ module tb_tx #(
     wait_done(MAX_CYCLES);
   endtask
 
-  // A class takes the shared remainder while it sends and stalls when its partner credits run
-  // out. 17-cell TLPs of another class, on both lanes, must still be granted and sent, and the
-  // stalled class keeps no more than its reserve and 18 cells of the remainder.
+  // One or two classes take the shared remainder while they send and stall when their partner
+  // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent,
+  // and the stalled classes together keep no more than their reserves and 18 cells of the
+  // remainder.
   task automatic run_class_stall();
     int stall;
+    int stall2;
     int move;
+    int move_hdr;
+    int move_data;
     bit data_only;
     int moved;
     int on_lane[TX_LANES];
+    int stalled[$];
+    int kept;
     longint start;
     Tlp movers[$];
     if (!$value$plusargs("stall=%d", stall)) stall = ivc_of(0, CLS_CPL);
+    if (!$value$plusargs("stall2=%d", stall2)) stall2 = -1;
     if (!$value$plusargs("move=%d", move)) move = ivc_of(0, CLS_P);
+    if (!$value$plusargs("move_hdr=%d", move_hdr)) move_hdr = 8;
+    if (!$value$plusargs("move_data=%d", move_data)) move_data = 256;
     data_only = $test$plusargs("data_only");
     if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
+    stalled.push_back(stall);
+    if (stall2 >= 0) stalled.push_back(stall2);
     // Leave each lane idle often, so the moving TLPs start on either lane
     idle_pct = 50;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(move, FC_NORMAL, move_hdr, move_data);
 
-    // Give the stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
+    // Give each stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
     // and return none
-    set_window(stall, FC_HOLD, data_only ? 64 : 8, 256);
+    foreach (stalled[i]) set_window(stalled[i], FC_HOLD, data_only ? 64 : 8, 256);
     partner_restart();
-    $display("class %0d stalls after 8 TLPs (%s), class %0d must pass it, VC1 %s", stall,
+    $display("classes %p stall after 8 TLPs each (%s), class %0d must pass them, VC1 %s", stalled,
              data_only ? "data credits" : "header and data credits", move,
              cfg.vc1_en ? "enabled" : "disabled");
 
-    // Queue 12 TLPs of the stalled class at each of three leaves
+    // Queue 12 TLPs of each stalled class at each of three leaves
     for (int k = 0; k < 36; k++) begin
-      Tlp t;
-      t = make_sized(stall / NUM_CLASSES, cls_e'(stall % NUM_CLASSES), MAX_TLP_CELLS);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
+      foreach (stalled[i]) begin
+        Tlp t;
+        t = make_sized(stalled[i] / NUM_CLASSES, cls_e'(stalled[i] % NUM_CLASSES), MAX_TLP_CELLS);
+        t.leaf = 1 + k % 3;
+        queue_tlp(t);
+      end
     end
-    for (int n = 0; n < 600; n++) step();
-    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
-             u_dut.u_ecr.held_r[stall]);
+    for (int n = 0; n < 600 * stalled.size(); n++) step();
+    foreach (stalled[i])
+      $display(
+          "[%0d] class %0d: %0d TLPs sent, %0d cells lent",
+          cycle,
+          stalled[i],
+          used_hdr[stalled[i]],
+          u_dut.u_ecr.held_r[stalled[i]]
+      );
 
     // Queue eight 17-cell TLPs of the other class at the same leaves
     start = cycle;
@@ -1869,20 +1904,30 @@ module tb_tx #(
     foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
     $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1",
              cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1]);
-    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stall, used_hdr[stall],
-             u_dut.u_ecr.held_r[stall]);
-    check(moved == movers.size(), $sformatf("class %0d sent while class %0d is stalled", move,
-                                            stall));
+    kept = 0;
+    foreach (stalled[i]) begin
+      int held;
+      held = int'(u_dut.u_ecr.held_r[stalled[i]]);
+      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stalled[i],
+               used_hdr[stalled[i]], held);
+      // Two stalled classes with small windows may each wait for the other's uncovered cells
+      if (stalled.size() == 1)
+        check(used_hdr[stalled[i]] == 8, $sformatf("stalled class %0d sent what its partner allowed",
+                                                   stalled[i]));
+      if (held > POOL_RESERVE) kept += held - POOL_RESERVE;
+    end
+    check(moved == movers.size(), $sformatf("class %0d sent while classes %p are stalled", move,
+                                            stalled));
     check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
-    check(used_hdr[stall] == 8, "the stalled class sent what its partner allowed");
-    check(int'(u_dut.u_ecr.held_r[stall]) <= POOL_RESERVE + POOL_SHARED - 14, $sformatf(
-          "stalled class keeps %0d cells, at most its reserve and 18 of the remainder",
-          u_dut.u_ecr.held_r[stall]));
+    check(kept <= POOL_SHARED - 14, $sformatf(
+          "stalled classes keep %0d cells of the remainder, at most 18", kept));
 
-    // Release the stalled class
-    fc_mode[stall] = FC_NORMAL;
-    limit_hdr[stall] += 32;
-    limit_data[stall] += 1024;
+    // Release the stalled classes
+    foreach (stalled[i]) begin
+      fc_mode[stalled[i]] = FC_NORMAL;
+      limit_hdr[stalled[i]] += 32;
+      limit_data[stalled[i]] += 1024;
+    end
     wait_done(MAX_CYCLES);
   endtask
 
@@ -2107,7 +2152,7 @@ module tb_tx #(
   endtask
 
   // A UR completion that this port injected for its own request, with its link stamp
-  function automatic Tlp make_own_ur(int stamp);
+  function automatic Tlp make_own_ur(int stamp, bit remote);
     Tlp t;
     logic [31:0] hdr[4];
     t = new();
@@ -2118,6 +2163,11 @@ module tb_tx #(
     t.req_id = 16'h0100;
     t.tag = 8'(t.id);
     t.src_port = PORT_W'(PORT_ID);
+    // A drain completion is injected at the egress port of its request
+    if (remote) begin
+      t.src_port = PORT_W'(PORT_ID + 1 + int'($urandom % (MAX_PORTS - 1)));
+      t.inj = 1'b1;
+    end
     t.plane = PLANE_W'($urandom);
     t.ack_req = ($urandom % 4) != 0;
     t.ack_tag = ack_tag_t'($urandom);
@@ -2135,16 +2185,20 @@ module tb_tx #(
     return t;
   endfunction
 
-  // UR completions of this port held for lack of partner Cpl credit across a one-cycle
-  // link-down. Those stamped before it, staged or arriving after it, are dropped without a
-  // report; those stamped after it are sent once the partner grants credit.
+  // UR completions for this port's requests held for lack of partner Cpl credit across a
+  // one-cycle link-down, injected at this port or, with +remote, at another port. Those stamped
+  // before it, staged or arriving after it, are dropped without a report; those stamped after it
+  // are sent once the partner grants credit.
   task automatic run_own_ur();
     int cpl0;
     int downs;
+    bit remote;
     Tlp old_ones[$];
     Tlp new_ones[$];
     cpl0 = int'(CLS_CPL);
     downs = 0;
+    remote = $test$plusargs("remote");
+    $display("UR completions injected at %s", remote ? "other ports" : "this port");
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     set_window(cpl0, FC_HOLD, 0, 0);
     partner_restart();
@@ -2157,7 +2211,7 @@ module tb_tx #(
       // Stage completions that the partner has no credit for
       for (int k = 0; k < 8; k++) begin
         Tlp t;
-        t = make_own_ur(downs);
+        t = make_own_ur(downs, remote);
         queue_tlp(t);
         old_ones.push_back(t);
         held.push_back(t);
@@ -2183,7 +2237,7 @@ module tb_tx #(
       // Completions stamped before the link-down that arrive after it, mixed with new ones
       for (int k = 0; k < 6; k++) begin
         Tlp t;
-        t = make_own_ur(k % 2 == 0 ? downs - 1 : downs);
+        t = make_own_ur(k % 2 == 0 ? downs - 1 : downs, remote);
         if (k % 2 == 0) begin
           t.maybe_dropped = 1'b1;
           old_ones.push_back(t);
