@@ -398,6 +398,15 @@ while the broadcast is in the switch may be sent or dropped (Interface,
 Where requests meet), so the scoreboard accepts either. The broadcast
 counts as in the switch while any of its copies is still predicted.
 
+The model follows the link-down count that a request takes at its first
+beat (Interface, Link down and link up). When a port's link goes down, every
+UR completion still predicted for a request that the port received before
+is removed, and a kind 6 UR completion that a contained or downed egress
+makes later for such a request is not predicted at all. Either one then
+fails the test as unexpected if it leaves. It is accepted again, as
+optional, only after eight further link-downs of the port, when the
+three-bit count has wrapped back to its stamp.
+
 The scoreboard matches every TLP that leaves against the model and reports
 any lost, duplicated, corrupted or unexpected TLP. The ordering checker
 flags every pair of delivered TLPs of one ingress port, egress port and TC
@@ -900,6 +909,34 @@ the test is meant to check.
        link-down. The UR completion may leave on the old link or be
        dropped, but never leave on the new one. The limits must step after
        each link-up, and writes and reads through the port must then drain.
+     -
+   * - ``top_ur_kind6_stamp``, ``top_ur_kind6_stamp_full``
+     - The partner of the last port (the egress) holds 16 VC0 NP credits
+       and returns none. Port 2 sends 20 one-DW reads to it, so four wait,
+       and 600 cycles later port 1 sends four one-DW reads with tags 0 to 3,
+       which wait behind them. 300 cycles later the link of port 1 goes
+       down for four cycles. 100 cycles after its limits step, the link of
+       the egress goes down for 200 cycles, and its partner then returns
+       its credits. Port 2 must receive a kind 6 UR completion with the
+       egress port's Completer ID for each of its four waiting reads. Port 1
+       must receive no UR completion, because its reads arrived before its
+       own link-down.
+     -
+   * - ``top_ur_kind6_stamp_egress_first``,
+       ``top_ur_kind6_stamp_egress_first_full``
+     - The egress partner advertises no NP credit. In each of 20 rounds a
+       requester (port 1, then the port beside the egress on its leaf)
+       sends four one-DW reads and port 2 sends two, all of which wait. The
+       egress link goes down for at least 200 cycles, and the link of the
+       requester goes down for four cycles after a gap of 1 to 300 cycles.
+       Gaps of 1 and 2 cycles aim at the UR completion still queued at the
+       egress, 4 to 16 at the completion on its way through the fabric, and
+       24 and 32 at the requester's transmit side. At gaps of 60 and 300 the
+       requester's partner holds its Cpl credits at zero, so the completion
+       is staged at the requester when its link goes down. A UR completion
+       may leave the requester before its link-down, but none after it,
+       while the new link has Cpl credits for eight. Port 2 must receive
+       both of its kind 6 UR completions in every round.
      -
    * - ``top_reserved_fmt``
      - At port 0 and then at port PPL + 1, each with VC0 NP at its ceiling,

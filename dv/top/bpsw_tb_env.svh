@@ -45,6 +45,10 @@ class bpsw_env;
   // Downstream ports that were down or contained when a broadcast entered, by serial
   bit bcast_blocked[int][int];
 
+  // UR completions of an old link, by requester port, and how many the last link-down dropped
+  bpsw_expect old_link_urs[][$];
+  int urs_dropped;
+
   // Entered and delivered TLPs, kept while record_traffic is set
   bit record_traffic;
   bpsw_tlp ingress_record[$];
@@ -71,6 +75,7 @@ class bpsw_env;
     last_out = new[num_ports];
     last_eop = new[num_ports];
     egress_record = new[num_ports];
+    old_link_urs = new[num_ports];
     foreach (rx[p]) begin
       rx[p] = new(p, this, vif);
       tx[p] = new(p, this, vif);
@@ -304,6 +309,8 @@ class bpsw_env;
         if (tlp.cls() == CLS_NP) begin
           item = sb.make_expect(m.ur_completion(tlp, port), port, -1, tlp.serial);
           item.cfg_cpl = port == 0 && tlp.is_cfg();
+          item.req_port = port;
+          item.req_downs = m.port[port].link_downs;
           items.push_back(item);
         end
       end
@@ -645,6 +652,7 @@ class bpsw_env;
       link[port] = 0;
       model.port[port].link_up = 0;
       tx[port].in_tlp = 0;
+      drop_old_link_urs(port);
       block_port(port);
       reopen_broadcasts(port);
 
@@ -694,12 +702,56 @@ class bpsw_env;
         if (item.ingress == port || e == port) item.optional = 1;
         if (e == port && item.tlp.cls() == CLS_NP && item.ingress >= 0) begin
           bpsw_expect ur;
-          ur = sb.expect_at(model.ur_completion(item.tlp, port), item.ingress, -1,
-                            item.serial);
+          ur = sb.make_expect(model.ur_completion(item.tlp, port), item.ingress, -1,
+                              item.serial);
           ur.optional = 1;
+          ur.req_port = item.ingress;
+          ur.req_downs = item.in_downs;
+
+          // Set aside a kind 6 completion of a request whose own link went down since
+          if (model.port[item.ingress].old_link(ur.req_downs)) set_aside_ur(ur);
+          else sb.pending[item.ingress].push_back(ur);
         end
       end
     end
+  endfunction
+
+  // Drop every UR completion still predicted for requests that a port received before its
+  // link-down. Such a completion is sent again, optionally, only once the port's 3-bit
+  // link-down count has wrapped back to its stamp.
+  function void drop_old_link_urs(int port);
+    bpsw_expect kept[$];
+    model.port[port].link_downs++;
+    urs_dropped = 0;
+    for (int i = sb.pending[port].size() - 1; i >= 0; i--) begin
+      bpsw_expect item;
+      item = sb.pending[port][i];
+      if (item.req_port != port || !model.port[port].old_link(item.req_downs)) continue;
+      sb.pending[port].delete(i);
+      set_aside_ur(item);
+      urs_dropped++;
+    end
+
+    // Bring back those whose stamp the count has reached again
+    foreach (old_link_urs[port][i]) begin
+      bpsw_expect item;
+      item = old_link_urs[port][i];
+      if (model.port[port].old_link(item.req_downs)) begin
+        kept.push_back(item);
+        continue;
+      end
+      item.optional = 1;
+      sb.pending[port].push_back(item);
+    end
+    old_link_urs[port] = kept;
+  endfunction
+
+  function void set_aside_ur(bpsw_expect ur);
+    if (trace)
+      $display("[%0d] UR completion of the old link of port %0d dropped: %s", cycle, ur.req_port,
+               ur.tlp.describe());
+    busy_tag.delete(txn_key(ur.tlp));
+    old_link_urs[ur.req_port].push_back(ur);
   endfunction
 
   // Wait until nothing is queued or outstanding

@@ -49,6 +49,9 @@ class bpsw_port_state;
   bit link_up;
   bit contained;
 
+  // Link-downs of the port, which a request takes at its first beat as its UR completion's stamp
+  int link_downs;
+
   function new(int port);
     this.port = port;
   endfunction
@@ -144,6 +147,7 @@ class bpsw_port_state;
     other.regs = regs;
     other.link_up = link_up;
     other.contained = contained;
+    other.link_downs = link_downs;
     return other;
   endfunction
 
@@ -277,6 +281,11 @@ class bpsw_port_state;
   function bit blocked();
     return contained || !link_up;
   endfunction
+
+  // A UR completion stamped with an older link is dropped, until the 3-bit count wraps
+  function bit old_link(int stamp);
+    return link_downs - stamp inside {[1 : 7]};
+  endfunction
 endclass
 
 // One predicted delivery
@@ -288,6 +297,7 @@ class bpsw_expect;
   longint in_cycle;
   int vc;
   int in_vc;
+  int in_downs;
   longint stall_start;
   longint progress_wait;
   bit progress_open;
@@ -301,6 +311,10 @@ class bpsw_expect;
   bit bound_flagged;
   bit cfg_cpl;
   bit [31:0] data_mask = 32'hffff_ffff;
+
+  // Port and link-down count of the request that a UR completion answers
+  int req_port = -1;
+  int req_downs;
 
   // Alternative outcomes: one side of the group must arrive, the other never
   int group;

@@ -92,8 +92,9 @@ class bpsw_scoreboard;
     item.in_cycle = now;
     item.vc = model.vc_of(egress, tlp.tc);
     item.stall_start = stall_clock[egress][item.vc][tlp.cls()];
-    if (ingress >= 0) item.in_vc = model.vc_of(ingress, tlp.tc);
     if (ingress >= 0) begin
+      item.in_vc = model.vc_of(ingress, tlp.tc);
+      item.in_downs = model.port[ingress].link_downs;
       item.ro_honored = tlp.ro && model.port[ingress].ro_en();
       item.ido_honored = tlp.ido &&
           (tlp.is_cpl() ? model.port[ingress].ido_cpl_en() : model.port[ingress].ido_req_en());

@@ -172,6 +172,8 @@ class bpsw_tests;
       "top_vc_weights_remote_idle": vc_weights_remote_light(1);
       "top_ecr_held_wait": ecr_held_wait();
       "top_ur_link_stamp": ur_link_stamp();
+      "top_ur_kind6_stamp": ur_kind6_stamp();
+      "top_ur_kind6_stamp_egress_first": ur_kind6_stamp_egress_first();
       "top_reserved_fmt": reserved_fmt();
       "top_reset_repeat": reset_repeat();
       default: env.fail($sformatf("unknown test %s", name));
@@ -3305,7 +3307,7 @@ class bpsw_tests;
 
   // Take a link down for some cycles, with a write from another port entering in the first
   // cycle of the link-up, and return the cycles from the link-up to the step of the limits
-  task cycle_link(int port, int sender, int down_cycles, bit serials[int], output longint delay);
+  task cycle_link(int port, int sender, int down_cycles, output longint delay);
     bpsw_tlp probe;
     longint up;
     longint start;
@@ -3315,17 +3317,8 @@ class bpsw_tests;
     while ((env.cycle + 1 + down_cycles) % 16 != 0) env.wait_cycles(1);
     env.set_link(port, 0);
 
-    // Completions of the old link are never sent on the new one
-    dropped = 0;
-    for (int i = env.sb.pending[port].size() - 1; i >= 0; i--) begin
-      bpsw_expect item;
-      item = env.sb.pending[port][i];
-      if (item.ingress < 0 && item.tlp.is_cpl() && serials.exists(item.serial)) begin
-        env.busy_tag.delete(env.txn_key(item.tlp));
-        env.sb.pending[port].delete(i);
-        dropped++;
-      end
-    end
+    // The model drops the completions of the old link
+    dropped = env.urs_dropped;
     env.wait_cycles(down_cycles);
     probe = write(sender, port, 16);
     env.send(sender, probe);
@@ -3371,9 +3364,9 @@ class bpsw_tests;
 
     // Link-downs of one and of 400 cycles with nothing held
     $display("[%0d] port %0d: link-downs with no UR completion held", env.cycle, port);
-    cycle_link(port, sender, 1, serials, delay_plain_short);
+    cycle_link(port, sender, 1, delay_plain_short);
     env.wait_cycles(500);
-    cycle_link(port, sender, 400, serials, delay_plain_long);
+    cycle_link(port, sender, 400, delay_plain_long);
     env.wait_cycles(500);
 
     // Requests to the port's own window are answered with UR, which wait for Cpl credit
@@ -3395,7 +3388,7 @@ class bpsw_tests;
                 "round %0d: only %0d UR completions of port %0d held before the link-down", round,
                 held, port));
       delivered_before = delivered_besides(port, sender);
-      cycle_link(port, sender, down, serials, delay);
+      cycle_link(port, sender, down, delay);
       if (round == 0) delay_held_short = delay;
       else delay_held_long = delay;
       env.wait_cycles(1000);
@@ -4190,7 +4183,6 @@ class bpsw_tests;
       longint fall;
       longint up;
       longint start_cycle;
-      int removed;
       int on_new_link;
       int on_old_link;
       string what;
@@ -4210,17 +4202,7 @@ class bpsw_tests;
                 "%s: link of port %0d falls at cycle %0d, not %0d cycles after the beat at %0d",
                 what, port, fall, down_after[k], request.in_cycle));
 
-      // The completion may have left on the old link, and must never leave on the new one
-      removed = 0;
-      for (int i = env.sb.pending[port].size() - 1; i >= 0; i--) begin
-        bpsw_expect item;
-        item = env.sb.pending[port][i];
-        if (item.serial == request.serial && item.ingress < 0) begin
-          env.sb.pending[port].delete(i);
-          removed++;
-        end
-      end
-      if (removed != 0) env.release_tag(request);
+      // The completion may have left on the old link, and the model drops it from the new one
       env.wait_cycles(down_for[k]);
       up = env.cycle + 1;
       env.set_link(port, 1);
@@ -4273,6 +4255,292 @@ class bpsw_tests;
     $display("[%0d] %0d of %0d UR completions left on the old link", env.cycle, seen_old,
              $size(down_after));
   endtask
+
+  // UR completions that left a port for the given reads, before and from a cycle
+  function void count_urs(int port, bpsw_tlp reads[$], longint cut, output int on_old,
+                          output int on_new);
+    on_old = 0;
+    on_new = 0;
+    foreach (env.egress_record[port][i]) begin
+      bpsw_tlp out;
+      out = env.egress_record[port][i];
+      if (!out.is_cpl() || out.status != CPL_UR) continue;
+      foreach (reads[r]) begin
+        if (!bpsw_scoreboard::same_txn(out, reads[r])) continue;
+        if (out.out_cycle < cut) on_old++;
+        else on_new++;
+      end
+    end
+  endfunction
+
+  // Reads of a port that still wait at an egress port
+  function void waiting_reads(int egress, int ingress, ref bpsw_tlp reads[$]);
+    foreach (env.sb.pending[egress][i]) begin
+      bpsw_expect item;
+      item = env.sb.pending[egress][i];
+      if (item.ingress == ingress && !item.optional && item.tlp.cls() == CLS_NP)
+        reads.push_back(item.tlp);
+    end
+  endfunction
+
+  // The partner of the egress holds its NP credits, so none of these reads can have left. Their
+  // kind 6 UR completions must therefore all arrive, not only may.
+  function int require_kind6(int port, bpsw_tlp reads[$]);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[port][i]) begin
+      bpsw_expect item;
+      item = env.sb.pending[port][i];
+      if (item.ingress >= 0 || !item.tlp.is_cpl() || item.tlp.status != CPL_UR) continue;
+      foreach (reads[r]) begin
+        if (reads[r].serial != item.serial) continue;
+        item.optional = 0;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Short link-down of a port, then wait for its limits to step and 100 cycles more
+  task short_link_down(int port, int down_for, output longint fall, output longint up);
+    longint start_cycle;
+    fall = env.cycle + 1;
+    env.set_link(port, 0);
+    env.wait_cycles(down_for);
+    up = env.cycle + 1;
+    env.set_link(port, 1);
+    start_cycle = env.cycle;
+    while (env.rx[port].step_cycle < 0 && env.cycle - start_cycle < 1000) env.wait_cycles(1);
+    env.check(env.rx[port].step_cycle >= 0, $sformatf(
+              "port %0d: limits still zero 1000 cycles after a link-up at cycle %0d", port, up));
+    $display("[%0d] port %0d down at %0d, up at %0d, limits stepped at %0d", env.cycle, port,
+             fall, up, env.rx[port].step_cycle);
+    env.wait_cycles(100);
+  endtask
+
+  // Kind 6 UR completions of reads that a port received before its own short link-down stay
+  // off the new link when the egress that held the reads goes down later
+  task ur_kind6_stamp();
+    int egress;
+    int requester;
+    int bystander;
+    int egress_credits;
+    bit [15:0] requester_id;
+    bpsw_tlp reads[$];
+    bpsw_tlp bystander_waiting[$];
+    longint fall;
+    longint up;
+    longint egress_fall;
+    longint egress_up;
+    int made;
+    int old_link;
+    int new_link;
+    int bystander_before;
+    int bystander_after;
+    egress = num_ports - 1;
+    requester = 1;
+    bystander = 2;
+    egress_credits = 16;
+    env.tx[egress].init_hdr[0][CLS_NP] = egress_credits;
+    start();
+    env.enumerate();
+    env.record_traffic = 1;
+
+    // Use up the NP credits of the egress with reads from the bystander
+    env.tx[egress].set_mode(0, CLS_NP, PC_HOLD);
+    for (int n = 0; n < 20; n++) env.send(bystander, read(bystander, egress, 1));
+    env.wait_cycles(600);
+    waiting_reads(egress, bystander, bystander_waiting);
+    $display("[%0d] port %0d: partner NP credits %0d, %0d reads of port %0d waiting", env.cycle,
+             egress, env.tx[egress].available_hdr(0, CLS_NP), bystander_waiting.size(),
+             bystander);
+    env.check(env.tx[egress].available_hdr(0, CLS_NP) == 0 &&
+              bystander_waiting.size() == 20 - egress_credits, $sformatf(
+              "port %0d: %0d partner NP credits left and %0d reads of port %0d waiting, expected none and %0d",
+              egress, env.tx[egress].available_hdr(0, CLS_NP), bystander_waiting.size(),
+              bystander, 20 - egress_credits));
+
+    // Four reads of the requester, tags 0 to 3, wait behind them
+    requester_id = env.requester(requester);
+    for (int n = 0; n < 4; n++) begin
+      bpsw_tlp tlp;
+      tlp = read(requester, egress, 1);
+      env.release_tag(tlp);
+      tlp.req_id = requester_id;
+      tlp.tag_hi = 0;
+      tlp.tag = 8'(n);
+      env.busy_tag[env.txn_key(tlp)] = 1;
+      env.send(requester, tlp);
+      reads.push_back(tlp);
+    end
+    foreach (reads[n]) wait_entered(reads[n], $sformatf("read %0d of port %0d", n, requester));
+    env.wait_cycles(300);
+    $display("[%0d] %0d reads of port %0d (requester %04h) waiting at port %0d", env.cycle,
+             pending_from(egress, requester), requester, requester_id, egress);
+    env.check(pending_from(egress, requester) == 4, $sformatf(
+              "port %0d: %0d reads of port %0d waiting for NP credit, expected 4", egress,
+              pending_from(egress, requester), requester));
+
+    // Short link-down of the requester
+    short_link_down(requester, 4, fall, up);
+
+    // Link-down of the egress answers the waiting reads
+    egress_fall = env.cycle + 1;
+    env.set_link(egress, 0);
+    made = require_kind6(bystander, bystander_waiting);
+    $display("[%0d] port %0d down: %0d kind 6 UR completions required at port %0d, none at port %0d",
+             env.cycle, egress, made, bystander, requester);
+    env.check(made == bystander_waiting.size(), $sformatf(
+              "model predicts %0d kind 6 UR completions for the %0d reads of port %0d held at port %0d",
+              made, bystander_waiting.size(), bystander, egress));
+    env.wait_cycles(200);
+    env.tx[egress].set_mode(0, CLS_NP, PC_FINITE);
+    egress_up = env.cycle + 1;
+    env.set_link(egress, 1);
+    env.drain(20000, "UR completions of the egress link-down");
+    env.wait_cycles(500);
+
+    // None of the requester's reads is answered on its new link
+    count_urs(requester, reads, fall, old_link, new_link);
+    count_urs(bystander, bystander_waiting, egress_fall, bystander_before, bystander_after);
+    $display("[%0d] UR completions at port %0d: %0d before its link-down, %0d after; at port %0d: %0d",
+             env.cycle, requester, old_link, new_link, bystander, bystander_after);
+    env.check(old_link + new_link == 0, $sformatf(
+              "port %0d sent %0d UR completions (requester %04h, tags 0 to 3) for reads it received before its link-down at cycle %0d, after port %0d went down from cycle %0d to %0d",
+              requester, old_link + new_link, requester_id, fall, egress, egress_fall, egress_up));
+    env.check(bystander_after == bystander_waiting.size() && bystander_before == 0, $sformatf(
+              "port %0d sent %0d UR completions for its %0d reads held at port %0d, %0d of them before the link-down",
+              bystander, bystander_after + bystander_before, bystander_waiting.size(), egress,
+              bystander_before));
+
+    // Traffic flows through both ports again
+    env.record_traffic = 0;
+    traffic_through(requester, 4, "traffic through the requester");
+    traffic_through(egress, 4, "traffic through the egress");
+  endtask
+
+  // Link-down of the egress first, then a short link-down of the requester while the kind 6
+  // UR completion is queued, on its way or staged
+  task ur_kind6_stamp_egress_first();
+    int egress;
+    int bystander;
+    int requesters[2];
+    int gaps[10];
+    bit staged[10];
+    int total_old;
+    int total_new;
+    egress = num_ports - 1;
+    bystander = 2;
+
+    // One requester on another leaf and one on the leaf of the egress
+    requesters = '{1, egress - 1};
+
+    // Gaps of 1 and 2 cycles find the completion still queued at the egress, 4 to 16 on its way
+    // through the fabric, and 24 and 32 at the requester's transmit side. The last two hold the
+    // requester's Cpl credits, so the completion waits staged there when the link goes down.
+    gaps = '{1, 2, 4, 6, 10, 16, 24, 32, 60, 300};
+    staged = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+    env.tx[egress].init_hdr[0][CLS_NP] = 0;
+    foreach (requesters[r]) env.tx[requesters[r]].init_hdr[0][CLS_CPL] = 0;
+    start();
+    env.enumerate();
+    env.record_traffic = 1;
+    env.tx[egress].set_mode(0, CLS_NP, PC_HOLD);
+    foreach (requesters[r]) env.tx[requesters[r]].set_mode(0, CLS_CPL, PC_HOLD);
+    total_old = 0;
+    total_new = 0;
+    foreach (requesters[r]) begin
+      foreach (gaps[g]) begin
+        int requester;
+        bpsw_tlp reads[$];
+        bpsw_tlp bystander_reads[$];
+        longint egress_fall;
+        longint fall;
+        longint up;
+        int made;
+        int old_link;
+        int new_link;
+        int bystander_before;
+        int bystander_after;
+        string what;
+        requester = requesters[r];
+        what = $sformatf("port %0d, gap %0d%s", requester, gaps[g], staged[g] ? ", staged" : "");
+
+        // Restart the requester's flow control, which leaves its partner Cpl limit at zero
+        if (staged[g]) short_link_down(requester, 4, fall, up);
+
+        // Reads of the requester and the bystander wait for NP credit at the egress
+        for (int n = 0; n < 4; n++) reads.push_back(read(requester, egress, 1));
+        for (int n = 0; n < 2; n++) bystander_reads.push_back(read(bystander, egress, 1));
+        foreach (reads[n]) env.send(requester, reads[n]);
+        foreach (bystander_reads[n]) env.send(bystander, bystander_reads[n]);
+        foreach (reads[n]) wait_entered(reads[n], what);
+        foreach (bystander_reads[n]) wait_entered(bystander_reads[n], what);
+        if (!staged[g]) env.tx[requester].grant(0, CLS_CPL, 8, 0);
+        env.wait_cycles(200);
+        env.check(pending_from(egress, requester) == 4 && pending_from(egress, bystander) == 2,
+                  $sformatf("%s: %0d and %0d reads of ports %0d and %0d waiting at port %0d, expected 4 and 2",
+                            what, pending_from(egress, requester),
+                            pending_from(egress, bystander), requester, bystander, egress));
+
+        // Egress down, then the requester after the gap
+        egress_fall = env.cycle + 1;
+        env.set_link(egress, 0);
+        made = require_kind6(bystander, bystander_reads);
+        env.check(made == 2, $sformatf(
+                  "%s: model predicts %0d kind 6 UR completions for the 2 reads of port %0d",
+                  what, made, bystander));
+        while (env.cycle + 1 < egress_fall + gaps[g]) env.wait_cycles(1);
+        short_link_down(requester, 4, fall, up);
+
+        // Give the new link Cpl credits, so a completion of the old link could leave on it
+        env.tx[requester].grant(0, CLS_CPL, 8, 0);
+        while (env.cycle + 1 < egress_fall + 200) env.wait_cycles(1);
+        env.set_link(egress, 1);
+        env.wait_cycles(300);
+
+        // Count what left the requester on either side of its link-down
+        count_urs(requester, reads, fall, old_link, new_link);
+        count_urs(bystander, bystander_reads, egress_fall, bystander_before, bystander_after);
+        total_old += old_link;
+        total_new += new_link;
+        $display("[%0d] %s: egress down at %0d, requester down at %0d and up at %0d, UR completions %0d on the old link, %0d on the new, %0d at port %0d",
+                 env.cycle, what, egress_fall, fall, up, old_link, new_link, bystander_after,
+                 bystander);
+        env.check(new_link == 0, $sformatf(
+                  "%s: port %0d sent %0d kind 6 UR completions (Completer ID of port %0d) on its new link from cycle %0d, for reads it received before its link-down at cycle %0d; the egress went down at cycle %0d",
+                  what, requester, new_link, egress, up, fall, egress_fall));
+        env.check(bystander_after == 2 && bystander_before == 0, $sformatf(
+                  "%s: port %0d sent %0d UR completions for its 2 reads held at port %0d, %0d before the link-down",
+                  what, bystander, bystander_after + bystander_before, egress, bystander_before));
+        env.drain(20000, what);
+        foreach (env.egress_record[p]) env.egress_record[p] = {};
+      end
+    end
+    $display("[%0d] UR completions of the requesters: %0d on the old link, %0d on the new",
+             env.cycle, total_old, total_new);
+
+    // Traffic flows once the partners return their credits
+    env.record_traffic = 0;
+    env.tx[egress].set_mode(0, CLS_NP, PC_FINITE);
+    foreach (requesters[r]) begin
+      env.tx[requesters[r]].set_mode(0, CLS_CPL, PC_FINITE);
+      env.tx[requesters[r]].grant(0, CLS_CPL, 32, 512);
+    end
+    env.tx[egress].grant(0, CLS_NP, 16, 32);
+    traffic_through(requesters[0], 4, "traffic through the requester");
+    traffic_through(egress, 4, "traffic through the egress");
+  endtask
+
+  // Non-optional TLPs of one ingress port still predicted at an egress port
+  function int pending_from(int egress, int ingress);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[egress][i])
+      if (env.sb.pending[egress][i].ingress == ingress && !env.sb.pending[egress][i].optional)
+        count++;
+    return count;
+  endfunction
 
   // Raw TLP with the given header DWs, charged to a class by the partner or to none
   function bpsw_tlp raw_tlp(bit [31:0] dw0, bit [31:0] dw1, bit [31:0] dw2, bit [31:0] dw3,
