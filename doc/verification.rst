@@ -924,14 +924,18 @@ the test is meant to check.
      -
    * - ``top_ur_kind6_stamp_egress_first``,
        ``top_ur_kind6_stamp_egress_first_full``
-     - The egress partner advertises no NP credit. In each of 20 rounds a
+     - The egress partner advertises no NP credit. In each round a
        requester (port 1, then the port beside the egress on its leaf)
-       sends four one-DW reads and port 2 sends two, all of which wait. The
-       egress link goes down for at least 200 cycles, and the link of the
-       requester goes down for four cycles after a gap of 1 to 300 cycles.
-       Gaps of 1 and 2 cycles aim at the UR completion still queued at the
-       egress, 4 to 16 at the completion on its way through the fabric, and
-       24 and 32 at the requester's transmit side. At gaps of 60 and 300 the
+       sends four one-DW reads and port 2 sends two, all of which wait, and
+       the egress link goes down for 200 cycles. A first round for each
+       requester has no other link-down and times the first UR completion
+       out of the requester (the arrival), and all six completions must
+       arrive. In ten further rounds the link of the requester goes down
+       for four cycles, 1, 2 or half the arrival cycles after the egress
+       link-down, to find the UR completion still queued at the egress.
+       Gaps of 24 to 4 cycles short of the arrival aim at the completion on
+       its way through the fabric, and the arrival itself at the
+       requester's transmit side. At 40 and 300 cycles past the arrival the
        requester's partner holds its Cpl credits at zero, so the completion
        is staged at the requester when its link goes down. A UR completion
        may leave the requester before its link-down, but none after it,

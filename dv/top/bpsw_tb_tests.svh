@@ -4419,27 +4419,108 @@ class bpsw_tests;
     traffic_through(egress, 4, "traffic through the egress");
   endtask
 
+  // One round of waiting reads answered by an egress link-down, with the requester's own link
+  // going down after a gap, or not at all when the gap is negative. Returns the cycles from the
+  // egress link-down to the first UR completion out of the requester.
+  task kind6_round(int egress, int requester, int bystander, int gap, bit staged,
+                   output int arrival, inout int totals[2]);
+    bpsw_tlp reads[$];
+    bpsw_tlp bystander_reads[$];
+    longint egress_fall;
+    longint fall;
+    longint up;
+    longint first_out;
+    int made;
+    int old_link;
+    int new_link;
+    int bystander_before;
+    int bystander_after;
+    string what;
+    what = gap < 0 ? $sformatf("port %0d, no link-down", requester) :
+        $sformatf("port %0d, gap %0d%s", requester, gap, staged ? ", staged" : "");
+
+    // Restart the requester's flow control, which leaves its partner Cpl limit at zero
+    if (staged) short_link_down(requester, 4, fall, up);
+
+    // Reads of the requester and the bystander wait for NP credit at the egress
+    for (int n = 0; n < 4; n++) reads.push_back(read(requester, egress, 1));
+    for (int n = 0; n < 2; n++) bystander_reads.push_back(read(bystander, egress, 1));
+    foreach (reads[n]) env.send(requester, reads[n]);
+    foreach (bystander_reads[n]) env.send(bystander, bystander_reads[n]);
+    foreach (reads[n]) wait_entered(reads[n], what);
+    foreach (bystander_reads[n]) wait_entered(bystander_reads[n], what);
+    if (!staged) env.tx[requester].grant(0, CLS_CPL, 8, 0);
+    env.wait_cycles(200);
+    env.check(pending_from(egress, requester) == 4 && pending_from(egress, bystander) == 2,
+              $sformatf("%s: %0d and %0d reads of ports %0d and %0d waiting at port %0d, expected 4 and 2",
+                        what, pending_from(egress, requester), pending_from(egress, bystander),
+                        requester, bystander, egress));
+
+    // Egress down, then the requester after the gap
+    egress_fall = env.cycle + 1;
+    env.set_link(egress, 0);
+    made = require_kind6(bystander, bystander_reads);
+    if (gap < 0) made += require_kind6(requester, reads);
+    env.check(made == (gap < 0 ? 6 : 2), $sformatf(
+              "%s: model predicts %0d kind 6 UR completions to require, expected %0d", what, made,
+              gap < 0 ? 6 : 2));
+    fall = -1;
+    up = -1;
+    if (gap >= 0) begin
+      while (env.cycle + 1 < egress_fall + gap) env.wait_cycles(1);
+      short_link_down(requester, 4, fall, up);
+
+      // Give the new link Cpl credits, so a completion of the old link could leave on it
+      env.tx[requester].grant(0, CLS_CPL, 8, 0);
+    end
+    while (env.cycle + 1 < egress_fall + 200) env.wait_cycles(1);
+    env.set_link(egress, 1);
+    env.wait_cycles(300);
+
+    // Count what left the requester on either side of its link-down
+    count_urs(requester, reads, gap < 0 ? env.cycle + 1 : fall, old_link, new_link);
+    count_urs(bystander, bystander_reads, egress_fall, bystander_before, bystander_after);
+    first_out = -1;
+    foreach (env.egress_record[requester][i]) begin
+      bpsw_tlp out;
+      out = env.egress_record[requester][i];
+      if (first_out < 0 && out.is_cpl() && out.status == CPL_UR) first_out = out.out_cycle;
+    end
+    arrival = first_out < 0 ? -1 : int'(first_out - egress_fall);
+    if (gap >= 0) begin
+      totals[0] += old_link;
+      totals[1] += new_link;
+    end
+    $display("[%0d] %s: egress down at %0d, requester down at %0d and up at %0d, first UR completion out %0d cycles after the egress link-down, %0d on the old link, %0d on the new, %0d at port %0d",
+             env.cycle, what, egress_fall, fall, up, arrival, old_link, new_link,
+             bystander_after, bystander);
+    if (gap < 0)
+      env.check(old_link == 4, $sformatf(
+                "%s: port %0d sent %0d UR completions for its 4 reads held at port %0d", what,
+                requester, old_link, egress));
+    else
+      env.check(new_link == 0, $sformatf(
+                "%s: port %0d sent %0d kind 6 UR completions (Completer ID of port %0d) on its new link from cycle %0d, for reads it received before its link-down at cycle %0d; the egress went down at cycle %0d",
+                what, requester, new_link, egress, up, fall, egress_fall));
+    env.check(bystander_after == 2 && bystander_before == 0, $sformatf(
+              "%s: port %0d sent %0d UR completions for its 2 reads held at port %0d, %0d before the link-down",
+              what, bystander, bystander_after + bystander_before, egress, bystander_before));
+    env.drain(20000, what);
+    foreach (env.egress_record[p]) env.egress_record[p] = {};
+  endtask
+
   // Link-down of the egress first, then a short link-down of the requester while the kind 6
   // UR completion is queued, on its way or staged
   task ur_kind6_stamp_egress_first();
     int egress;
     int bystander;
     int requesters[2];
-    int gaps[10];
-    bit staged[10];
-    int total_old;
-    int total_new;
+    int totals[2];
     egress = num_ports - 1;
     bystander = 2;
 
     // One requester on another leaf and one on the leaf of the egress
     requesters = '{1, egress - 1};
-
-    // Gaps of 1 and 2 cycles find the completion still queued at the egress, 4 to 16 on its way
-    // through the fabric, and 24 and 32 at the requester's transmit side. The last two hold the
-    // requester's Cpl credits, so the completion waits staged there when the link goes down.
-    gaps = '{1, 2, 4, 6, 10, 16, 24, 32, 60, 300};
-    staged = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
     env.tx[egress].init_hdr[0][CLS_NP] = 0;
     foreach (requesters[r]) env.tx[requesters[r]].init_hdr[0][CLS_CPL] = 0;
     start();
@@ -4447,78 +4528,30 @@ class bpsw_tests;
     env.record_traffic = 1;
     env.tx[egress].set_mode(0, CLS_NP, PC_HOLD);
     foreach (requesters[r]) env.tx[requesters[r]].set_mode(0, CLS_CPL, PC_HOLD);
-    total_old = 0;
-    total_new = 0;
+    totals = '{0, 0};
     foreach (requesters[r]) begin
-      foreach (gaps[g]) begin
-        int requester;
-        bpsw_tlp reads[$];
-        bpsw_tlp bystander_reads[$];
-        longint egress_fall;
-        longint fall;
-        longint up;
-        int made;
-        int old_link;
-        int new_link;
-        int bystander_before;
-        int bystander_after;
-        string what;
-        requester = requesters[r];
-        what = $sformatf("port %0d, gap %0d%s", requester, gaps[g], staged[g] ? ", staged" : "");
+      int arrival;
+      int gaps[10];
+      bit staged[10];
+      int unused;
 
-        // Restart the requester's flow control, which leaves its partner Cpl limit at zero
-        if (staged[g]) short_link_down(requester, 4, fall, up);
+      // Time the first UR completion at the requester with no link-down of its own
+      kind6_round(egress, requesters[r], bystander, -1, 0, arrival, totals);
+      if (arrival < 0) arrival = 100;
 
-        // Reads of the requester and the bystander wait for NP credit at the egress
-        for (int n = 0; n < 4; n++) reads.push_back(read(requester, egress, 1));
-        for (int n = 0; n < 2; n++) bystander_reads.push_back(read(bystander, egress, 1));
-        foreach (reads[n]) env.send(requester, reads[n]);
-        foreach (bystander_reads[n]) env.send(bystander, bystander_reads[n]);
-        foreach (reads[n]) wait_entered(reads[n], what);
-        foreach (bystander_reads[n]) wait_entered(bystander_reads[n], what);
-        if (!staged[g]) env.tx[requester].grant(0, CLS_CPL, 8, 0);
-        env.wait_cycles(200);
-        env.check(pending_from(egress, requester) == 4 && pending_from(egress, bystander) == 2,
-                  $sformatf("%s: %0d and %0d reads of ports %0d and %0d waiting at port %0d, expected 4 and 2",
-                            what, pending_from(egress, requester),
-                            pending_from(egress, bystander), requester, bystander, egress));
-
-        // Egress down, then the requester after the gap
-        egress_fall = env.cycle + 1;
-        env.set_link(egress, 0);
-        made = require_kind6(bystander, bystander_reads);
-        env.check(made == 2, $sformatf(
-                  "%s: model predicts %0d kind 6 UR completions for the 2 reads of port %0d",
-                  what, made, bystander));
-        while (env.cycle + 1 < egress_fall + gaps[g]) env.wait_cycles(1);
-        short_link_down(requester, 4, fall, up);
-
-        // Give the new link Cpl credits, so a completion of the old link could leave on it
-        env.tx[requester].grant(0, CLS_CPL, 8, 0);
-        while (env.cycle + 1 < egress_fall + 200) env.wait_cycles(1);
-        env.set_link(egress, 1);
-        env.wait_cycles(300);
-
-        // Count what left the requester on either side of its link-down
-        count_urs(requester, reads, fall, old_link, new_link);
-        count_urs(bystander, bystander_reads, egress_fall, bystander_before, bystander_after);
-        total_old += old_link;
-        total_new += new_link;
-        $display("[%0d] %s: egress down at %0d, requester down at %0d and up at %0d, UR completions %0d on the old link, %0d on the new, %0d at port %0d",
-                 env.cycle, what, egress_fall, fall, up, old_link, new_link, bystander_after,
-                 bystander);
-        env.check(new_link == 0, $sformatf(
-                  "%s: port %0d sent %0d kind 6 UR completions (Completer ID of port %0d) on its new link from cycle %0d, for reads it received before its link-down at cycle %0d; the egress went down at cycle %0d",
-                  what, requester, new_link, egress, up, fall, egress_fall));
-        env.check(bystander_after == 2 && bystander_before == 0, $sformatf(
-                  "%s: port %0d sent %0d UR completions for its 2 reads held at port %0d, %0d before the link-down",
-                  what, bystander, bystander_after + bystander_before, egress, bystander_before));
-        env.drain(20000, what);
-        foreach (env.egress_record[p]) env.egress_record[p] = {};
-      end
+      // Gaps of 1 and 2 cycles and half the arrival time find the completion still queued at
+      // the egress, 24 to 4 cycles before the arrival on its way through the fabric, and the
+      // arrival itself at the requester's transmit side. The last two hold the requester's Cpl
+      // credits, so the completion waits staged there when the link goes down.
+      gaps = '{1, 2, arrival / 2, arrival - 24, arrival - 16, arrival - 8, arrival - 4, arrival,
+               arrival + 40, arrival + 300};
+      staged = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+      foreach (gaps[g])
+        kind6_round(egress, requesters[r], bystander, gaps[g] < 1 ? 1 : gaps[g], staged[g],
+                    unused, totals);
     end
-    $display("[%0d] UR completions of the requesters: %0d on the old link, %0d on the new",
-             env.cycle, total_old, total_new);
+    $display("[%0d] UR completions of the requesters after their link-downs: %0d on the old link, %0d on the new",
+             env.cycle, totals[0], totals[1]);
 
     // Traffic flows once the partners return their credits
     env.record_traffic = 0;
