@@ -411,7 +411,7 @@ package bpsw_pkg;
   localparam int STAMP_VALID_BIT = CELL_W - 1;
   localparam int STAMP_GEN_LSB = STAMP_VALID_BIT - LINK_GEN_W;
 
-  // Events from tx leave the link stamp at zero
+  // Events from tx carry the NP's link stamp in EV_CONTAIN_NP and zero in every other kind
   typedef struct packed {
     err_ev_e kind;
     logic [PORT_W-1:0] src_port;
