@@ -860,6 +860,19 @@ the test is meant to check.
        posted bound applies. Everything must drain after the credits
        return.
      - E1
+   * - ``top_ecr_cpl_held_two_vcs``, ``top_ecr_cpl_data_held_two_vcs`` and
+       their ``_full`` lines
+     - As ``top_ecr_cpl_held_writes`` with VC1 enabled on every port and
+       TC4 to TC7 mapped to it. The partner of the last port returns no Cpl
+       credits of either VC, or in the ``data_held`` lines no Cpl data
+       credits while it returns the header credits. Each of the 12 rounds
+       sends a 128-DW completion on TC0 and one on TC5, and the writes
+       follow 800 cycles later on TC0. Every write must leave while
+       completions of both VCs still wait, equal to the model's prediction
+       and in the order its port sent it, and the progress count of each
+       must stay within the posted bound. All 96 completions must be
+       delivered after the credits return.
+     -
    * - ``top_vc_weights_remote_2_0``, ``top_vc_weights_remote_3_1`` and
        their ``_full`` lines
      - As ``top_vc_weights`` at the last port with weight fields 2,0 or

@@ -393,7 +393,8 @@ endclass
 typedef enum int {
   PC_FINITE,
   PC_INFINITE,
-  PC_HOLD
+  PC_HOLD,
+  PC_HOLD_DATA
 } pc_mode_e;
 
 typedef struct {
@@ -472,7 +473,7 @@ class bpsw_tx_bfm;
 
   function void set_mode(int v, int c, pc_mode_e new_mode);
     mode[v][c] = new_mode;
-    if (new_mode != PC_HOLD) begin
+    if (!(new_mode inside {PC_HOLD, PC_HOLD_DATA})) begin
       foreach (held[i]) begin
         held[i].when = 0;
         returns.push_back(held[i]);
@@ -510,7 +511,13 @@ class bpsw_tx_bfm;
         v = returns[i].vc;
         c = returns[i].cls;
         if (mode[v][c] == PC_HOLD) held.push_back(returns[i]);
-        else begin
+        else if (mode[v][c] == PC_HOLD_DATA) begin
+          credit_return_t data_part;
+          data_part = returns[i];
+          data_part.hdr = 0;
+          held.push_back(data_part);
+          limit_hdr[v][c] = (limit_hdr[v][c] + returns[i].hdr) % (1 << FC_HDR_W);
+        end else begin
           limit_hdr[v][c] = (limit_hdr[v][c] + returns[i].hdr) % (1 << FC_HDR_W);
           limit_data[v][c] = (limit_data[v][c] + returns[i].data) % (1 << FC_DATA_W);
         end

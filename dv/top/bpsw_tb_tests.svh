@@ -166,6 +166,8 @@ class bpsw_tests;
       "top_sb_progress_check": sb_progress_check();
       "top_stress": stress();
       "top_ecr_cpl_held_writes": ecr_cpl_held_writes();
+      "top_ecr_cpl_held_two_vcs": ecr_cpl_held_two_vcs(0);
+      "top_ecr_cpl_data_held_two_vcs": ecr_cpl_held_two_vcs(1);
       "top_vc_weights_remote_2_0": vc_weights_remote(2, 0);
       "top_vc_weights_remote_3_1": vc_weights_remote(3, 1);
       "top_vc_weights_remote_light": vc_weights_remote_light(0);
@@ -3655,6 +3657,203 @@ class bpsw_tests;
     $display("[%0d] returning the Cpl credits of port %0d", env.cycle, dst);
     env.tx[dst].set_mode(0, CLS_CPL, PC_FINITE);
     env.drain(40000, "completions after the credit return");
+  endtask
+
+  // Note each write's prediction as it enters and the cycle in which it leaves
+  function int note_writes(bpsw_tlp sent[4][8], ref bpsw_expect entered[4][8],
+                           ref longint left_at[4][8]);
+    int left;
+    left = 0;
+    foreach (sent[i, n]) begin
+      int serial;
+      serial = sent[i][n].serial;
+      if (entered[i][n] == null) begin
+        if (env.by_serial.exists(serial)) entered[i][n] = env.by_serial[serial][0];
+      end else if (left_at[i][n] < 0 && !env.by_serial.exists(serial)) begin
+        left_at[i][n] = env.cycle;
+        left++;
+      end
+    end
+    return left;
+  endfunction
+
+  // Posted writes to a port whose partner holds the completion credits of both VCs, or only
+  // their data credits
+  task ecr_cpl_held_two_vcs(bit data_only);
+    int dst;
+    int sources[4];
+    bpsw_tlp sent[4][8];
+    bpsw_expect entered[4][8];
+    longint left_at[4][8];
+    int matched[4][8];
+    int order[4][$];
+    int delivered;
+    int cpl_waiting[NUM_VCS];
+    longint cpl_before;
+    longint writes_sent;
+    longint last_delivery;
+    longint release_cycle;
+    longint next_report;
+    longint longest;
+    longint longest_inside;
+    pc_mode_e hold;
+    string held_what;
+    dst = num_ports - 1;
+    sources = '{1, ppl, 2 * ppl, 2 * ppl + 1};
+    hold = data_only ? PC_HOLD_DATA : PC_HOLD;
+    held_what = data_only ? "data credits" : "header and data credits";
+    start();
+    env.enumerate(1, 1, 2, 1);
+    for (int v = 0; v < NUM_VCS; v++) env.tx[dst].set_mode(v, CLS_CPL, hold);
+    $display("[%0d] Cpl %s of both VCs held at port %0d, 12 rounds of two 128 DW completions (TC0, TC5) from ports %0d, %0d, %0d and %0d",
+             env.cycle, held_what, dst, sources[0], sources[1], sources[2], sources[3]);
+
+    // Send completions that fill the partner's Cpl credits of both VCs
+    cpl_before = env.tx[dst].tlps_cls[CLS_CPL];
+    for (int n = 0; n < 12; n++) begin
+      foreach (sources[i]) begin
+        env.send(sources[i], completion_to(sources[i], dst, 128));
+        env.send(sources[i], completion_to(sources[i], dst, 128, 3'd5));
+      end
+    end
+    env.wait_cycles(800);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      cpl_waiting[v] = 0;
+      foreach (env.sb.pending[dst][i])
+        if (!env.sb.pending[dst][i].optional && env.sb.pending[dst][i].tlp.is_cpl() &&
+            env.sb.pending[dst][i].vc == v)
+          cpl_waiting[v]++;
+    end
+    $display("[%0d] %0d completions delivered at port %0d, %0d of VC0 and %0d of VC1 in the switch",
+             env.cycle, env.tx[dst].tlps_cls[CLS_CPL] - cpl_before, dst, cpl_waiting[0],
+             cpl_waiting[1]);
+
+    // Queue 8 writes of 128 DW on TC0 at each source and record what port r delivers
+    env.egress_record[dst] = {};
+    env.record_traffic = 1;
+    for (int n = 0; n < 8; n++) begin
+      foreach (sources[i]) begin
+        sent[i][n] = write(sources[i], dst, 128);
+        entered[i][n] = null;
+        left_at[i][n] = -1;
+        matched[i][n] = 0;
+        env.send(sources[i], sent[i][n]);
+      end
+    end
+    writes_sent = env.cycle;
+    last_delivery = env.cycle;
+    next_report = env.cycle + 1000;
+    $display("[%0d] 32 writes queued at the sources", env.cycle);
+
+    // Wait until every write is out, 4,000 cycles pass without a delivery, or 20,000 cycles
+    delivered = 0;
+    while (delivered < 32 && env.cycle - last_delivery < 4000 &&
+           env.cycle - writes_sent < 20000) begin
+      int left;
+      env.wait_cycles(1);
+      left = note_writes(sent, entered, left_at);
+      if (left != 0) last_delivery = env.cycle;
+      delivered += left;
+      if (env.cycle >= next_report) begin
+        longest = 0;
+        foreach (entered[i, n])
+          if (entered[i][n] != null && left_at[i][n] < 0 && entered[i][n].progress_wait > longest)
+            longest = entered[i][n].progress_wait;
+        $display("[%0d] %0d of 32 writes delivered at port %0d, longest progress count of those in the switch %0d",
+                 env.cycle, delivered, dst, longest);
+        next_report += 1000;
+      end
+    end
+    $display("[%0d] %0d of 32 writes delivered %0d cycles after they were queued", env.cycle,
+             delivered, env.cycle - writes_sent);
+    env.check(delivered == 32, $sformatf(
+              "port %0d: %0d of 32 writes still held %0d cycles after they were queued, while completions of both VCs waited for the partner's Cpl %s",
+              dst, 32 - delivered, env.cycle - writes_sent, held_what));
+
+    // Check that completions of both VCs were waiting
+    for (int v = 0; v < NUM_VCS; v++) begin
+      cpl_waiting[v] = 0;
+      foreach (env.sb.pending[dst][i])
+        if (!env.sb.pending[dst][i].optional && env.sb.pending[dst][i].tlp.is_cpl() &&
+            env.sb.pending[dst][i].vc == v)
+          cpl_waiting[v]++;
+      env.check(cpl_waiting[v] != 0, $sformatf(
+                "no VC%0d completion waited, so the partner's hold did not take", v));
+      env.check(env.tx[dst].available_data(v, CLS_CPL) < 32, $sformatf(
+                "VC%0d: the partner still has %0d Cpl data credits", v,
+                env.tx[dst].available_data(v, CLS_CPL)));
+      if (data_only)
+        env.check(env.tx[dst].available_hdr(v, CLS_CPL) == 32, $sformatf(
+                  "VC%0d: %0d Cpl header credits available, expected all 32 returned", v,
+                  env.tx[dst].available_hdr(v, CLS_CPL)));
+    end
+    $display("[%0d] %0d VC0 and %0d VC1 completions waiting, returning the Cpl credits of port %0d",
+             env.cycle, cpl_waiting[0], cpl_waiting[1], dst);
+
+    // Return the completion credits and drain, still noting the writes
+    for (int v = 0; v < NUM_VCS; v++) env.tx[dst].set_mode(v, CLS_CPL, PC_FINITE);
+    release_cycle = env.cycle;
+    while (!env.quiet() && env.cycle - release_cycle < 40000) begin
+      env.wait_cycles(1);
+      void'(note_writes(sent, entered, left_at));
+    end
+    if (env.quiet())
+      $display("[%0d] drained %0d cycles after the credit return", env.cycle,
+               env.cycle - release_cycle);
+    else env.drain(16, "completions after the credit return");
+    env.record_traffic = 0;
+    env.check(env.tx[dst].tlps_cls[CLS_CPL] - cpl_before == 96 &&
+              pending_class(dst, CLS_CPL) == 0, $sformatf(
+              "port %0d delivered %0d of 96 completions, %0d still expected", dst,
+              env.tx[dst].tlps_cls[CLS_CPL] - cpl_before, pending_class(dst, CLS_CPL)));
+
+    // Match every delivered write against the model's prediction, in the order of each source
+    foreach (env.egress_record[dst][k]) begin
+      bpsw_tlp out;
+      bit found;
+      out = env.egress_record[dst][k];
+      if (out.kind != TK_MWR) continue;
+      found = 0;
+      foreach (entered[i, n]) begin
+        if (found || entered[i][n] == null) continue;
+        if (!entered[i][n].tlp.same(out, entered[i][n].data_mask)) continue;
+        found = 1;
+        matched[i][n]++;
+        order[i].push_back(n);
+      end
+      env.check(found, $sformatf("port %0d delivered a write that matches no prediction: %s", dst,
+                                 out.describe()));
+    end
+    foreach (sources[i]) begin
+      string seen;
+      seen = "";
+      foreach (order[i][k]) seen = {seen, $sformatf(" %0d", order[i][k])};
+      $display("[%0d] writes of port %0d in delivery order:%s", env.cycle, sources[i], seen);
+      env.check(order[i].size() == 8, $sformatf("port %0d: %0d of its 8 writes delivered",
+                                                 sources[i], order[i].size()));
+      foreach (order[i][k])
+        env.check(order[i][k] == k, $sformatf("port %0d: write %0d delivered in place %0d",
+                                              sources[i], order[i][k], k));
+    end
+
+    // Check each write against the posted bound of the Interface document (Ordering), which
+    // the scoreboard counts only in cycles in which port r idles with the partner's P credits
+    longest = 0;
+    longest_inside = 0;
+    foreach (entered[i, n]) begin
+      if (entered[i][n] != null && left_at[i][n] - entered[i][n].in_cycle > longest_inside)
+        longest_inside = left_at[i][n] - entered[i][n].in_cycle;
+      env.check(entered[i][n] != null && matched[i][n] == 1, $sformatf(
+                "port %0d write %0d: entered %0d, delivered %0d times", sources[i], n,
+                entered[i][n] != null, matched[i][n]));
+      if (entered[i][n] == null) continue;
+      if (entered[i][n].progress_wait > longest) longest = entered[i][n].progress_wait;
+      env.check(entered[i][n].progress_wait <= env.sb.stall_bound, $sformatf(
+                "port %0d write %0d: counted %0d cycles with port %0d idle and holding P credits, bound %0d",
+                sources[i], n, entered[i][n].progress_wait, dst, env.sb.stall_bound));
+    end
+    $display("[%0d] longest count of a write %0d cycles (bound %0d), longest time in the switch %0d cycles",
+             env.cycle, longest, env.sb.stall_bound, longest_inside);
   endtask
 
   // Weighted VC share at an egress port, with each VC in turn fed only from other leaves
