@@ -3728,7 +3728,7 @@ class bpsw_tests;
              env.cycle, env.tx[dst].tlps_cls[CLS_CPL] - cpl_before, dst, cpl_waiting[0],
              cpl_waiting[1]);
 
-    // Queue 8 writes of 128 DW on TC0 at each source and record what port r delivers
+    // Queue 8 writes of 128 DW on TC0 at each source and record what the egress port delivers
     env.egress_record[dst] = {};
     env.record_traffic = 1;
     for (int n = 0; n < 8; n++) begin
@@ -3837,7 +3837,7 @@ class bpsw_tests;
     end
 
     // Check each write against the posted bound of the Interface document (Ordering), which
-    // the scoreboard counts only in cycles in which port r idles with the partner's P credits
+    // the scoreboard counts only in cycles in which the egress idles with partner P credits
     longest = 0;
     longest_inside = 0;
     foreach (entered[i, n]) begin
