@@ -1618,6 +1618,9 @@ module bpsw_rx_tb;
               err_q[1][0].link_gen == LINK_GEN_W'(stamp), $sformatf(
               "d/n %0d/%0d: UR event stamped %0d, want %0d", d, n,
               err_q[1].size() > 0 ? int'(err_q[1][0].link_gen) : -1, stamp % (1 << LINK_GEN_W)));
+        check(enq_q[1].size() == 1 && enq_q[1][0].desc.link_gen == LINK_GEN_W'(stamp), $sformatf(
+              "d/n %0d/%0d: descriptor count %0d, want %0d", d, n,
+              enq_q[1].size() > 0 ? int'(enq_q[1][0].desc.link_gen) : -1, stamp % (1 << LINK_GEN_W)));
       end
     end
 
@@ -1629,6 +1632,9 @@ module bpsw_rx_tb;
     check(err_q[1].size() == 1 && err_q[1][0].link_gen == LINK_GEN_W'(downs), $sformatf(
           "request of the new link stamped %0d, want %0d",
           err_q[1].size() > 0 ? int'(err_q[1][0].link_gen) : -1, downs % (1 << LINK_GEN_W)));
+    check(enq_q[1].size() == 1 && enq_q[1][0].desc.link_gen == LINK_GEN_W'(downs), $sformatf(
+          "request of the new link has descriptor count %0d, want %0d",
+          enq_q[1].size() > 0 ? int'(enq_q[1][0].desc.link_gen) : -1, downs % (1 << LINK_GEN_W)));
     flush();
     reset_dut();
     settle();
