@@ -95,11 +95,11 @@ rules. All unit tests run in ``make test``.
      - ``rx_reserved_fmt``
      - passes
    * - ``bpsw_rx``
-     - The link-down count that a UR event carries, for a request whose
-       link falls d cycles after its beat for n cycles (d + n at most 5) and
-       comes back before the event leaves. The event must carry the count
-       from before the link-down, and a request of the new link the new
-       count.
+     - The link-down count that a UR event and the request's descriptor
+       carry, for a request whose link falls d cycles after its beat for n
+       cycles (d + n at most 5) and comes back before the event leaves. Both
+       must carry the count from before the link-down, and a request of the
+       new link the new count.
      - ``rx_ur_stamp``
      - passes
    * - ``bpsw_leaf``, ``bpsw_spine``
