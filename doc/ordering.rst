@@ -472,6 +472,14 @@ started on the link. Within a VC the following apply.
 * When a P starts, or is dropped (Max Payload Size check, contained port),
   every NP and Cpl of the VC with ``p_ahead`` above zero decrements it.
 
+A P reaches staging past classes that stall at the link by the egress
+credit rules (Architecture, Egress credit). A P or Cpl class whose
+partner's credit has surely let 14 cells leave since its VC came up (for
+example with 30 header and 60 data credits available) gets its TLPs past
+any number of stalled classes. A class with a smaller credit window gets
+past one stalled class only, and only while no other class of the port
+has such a window.
+
 Up to two TLPs of one class can arrive at once, one per lane. Staging
 keeps one cell per class that only the oldest incomplete TLP of that class
 (in start-cell order) may use. Without it the younger TLP could take the
