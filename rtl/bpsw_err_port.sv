@@ -67,6 +67,20 @@ module bpsw_err_port
     cpl_info_t info;
   } ur_entry_t;
 
+  // UR completion to a requester port, with the requester's link stamp
+  function automatic inj_t stamped_ur(logic [PORT_W-1:0] dst_port, logic [LINK_GEN_W-1:0] gen,
+                                      cpl_info_t info);
+    inj_t inj;
+    inj.dst_port = dst_port;
+    inj.dst_vc = tc_vc(i_vc1_map[dst_port], info.tc);
+    inj.cls = CLS_CPL;
+    inj.dw_cnt = DW_CNT_NO_DATA;
+    inj.data = {128'h0, cpl_hdr(info, i_func_id, CPL_UR, 1'b0)};
+    inj.data[STAMP_VALID_BIT] = 1'b1;
+    inj.data[STAMP_GEN_LSB+:LINK_GEN_W] = gen;
+    return inj;
+  endfunction
+
   localparam int UR_W = $bits(ur_entry_t);
   localparam int DRAIN_W = $bits(drain_entry_t);
 
@@ -286,14 +300,8 @@ module bpsw_err_port
   // Build the completion with its link stamp. A completion offered when the link
   // goes down is still injected, and its old stamp makes the port's tx drop it.
   always_comb begin
-    ur_head = ur_entry_t'(ur_head_bits);
-    o_ur_inj.dst_port = PORT_W'(PORT_ID);
-    o_ur_inj.dst_vc = tc_vc(i_vc1_map[PORT_ID], ur_head.info.tc);
-    o_ur_inj.cls = CLS_CPL;
-    o_ur_inj.dw_cnt = DW_CNT_NO_DATA;
-    o_ur_inj.data = {128'h0, cpl_hdr(ur_head.info, i_func_id, CPL_UR, 1'b0)};
-    o_ur_inj.data[STAMP_VALID_BIT] = 1'b1;
-    o_ur_inj.data[STAMP_GEN_LSB+:LINK_GEN_W] = ur_head.gen;
+    ur_head  = ur_entry_t'(ur_head_bits);
+    o_ur_inj = stamped_ur(PORT_W'(PORT_ID), ur_head.gen, ur_head.info);
   end
 
   // Drop UR completions whose requests came over a link that has since gone
@@ -356,14 +364,8 @@ module bpsw_err_port
   // Build the drain completion with the requester's link stamp. The requester's
   // tx drops it if that port's link has gone down since the request arrived.
   always_comb begin
-    drain_head = drain_entry_t'(drain_head_bits);
-    o_drain_inj.dst_port = drain_head.src_port;
-    o_drain_inj.dst_vc = tc_vc(i_vc1_map[drain_head.src_port], drain_head.info.tc);
-    o_drain_inj.cls = CLS_CPL;
-    o_drain_inj.dw_cnt = DW_CNT_NO_DATA;
-    o_drain_inj.data = {128'h0, cpl_hdr(drain_head.info, i_func_id, CPL_UR, 1'b0)};
-    o_drain_inj.data[STAMP_VALID_BIT] = 1'b1;
-    o_drain_inj.data[STAMP_GEN_LSB+:LINK_GEN_W] = drain_head.gen;
+    drain_head  = drain_entry_t'(drain_head_bits);
+    o_drain_inj = stamped_ur(drain_head.src_port, drain_head.gen, drain_head.info);
   end
 
   // Take no drain event in reset
