@@ -375,8 +375,7 @@ module bpsw_tx
       // Take the link stamp off a UR completion that the switch injected, at this port or at the
       // egress port of its request
       wr_stamped[l] = wr_start[l] && i_cell[l].ivc.cls == CLS_CPL && !dw0.fmt[1] &&
-          (i_cell[l].sb.inj || i_cell[l].sb.src_port == PORT_W'(PORT_ID)) &&
-          i_cell[l].data[STAMP_VALID_BIT];
+          i_cell[l].sb.inj && i_cell[l].data[STAMP_VALID_BIT];
       wr_stale[l] = wr_stamped[l] &&
           (i_cell[l].data[STAMP_GEN_LSB+:LINK_GEN_W] != link_gen_r || link_fall);
       if (wr_stamped[l]) wr_data[l][STAMP_VALID_BIT:STAMP_GEN_LSB] = '0;

@@ -2163,11 +2163,9 @@ module tb_tx #(
     t.req_id = 16'h0100;
     t.tag = 8'(t.id);
     t.src_port = PORT_W'(PORT_ID);
+    t.inj = 1'b1;
     // A drain completion is injected at the egress port of its request
-    if (remote) begin
-      t.src_port = PORT_W'(PORT_ID + 1 + int'($urandom % (MAX_PORTS - 1)));
-      t.inj = 1'b1;
-    end
+    if (remote) t.src_port = PORT_W'(PORT_ID + 1 + int'($urandom % (MAX_PORTS - 1)));
     t.plane = PLANE_W'($urandom);
     t.ack_req = ($urandom % 4) != 0;
     t.ack_tag = ack_tag_t'($urandom);
