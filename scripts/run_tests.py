@@ -140,6 +140,25 @@ def niced(command, side):
     return ["nice", "-n", str(SIDE_NICE), *command] if side and shutil.which("nice") else command
 
 
+def call_timed(command, timeout=None, **popen_args):
+    """Exit status, None after a time-out, and user plus system seconds of a command and its children."""
+    # Reap the child with wait4, because Popen's own wait drops its resource usage
+    proc = subprocess.Popen(command, **popen_args)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(proc.pid, 0 if deadline is None or timed_out else os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            proc.kill()
+            timed_out = True
+        else:
+            time.sleep(0.2)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return (None if timed_out else proc.returncode), usage.ru_utime + usage.ru_stime
+
+
 def build(name, spec, outdir, coverage=False, side=False):
     start = time.monotonic()
     top, flist, extra = spec
@@ -154,6 +173,7 @@ def build(name, spec, outdir, coverage=False, side=False):
     options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", str(jobs),
                "--output-groups", "0", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
+    verilate_cpu = compile_cpu = 0.0
 
     # Reuse the objects of an earlier build with the same options. Sources that
     # Verilator writes again unchanged get their old times back, so that make
@@ -171,8 +191,8 @@ def build(name, spec, outdir, coverage=False, side=False):
     with open(log, "w") as f:
         f.write(f"{'reusing' if reuse else 'no'} earlier objects in {os.path.relpath(mdir, ROOT)}\n")
         f.flush()
-        rc = subprocess.call(niced(["verilator", *options, "--Mdir", mdir], side), cwd=ROOT, stdout=f,
-                             stderr=subprocess.STDOUT)
+        rc, verilate_cpu = call_timed(niced(["verilator", *options, "--Mdir", mdir], side), cwd=ROOT,
+                                      stdout=f, stderr=subprocess.STDOUT)
         if rc == 0:
             kept = 0
             for fname, (digest, atime, mtime) in generated_files(mdir).items():
@@ -184,9 +204,9 @@ def build(name, spec, outdir, coverage=False, side=False):
             cache, env = [], None
             if shutil.which("ccache"):
                 cache, env = ["OBJCACHE=ccache"], dict(os.environ, **CACHE_ENV)
-            rc = subprocess.call(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS,
-                                        *cache], side), cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                 env=env)
+            rc, compile_cpu = call_timed(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}",
+                                                *MAKE_VARS, *cache], side), cwd=ROOT, stdout=f,
+                                         stderr=subprocess.STDOUT, env=env)
     if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
         # Keep only the executable where disk is short; the next build starts afresh
         for entry in os.scandir(mdir):
@@ -200,7 +220,7 @@ def build(name, spec, outdir, coverage=False, side=False):
             json.dump(stamp, f)
     elif os.path.exists(stamp_file):
         os.remove(stamp_file)
-    return rc == 0, log, time.monotonic() - start
+    return rc == 0, log, time.monotonic() - start, verilate_cpu, compile_cpu
 
 
 def run(test, outdir, timeout, coverage=False, side=False):
@@ -218,24 +238,22 @@ def run(test, outdir, timeout, coverage=False, side=False):
         command = ["prlimit", f"--cpu={timeout}:{timeout + 10}", *command]
         wall = WALL_FACTOR * timeout
     command = niced(command, side)
-    try:
-        with open(log, "w") as f:
-            rc = subprocess.call(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                 timeout=wall)
-    except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out ({wall} s)", log
+    with open(log, "w") as f:
+        rc, cpu = call_timed(command, timeout=wall, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    if rc is None:
+        return False, f"wall-clock time-out ({wall} s)", log, cpu
     lines = [l for l in open(log, errors="replace").read().splitlines() if l.strip()]
     last = lines[-1] if lines else ""
     m = SUMMARY.match(last)
     if wall != timeout and rc == -signal.SIGXCPU:
-        return False, f"CPU time-out ({timeout} s)", log
+        return False, f"CPU time-out ({timeout} s)", log, cpu
     if rc != 0:
-        return False, f"exit status {rc}", log
+        return False, f"exit status {rc}", log, cpu
     if not m:
-        return False, f"no closing summary line (last line: {last[:80]!r})", log
+        return False, f"no closing summary line (last line: {last[:80]!r})", log, cpu
     if int(m.group(2)) != 0 or int(m.group(1)) == 0:
-        return False, last, log
-    return True, last, log
+        return False, last, log, cpu
+    return True, last, log, cpu
 
 
 def expected_seconds(test, builds, durations):
@@ -290,11 +308,13 @@ def main():
         except ValueError:
             print(f"ignoring unreadable {os.path.relpath(durations_file, ROOT)}", flush=True)
     passed, failed, known_failed = [], [], []
+    build_cpu, test_cpu = {}, {}
     lock = threading.Lock()
     start = time.monotonic()
 
-    def report(name, ok, why, log=None, seconds=None):
-        spent = f" ({seconds:.0f} s)" if seconds is not None else ""
+    def report(name, ok, why, log=None, seconds=None, cpu=None):
+        spent = f" ({seconds:.0f} s" if seconds is not None else ""
+        spent += f", {cpu:.1f} s of processor time)" if cpu is not None else (")" if spent else "")
         with lock:
             if ok:
                 passed.append(name)
@@ -342,9 +362,10 @@ def main():
                     slot_change.wait()
                 slots_free[0] -= need
             began = time.monotonic()
+            cpu = None
             try:
                 covered = opts.coverage and test[1] not in opts.plain_build
-                ok, why, log = run(test, opts.out, opts.timeout, covered, test[1] != lead)
+                ok, why, log, cpu = run(test, opts.out, opts.timeout, covered, test[1] != lead)
             except Exception as error:  # A runner error fails its test rather than vanishing
                 ok, why, log = False, f"runner error {error!r}", None
             finally:
@@ -354,7 +375,9 @@ def main():
             seconds = time.monotonic() - began
             with lock:
                 durations[test[0]] = round(seconds, 1)
-            report(test[0], ok, why, log, seconds)
+                if cpu is not None:
+                    test_cpu[test[0]] = cpu
+            report(test[0], ok, why, log, seconds, cpu)
 
     with cf.ThreadPoolExecutor(build_jobs) as build_pool:
         builds_due = {}
@@ -379,8 +402,10 @@ def main():
         for fut in cf.as_completed(builds_due):
             bname = builds_due[fut]
             try:
-                ok, log, seconds = fut.result()
-                why = f"{'ok' if ok else 'FAILED'} in {seconds:.0f} s"
+                ok, log, seconds, verilate_cpu, compile_cpu = fut.result()
+                why = (f"{'ok' if ok else 'FAILED'} in {seconds:.0f} s, processor time {verilate_cpu:.0f} s"
+                       f" to verilate and {compile_cpu:.0f} s to compile")
+                build_cpu[bname] = verilate_cpu + compile_cpu
             except Exception as error:
                 ok, log, why = False, None, f"FAILED, runner error {error!r}"
             with lock:
@@ -409,6 +434,8 @@ def main():
         save_durations(durations, all_tests)
         print(f"run times written to {os.path.relpath(SAVED_DURATIONS, ROOT)}", flush=True)
     print(f"all tests done in {time.monotonic() - start:.0f} s", flush=True)
+    print(f"processor time: {sum(build_cpu.values()):.0f} s in {len(build_cpu)} builds,"
+          f" {sum(test_cpu.values()):.0f} s in {len(test_cpu)} tests", flush=True)
     if known_failed:
         print(f"{len(known_failed)} failing tests are listed as known issues: {' '.join(sorted(known_failed))}")
     print(f"{len(passed)} passed, {len(failed)} failed")
