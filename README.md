@@ -77,19 +77,49 @@ target and feature that does not work yet, with its reason.
 
 The check command for continuous integration is `.ci/run`. It runs the six targets of the first row in three
 chains side by side on a machine with at least 8 cores and 20 GiB of available memory, and in two chains
-otherwise, with job counts taken from `nproc`. It installs ccache where it is missing, and the simulation
-builds of `make test` and `make mutants` then compile through one object cache in `build/ccache`. At its end
-it prints the wall-clock and processor time of each target and of the whole run, with the core count.
+otherwise, with job counts taken from `nproc`. In two chains `make formal` runs first in the second chain, beside
+`make test`, and `make lint`, `make elab` and `make mutants` follow it at nice 10. It installs ccache where it is
+missing, and the simulation builds of `make test` and `make mutants` then compile through one object cache in
+`build/ccache`. At its end it prints the wall-clock and processor time of each target and of the whole run, with
+the core count. The runner of `make test` prints the processor time of every build (Verilator and the C++
+compile) and of every test in its result lines, and their totals at its end.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
-two cores, and it aims at half an hour on 8 cores. The last complete run of `.ci/run`, on a clean clone on
-8 cores with little other load, took 1,969 s and used 15,291 s of processor time (`make test` 12,793 s, `make mutants`
-1,523 s, `make elab` 482 s, `make lint` 266 s, `make formal` 214 s, `make coverage` 13 s), which is at least 7,645 s on
-two cores. It misses both the half hour on 8 cores and the 2-core limit (`ci_time` in `dv/known_issues.txt`).
+two cores, and it aims at half an hour on 8 cores. The last run of `.ci/run`, on a clean clone on 8 cores, took
+2,818 s and used 21,397 s of processor time (`make test` 19,666 s, `make elab` 716 s, `make formal` 515 s,
+`make lint` 475 s, `make coverage` 25 s). Its `make mutants` stopped at the check of its table, and the complete
+run before it measured 1,523 s for that target. Together that is at least 11,460 s on two cores, an estimate
+from processor time, since no run on two cores has been made. It misses both the half hour on 8 cores and the
+2-core limit (`ci_time` in `dv/known_issues.txt`).
 
-The figures below were measured one build at a time with the runner of `make test` (`scripts/run_tests.py`)
-at nice 10 on an 8-core machine at a load of 35 to 47, with coverage as `make test` builds them. The
-processor time of a build covers Verilator and the C++ compile, and that of the tests their simulation.
+The figures below were measured on an 8-core machine at a load of 30 to 44, with coverage and the options of
+`make test` and without the object cache, which is empty on a clean clone. The builds ran under the runner of
+`make test`, and so did the tests of `fabric_p8` and four of `top_small`. The other tests of `top_small` ran with
+the same arguments under `/usr/bin/time`, and the other C++ levels of `top_small` were compiled by `make` in a
+copy of its build folder. Every test passed with the same check counts at every level, except the two stress
+seeds among them (`top_stress_seed206`, `top_stress_seed213`), which fail as listed in `dv/known_issues.txt`.
+
+| Build | C++ level | Verilator (s) | Compile (s) | Tests | Tests (s) |
+|---|---|---|---|---|---|
+| `top_small` | `-O1`, as built | 101 | 1,234 | 18 of its 100 tests | 427.6 |
+| `top_small` | `-O1`, runtime at `-O2` (`OPT_GLOBAL`) | 101 | 1,234, and 35 for the runtime | `top_smoke`, `top_bcast`, `top_random`, `top_reset_repeat` | 116.8 (108.2 as built) |
+| `top_small` | `-O2` | | 547.5 for 10 of its 122 files of per-cycle code, which take 105.7 at `-O1` | not run | |
+| `fabric_p8` | `-O1`, as built | 69 | 492 | all 8 of its tests | 59 |
+| `fabric_p8` | `-O0` | 76 | 291 | all 8 of its tests | 229 |
+
+The 18 measured tests of `top_small` run 4,520,000 of the 26,540,000 cycles of its 100 tests, so by cycle
+count its tests take about 2,500 s and the build and tests of the two-port top level about 3,850 s of `make
+test`. The rest of the last run of `make test`, about 15,800 s, went to the full-size top level and the unit
+benches, which were not measured build by build. `-O2` is not used, because its compile of the per-cycle code
+took five times as long on the files measured, and the runtime library at `-O2` ran the four tests no faster.
+`fabric_p8` stays at `-O1`, because `-O0` saved 194 s in its build and cost 170 s in its tests. Ten files of
+`top_small` compiled as one unit took 52.1 s against 56.7 s one by one, so grouping Verilator's output would
+save about 0.5 s a file. Grouping has not been tried on a whole build, and the runner keeps one object per file.
+
+The C++ levels of the unit benches were chosen from the earlier figures below, measured one build at a time
+with the runner of `make test` (`scripts/run_tests.py`) at nice 10 on an 8-core machine at a load of 35 to 47,
+with coverage as `make test` builds them. The processor time of a build covers Verilator and the C++ compile,
+and that of the tests their simulation.
 Every test passed with the same check counts at every level and as in the last run of `make test`.
 
 | Build | C++ level | Build (s) | Tests | Tests (s) |
