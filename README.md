@@ -94,7 +94,7 @@ from processor time, since no run on two cores has been made. It misses both the
 
 The figures below were measured on an 8-core machine at a load of 30 to 44, with coverage and the options of
 `make test` and without the object cache, which is empty on a clean clone. The builds ran under the runner of
-`make test`, and so did the tests of `fabric_p8` and four of `top_small`. The other tests of `top_small` ran with
+`make test`, and so did the unit tests and four tests of `top_small`. The other tests of `top_small` ran with
 the same arguments under `/usr/bin/time`, and the other C++ levels of `top_small` were compiled by `make` in a
 copy of its build folder. Every test passed with the same check counts at every level, except the two stress
 seeds among them (`top_stress_seed206`, `top_stress_seed213`), which fail as listed in `dv/known_issues.txt`.
@@ -106,13 +106,18 @@ seeds among them (`top_stress_seed206`, `top_stress_seed213`), which fail as lis
 | `top_small` | `-O2` | | 547.5 for 10 of its 122 files of per-cycle code, which take 105.7 at `-O1` | not run | |
 | `fabric_p8` | `-O1`, as built | 69 | 492 | all 8 of its tests | 59 |
 | `fabric_p8` | `-O0` | 76 | 291 | all 8 of its tests | 229 |
+| `ordq_p2` | `-O1`, as built before | 4 | 227 | all 5 of its tests | 7.1 |
+| `ordq_p2` | `-O0`, as built now | 4 | 64 | all 5 of its tests | 27.0 |
+| `buf_ppl2` | `-O1`, as built before | 2 | 92 | all 4 of its tests | 2.5 |
+| `buf_ppl2` | `-O0`, as built now | 2 | 56 | all 4 of its tests | 7.9 |
 
 The 18 measured tests of `top_small` run 4,520,000 of the 26,540,000 cycles of its 100 tests, so by cycle
 count its tests take about 2,500 s and the build and tests of the two-port top level about 3,850 s of `make
 test`. The rest of the last run of `make test`, about 15,800 s, went to the full-size top level and the unit
 benches, which were not measured build by build. `-O2` is not used, because its compile of the per-cycle code
 took five times as long on the files measured, and the runtime library at `-O2` ran the four tests no faster.
-`fabric_p8` stays at `-O1`, because `-O0` saved 194 s in its build and cost 170 s in its tests. Ten files of
+`make test` compiles `ordq_p2` and `buf_ppl2` at `-O0` (the runner's `--unoptimized`), which saves 143 s and
+31 s. `fabric_p8` stays at `-O1`, because `-O0` saved 194 s in its build and cost 170 s in its tests. Ten files of
 `top_small` compiled as one unit took 52.1 s against 56.7 s one by one, so grouping Verilator's output would
 save about 0.5 s a file. Grouping has not been tried on a whole build, and the runner keeps one object per file.
 
