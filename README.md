@@ -117,7 +117,8 @@ test`. The rest of the last run of `make test`, about 15,800 s, went to the full
 benches, which were not measured build by build. `-O2` is not used, because its compile of the per-cycle code
 took five times as long on the files measured, and the runtime library at `-O2` ran the four tests no faster.
 `make test` compiles `ordq_p2` and `buf_ppl2` at `-O0` (the runner's `--unoptimized`), which saves 143 s and
-31 s. `fabric_p8` stays at `-O1`, because `-O0` saved 194 s in its build and cost 170 s in its tests. Ten files of
+31 s. `fabric_p8`, `ordq_port0_p2` and `formal_sva` stay at `-O1`, because `-O0` saved 194 s, 37 s and 12 s in their
+builds and cost 170 s, 35 s and 7 s in their tests (all their tests, measured the same way). Ten files of
 `top_small` compiled as one unit took 52.1 s against 56.7 s one by one, so grouping Verilator's output would
 save about 0.5 s a file. Grouping has not been tried on a whole build, and the runner keeps one object per file.
 
