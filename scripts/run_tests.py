@@ -25,6 +25,8 @@ VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno
 # tens of thousands of coverage point registrations at the top level, take
 # minutes per file at -O1 and seconds at the default -O0.
 MAKE_VARS = ["OPT_FAST=-O1"]
+# Per-cycle code of the builds named by --unoptimized
+PLAIN_MAKE_VARS = ["OPT_FAST=-O0"]
 # Every build and test except the first build and its own tests runs at this
 # nice level, so that it takes only the cores that the full-size top level
 # leaves idle. At equal priority the single-threaded Verilator pass of that
@@ -140,7 +142,26 @@ def niced(command, side):
     return ["nice", "-n", str(SIDE_NICE), *command] if side and shutil.which("nice") else command
 
 
-def build(name, spec, outdir, coverage=False, side=False):
+def call_timed(command, timeout=None, **popen_args):
+    """Exit status, None after a time-out, and user plus system seconds of a command and its children."""
+    # Reap the child with wait4, because Popen's own wait drops its resource usage
+    proc = subprocess.Popen(command, **popen_args)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(proc.pid, 0 if deadline is None or timed_out else os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            proc.kill()
+            timed_out = True
+        else:
+            time.sleep(0.2)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return (None if timed_out else proc.returncode), usage.ru_utime + usage.ru_stime
+
+
+def build(name, spec, outdir, coverage=False, side=False, make_vars=MAKE_VARS):
     start = time.monotonic()
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
@@ -154,11 +175,12 @@ def build(name, spec, outdir, coverage=False, side=False):
     options = [*VFLAGS, *cover, "--top-module", top, "-f", flist, "-o", "sim", "-j", str(jobs),
                "--output-groups", "0", *extra]
     log = os.path.join(outdir, f"{name}.build.log")
+    verilate_cpu = compile_cpu = 0.0
 
     # Reuse the objects of an earlier build with the same options. Sources that
     # Verilator writes again unchanged get their old times back, so that make
     # compiles only the files that differ; any change of options starts afresh.
-    stamp = {"options": options, "make": MAKE_VARS,
+    stamp = {"options": options, "make": make_vars,
              "verilator": subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout}
     stamp_file = os.path.join(mdir, BUILD_STAMP)
     try:
@@ -171,8 +193,8 @@ def build(name, spec, outdir, coverage=False, side=False):
     with open(log, "w") as f:
         f.write(f"{'reusing' if reuse else 'no'} earlier objects in {os.path.relpath(mdir, ROOT)}\n")
         f.flush()
-        rc = subprocess.call(niced(["verilator", *options, "--Mdir", mdir], side), cwd=ROOT, stdout=f,
-                             stderr=subprocess.STDOUT)
+        rc, verilate_cpu = call_timed(niced(["verilator", *options, "--Mdir", mdir], side), cwd=ROOT,
+                                      stdout=f, stderr=subprocess.STDOUT)
         if rc == 0:
             kept = 0
             for fname, (digest, atime, mtime) in generated_files(mdir).items():
@@ -184,9 +206,9 @@ def build(name, spec, outdir, coverage=False, side=False):
             cache, env = [], None
             if shutil.which("ccache"):
                 cache, env = ["OBJCACHE=ccache"], dict(os.environ, **CACHE_ENV)
-            rc = subprocess.call(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}", *MAKE_VARS,
-                                        *cache], side), cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                 env=env)
+            rc, compile_cpu = call_timed(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}",
+                                                *make_vars, *cache], side), cwd=ROOT, stdout=f,
+                                         stderr=subprocess.STDOUT, env=env)
     if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
         # Keep only the executable where disk is short; the next build starts afresh
         for entry in os.scandir(mdir):
@@ -200,7 +222,7 @@ def build(name, spec, outdir, coverage=False, side=False):
             json.dump(stamp, f)
     elif os.path.exists(stamp_file):
         os.remove(stamp_file)
-    return rc == 0, log, time.monotonic() - start
+    return rc == 0, log, time.monotonic() - start, verilate_cpu, compile_cpu
 
 
 def run(test, outdir, timeout, coverage=False, side=False):
@@ -218,24 +240,22 @@ def run(test, outdir, timeout, coverage=False, side=False):
         command = ["prlimit", f"--cpu={timeout}:{timeout + 10}", *command]
         wall = WALL_FACTOR * timeout
     command = niced(command, side)
-    try:
-        with open(log, "w") as f:
-            rc = subprocess.call(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                 timeout=wall)
-    except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out ({wall} s)", log
+    with open(log, "w") as f:
+        rc, cpu = call_timed(command, timeout=wall, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    if rc is None:
+        return False, f"wall-clock time-out ({wall} s)", log, cpu
     lines = [l for l in open(log, errors="replace").read().splitlines() if l.strip()]
     last = lines[-1] if lines else ""
     m = SUMMARY.match(last)
     if wall != timeout and rc == -signal.SIGXCPU:
-        return False, f"CPU time-out ({timeout} s)", log
+        return False, f"CPU time-out ({timeout} s)", log, cpu
     if rc != 0:
-        return False, f"exit status {rc}", log
+        return False, f"exit status {rc}", log, cpu
     if not m:
-        return False, f"no closing summary line (last line: {last[:80]!r})", log
+        return False, f"no closing summary line (last line: {last[:80]!r})", log, cpu
     if int(m.group(2)) != 0 or int(m.group(1)) == 0:
-        return False, last, log
-    return True, last, log
+        return False, last, log, cpu
+    return True, last, log, cpu
 
 
 def expected_seconds(test, builds, durations):
@@ -265,6 +285,8 @@ def main():
                     help="build with line and user coverage and keep one data file per test")
     ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
                     help="build this one without coverage instrumentation even with --coverage")
+    ap.add_argument("--unoptimized", action="append", default=[], metavar="BUILD",
+                    help="compile this build's model without C++ optimization")
     ap.add_argument("--save-durations", action="store_true",
                     help="write the run times known after this run to dv/test_durations.txt")
     opts = ap.parse_args()
@@ -275,9 +297,10 @@ def main():
     tests = [t for t in tests if re.search(opts.filter, t[0])]
     if not tests:
         sys.exit("no tests selected")
-    unknown = [b for b in opts.plain_build if b not in builds]
-    if unknown:
-        sys.exit(f"--plain-build names builds that no tests.txt defines: {' '.join(unknown)}")
+    for option, names in (("--plain-build", opts.plain_build), ("--unoptimized", opts.unoptimized)):
+        unknown = [b for b in names if b not in builds]
+        if unknown:
+            sys.exit(f"{option} names builds that no tests.txt defines: {' '.join(unknown)}")
     os.makedirs(opts.out, exist_ok=True)
     if opts.coverage:
         os.makedirs(os.path.join(opts.out, "coverage"), exist_ok=True)
@@ -290,11 +313,13 @@ def main():
         except ValueError:
             print(f"ignoring unreadable {os.path.relpath(durations_file, ROOT)}", flush=True)
     passed, failed, known_failed = [], [], []
+    build_cpu, test_cpu = {}, {}
     lock = threading.Lock()
     start = time.monotonic()
 
-    def report(name, ok, why, log=None, seconds=None):
-        spent = f" ({seconds:.0f} s)" if seconds is not None else ""
+    def report(name, ok, why, log=None, seconds=None, cpu=None):
+        spent = f" ({seconds:.0f} s" if seconds is not None else ""
+        spent += f", {cpu:.1f} s of processor time)" if cpu is not None else (")" if spent else "")
         with lock:
             if ok:
                 passed.append(name)
@@ -342,9 +367,10 @@ def main():
                     slot_change.wait()
                 slots_free[0] -= need
             began = time.monotonic()
+            cpu = None
             try:
                 covered = opts.coverage and test[1] not in opts.plain_build
-                ok, why, log = run(test, opts.out, opts.timeout, covered, test[1] != lead)
+                ok, why, log, cpu = run(test, opts.out, opts.timeout, covered, test[1] != lead)
             except Exception as error:  # A runner error fails its test rather than vanishing
                 ok, why, log = False, f"runner error {error!r}", None
             finally:
@@ -354,7 +380,9 @@ def main():
             seconds = time.monotonic() - began
             with lock:
                 durations[test[0]] = round(seconds, 1)
-            report(test[0], ok, why, log, seconds)
+                if cpu is not None:
+                    test_cpu[test[0]] = cpu
+            report(test[0], ok, why, log, seconds, cpu)
 
     with cf.ThreadPoolExecutor(build_jobs) as build_pool:
         builds_due = {}
@@ -367,10 +395,12 @@ def main():
                 continue
             covered = opts.coverage and bname not in opts.plain_build
             note = "" if covered or not opts.coverage else " without coverage instrumentation"
+            note += " without C++ optimization" if bname in opts.unoptimized else ""
             note += "" if bname == lead else f" at nice {SIDE_NICE}"
             print(f"building {bname}{note}", flush=True)
+            make_vars = PLAIN_MAKE_VARS if bname in opts.unoptimized else MAKE_VARS
             builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered,
-                                         bname != lead)] = bname
+                                         bname != lead, make_vars)] = bname
         builds_left[0] = len(builds_due)
         workers = [threading.Thread(target=worker) for _ in range(run_jobs)]
         for thread in workers:
@@ -379,8 +409,10 @@ def main():
         for fut in cf.as_completed(builds_due):
             bname = builds_due[fut]
             try:
-                ok, log, seconds = fut.result()
-                why = f"{'ok' if ok else 'FAILED'} in {seconds:.0f} s"
+                ok, log, seconds, verilate_cpu, compile_cpu = fut.result()
+                why = (f"{'ok' if ok else 'FAILED'} in {seconds:.0f} s, processor time {verilate_cpu:.0f} s"
+                       f" to verilate and {compile_cpu:.0f} s to compile")
+                build_cpu[bname] = verilate_cpu + compile_cpu
             except Exception as error:
                 ok, log, why = False, None, f"FAILED, runner error {error!r}"
             with lock:
@@ -409,6 +441,8 @@ def main():
         save_durations(durations, all_tests)
         print(f"run times written to {os.path.relpath(SAVED_DURATIONS, ROOT)}", flush=True)
     print(f"all tests done in {time.monotonic() - start:.0f} s", flush=True)
+    print(f"processor time: {sum(build_cpu.values()):.0f} s in {len(build_cpu)} builds,"
+          f" {sum(test_cpu.values()):.0f} s in {len(test_cpu)} tests", flush=True)
     if known_failed:
         print(f"{len(known_failed)} failing tests are listed as known issues: {' '.join(sorted(known_failed))}")
     print(f"{len(passed)} passed, {len(failed)} failed")
