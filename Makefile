@@ -17,12 +17,9 @@ elab:
 	scripts/elab.sh $(BUILD)/elab
 
 # Build the full-size top level without coverage to shorten the longest build.
-# Coverage is taken from the unit benches and the small top level. The two
-# benches compiled without optimization run their tests for seconds, so the
-# optimizing compile costs more than it saves.
+# Coverage is taken from the unit benches and the small top level.
 test:
-	python3 scripts/run_tests.py --coverage --plain-build top_full --unoptimized ordq_p2 \
-	  --unoptimized buf_ppl2 --out $(BUILD)/sim
+	python3 scripts/run_tests.py --coverage --plain-build top_full --out $(BUILD)/sim
 
 # Reads the coverage data that make test leaves
 coverage:

@@ -25,8 +25,6 @@ VFLAGS = ["--cc", "--exe", "--main", "--assert", "--timing", "-Wno-fatal", "-Wno
 # tens of thousands of coverage point registrations at the top level, take
 # minutes per file at -O1 and seconds at the default -O0.
 MAKE_VARS = ["OPT_FAST=-O1"]
-# Per-cycle code of the builds named by --unoptimized
-PLAIN_MAKE_VARS = ["OPT_FAST=-O0"]
 # Every build and test except the first build and its own tests runs at this
 # nice level, so that it takes only the cores that the full-size top level
 # leaves idle. At equal priority the single-threaded Verilator pass of that
@@ -161,7 +159,7 @@ def call_timed(command, timeout=None, **popen_args):
     return (None if timed_out else proc.returncode), usage.ru_utime + usage.ru_stime
 
 
-def build(name, spec, outdir, coverage=False, side=False, make_vars=MAKE_VARS):
+def build(name, spec, outdir, coverage=False, side=False):
     start = time.monotonic()
     top, flist, extra = spec
     mdir = os.path.join(outdir, name)
@@ -180,7 +178,7 @@ def build(name, spec, outdir, coverage=False, side=False, make_vars=MAKE_VARS):
     # Reuse the objects of an earlier build with the same options. Sources that
     # Verilator writes again unchanged get their old times back, so that make
     # compiles only the files that differ; any change of options starts afresh.
-    stamp = {"options": options, "make": make_vars,
+    stamp = {"options": options, "make": MAKE_VARS,
              "verilator": subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout}
     stamp_file = os.path.join(mdir, BUILD_STAMP)
     try:
@@ -207,7 +205,7 @@ def build(name, spec, outdir, coverage=False, side=False, make_vars=MAKE_VARS):
             if shutil.which("ccache"):
                 cache, env = ["OBJCACHE=ccache"], dict(os.environ, **CACHE_ENV)
             rc, compile_cpu = call_timed(niced(["make", "-C", mdir, "-f", f"V{top}.mk", f"-j{jobs}",
-                                                *make_vars, *cache], side), cwd=ROOT, stdout=f,
+                                                *MAKE_VARS, *cache], side), cwd=ROOT, stdout=f,
                                          stderr=subprocess.STDOUT, env=env)
     if rc == 0 and os.environ.get("BPSW_SLIM_BUILDS") == "1":
         # Keep only the executable where disk is short; the next build starts afresh
@@ -285,8 +283,6 @@ def main():
                     help="build with line and user coverage and keep one data file per test")
     ap.add_argument("--plain-build", action="append", default=[], metavar="BUILD",
                     help="build this one without coverage instrumentation even with --coverage")
-    ap.add_argument("--unoptimized", action="append", default=[], metavar="BUILD",
-                    help="compile this build's model without C++ optimization")
     ap.add_argument("--save-durations", action="store_true",
                     help="write the run times known after this run to dv/test_durations.txt")
     opts = ap.parse_args()
@@ -297,10 +293,9 @@ def main():
     tests = [t for t in tests if re.search(opts.filter, t[0])]
     if not tests:
         sys.exit("no tests selected")
-    for option, names in (("--plain-build", opts.plain_build), ("--unoptimized", opts.unoptimized)):
-        unknown = [b for b in names if b not in builds]
-        if unknown:
-            sys.exit(f"{option} names builds that no tests.txt defines: {' '.join(unknown)}")
+    unknown = [b for b in opts.plain_build if b not in builds]
+    if unknown:
+        sys.exit(f"--plain-build names builds that no tests.txt defines: {' '.join(unknown)}")
     os.makedirs(opts.out, exist_ok=True)
     if opts.coverage:
         os.makedirs(os.path.join(opts.out, "coverage"), exist_ok=True)
@@ -395,12 +390,10 @@ def main():
                 continue
             covered = opts.coverage and bname not in opts.plain_build
             note = "" if covered or not opts.coverage else " without coverage instrumentation"
-            note += " without C++ optimization" if bname in opts.unoptimized else ""
             note += "" if bname == lead else f" at nice {SIDE_NICE}"
             print(f"building {bname}{note}", flush=True)
-            make_vars = PLAIN_MAKE_VARS if bname in opts.unoptimized else MAKE_VARS
             builds_due[build_pool.submit(build, bname, builds[bname], opts.out, covered,
-                                         bname != lead, make_vars)] = bname
+                                         bname != lead)] = bname
         builds_left[0] = len(builds_due)
         workers = [threading.Thread(target=worker) for _ in range(run_jobs)]
         for thread in workers:

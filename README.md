@@ -116,7 +116,7 @@ count its tests take about 2,500 s and the build and tests of the two-port top l
 test`. The rest of the last run of `make test`, about 15,800 s, went to the full-size top level and the unit
 benches, which were not measured build by build. `-O2` is not used, because its compile of the per-cycle code
 took five times as long on the files measured, and the runtime library at `-O2` ran the four tests no faster.
-`make test` compiles `ordq_p2` and `buf_ppl2` at `-O0` (the runner's `--unoptimized`), which saves 143 s and
+`ordq_p2` and `buf_ppl2` compile at `-O0` (`-CFLAGS -O0` on their build lines), which saves 143 s and
 31 s. `fabric_p8`, `ordq_port0_p2` and `formal_sva` stay at `-O1`, because `-O0` saved 194 s, 37 s and 12 s in their
 builds and cost 170 s, 35 s and 7 s in their tests (all their tests, measured the same way). Ten files of
 `top_small` compiled as one unit took 52.1 s against 56.7 s one by one, so grouping Verilator's output would
