@@ -1160,6 +1160,22 @@ choice of what to lend and not part of the fit above. A class that a bound
 holds back does not take the claim, and a claimant that a bound holds back
 drops it, so it cannot hold off the other classes while it waits.
 
+A class whose partner gives a small window keeps most of what it holds
+uncovered even while its TLPs leave, and it asks again for a few cells as
+each TLP leaves. Beside a guarded class, a 17-cell request of another such
+class needs 13 uncovered cells and would then wait for as long as the first
+class stays busy. Tx therefore keeps a second claim, on the uncovered room.
+When the joint bound alone has held back the oldest request of a P or Cpl
+class for 32 cycles (``CLAIM_WAIT``), that class takes this claim if it is
+free, the classes taking it in turn. While it stands, no other class is
+granted a request that raises its uncovered part, so the room grows as the
+cells of the busy class leave (``tx_ecr_room``). A request that adds
+nothing uncovered, for example one of a guarded class within its cover, is
+not held back. The claim is dropped at the claimant's grant, or when the
+claimant's own bound holds it back. A claimant whose room is held by a class
+that stalls waits as before, and the other classes then get no more
+uncovered cells until the claimant's grant.
+
 Once staged cells drain and idle leaves release their balances, a P or Cpl
 class whose partner's credit surely lets 14 cells leave can reach 36 cells,
 two 17-cell TLPs, and every other P and Cpl class 22 cells. An NP class

@@ -478,7 +478,9 @@ partner's credit has surely let 14 cells leave since its VC came up (for
 example with 30 header and 60 data credits available) gets its TLPs past
 any number of stalled classes. A class with a smaller credit window gets
 past one stalled class only, and only while no other class of the port
-has such a window.
+has such a window. It does get past another class with a small window
+that keeps sending, because a request that waits for uncovered room
+claims it.
 
 Up to two TLPs of one class can arrive at once, one per lane. Staging
 keeps one cell per class that only the oldest incomplete TLP of that class

@@ -84,6 +84,17 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0] allowed;
   logic [NUM_IVCS-1:0][SUM_W-1:0] extra;
 
+  // Claim on uncovered room, held by a class that only the joint bound holds back
+  logic room_valid_r;
+  logic room_valid_nxt;
+  logic [IVC_W-1:0] room_ivc_r;
+  logic [IVC_W-1:0] room_ivc_nxt;
+  logic [IVC_W-1:0] room_rr_r;
+  logic [IVC_W-1:0] room_rr_nxt;
+  logic [NUM_IVCS-1:0] joint_held;
+  logic [NUM_IVCS-1:0][WAIT_W-1:0] joint_wait_r;
+  logic [NUM_IVCS-1:0] long_joint;
+
   // Lending turn between the VCs
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
@@ -305,7 +316,12 @@ module bpsw_tx_ecr
       short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c] && !capped[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
       long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
+      joint_held[c] = p_or_cpl && queued_r[c] != '0 && capped[c]
+          && uncovered_after[c] <= SUM_W'(STALL_SHARED);
+      long_joint[c] = joint_held[c] && joint_wait_r[c] == WAIT_W'(CLAIM_WAIT);
       allowed[c] = fits[c] && !capped[c];
+      if (room_valid_r && room_ivc_r != IVC_W'(c) && uncovered_after[c] > uncovered[c])
+        allowed[c] = 1'b0;
       if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
         allowed[c] = 1'b0;
@@ -403,6 +419,42 @@ module bpsw_tx_ecr
         if (!short_head[c]) short_wait_r[c] <= '0;
         else if (short_wait_r[c] != WAIT_W'(CLAIM_WAIT))
           short_wait_r[c] <= short_wait_r[c] + WAIT_W'(1);
+      end
+    end
+  end
+
+  // Time how long each head has been held back by the joint bound alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      joint_wait_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (!joint_held[c]) joint_wait_r[c] <= '0;
+        else if (joint_wait_r[c] != WAIT_W'(CLAIM_WAIT))
+          joint_wait_r[c] <= joint_wait_r[c] + WAIT_W'(1);
+      end
+    end
+  end
+
+  // Let a head that the joint bound has held back for CLAIM_WAIT cycles claim the uncovered room,
+  // rotating over the classes, and drop the claim at its grant or when its own bound holds it
+  // back. While the claim stands, no other class is granted more uncovered cells. A class whose
+  // partner's window is small would otherwise refill the room with small asks as its cells leave,
+  // and an 18-cell ask of another class would wait for good.
+  always_comb begin
+    room_valid_nxt = room_valid_r;
+    room_ivc_nxt = room_ivc_r;
+    room_rr_nxt = room_rr_r;
+    if (room_valid_r && (grant[room_ivc_r] || queued_r[room_ivc_r] == '0
+        || uncovered_after[room_ivc_r] > SUM_W'(STALL_SHARED)))
+      room_valid_nxt = 1'b0;
+    for (int n = NUM_IVCS - 1; n >= 0; n--) begin
+      int c;
+      c = (int'(room_rr_r) + n) % NUM_IVCS;
+      if (!room_valid_r && long_joint[c] && !grant[c]) begin
+        room_valid_nxt = 1'b1;
+        room_ivc_nxt = IVC_W'(c);
+        room_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
       end
     end
   end
@@ -520,6 +572,9 @@ module bpsw_tx_ecr
       claim_valid_r <= 1'b0;
       claim_ivc_r   <= '0;
       claim_rr_r    <= '0;
+      room_valid_r  <= 1'b0;
+      room_ivc_r    <= '0;
+      room_rr_r     <= '0;
     end else begin
       held_r        <= held_nxt;
       order_r       <= order_nxt;
@@ -529,6 +584,9 @@ module bpsw_tx_ecr
       claim_valid_r <= claim_valid_nxt;
       claim_ivc_r   <= claim_ivc_nxt;
       claim_rr_r    <= claim_rr_nxt;
+      room_valid_r  <= room_valid_nxt;
+      room_ivc_r    <= room_ivc_nxt;
+      room_rr_r     <= room_rr_nxt;
     end
   end
 
@@ -601,6 +659,11 @@ module bpsw_tx_ecr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_valid_r |-> queued_r[claim_ivc_r] != '0
       && int'(claim_ivc_r) % NUM_CLASSES != int'(CLS_NP));
+  // The room claim belongs to a P or Cpl class with a request pending
+  a_room_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_valid_r |-> queued_r[room_ivc_r] != '0
+      && int'(room_ivc_r) % NUM_CLASSES != int'(CLS_NP));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   // A grant still fits when it is made

@@ -1837,6 +1837,7 @@ module tb_tx #(
     int move;
     int move_hdr;
     int move_data;
+    int guard;
     bit data_only;
     int moved;
     int on_lane[TX_LANES];
@@ -1849,6 +1850,7 @@ module tb_tx #(
     if (!$value$plusargs("move=%d", move)) move = ivc_of(0, CLS_P);
     if (!$value$plusargs("move_hdr=%d", move_hdr)) move_hdr = 8;
     if (!$value$plusargs("move_data=%d", move_data)) move_data = 256;
+    if (!$value$plusargs("guard=%d", guard)) guard = -1;
     data_only = $test$plusargs("data_only");
     if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
     stalled.push_back(stall);
@@ -1858,6 +1860,9 @@ module tb_tx #(
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     set_window(move, FC_NORMAL, move_hdr, move_data);
 
+    // Give an idle class a window that guards it
+    if (guard >= 0) set_window(guard, FC_NORMAL, 32, 512);
+
     // Give each stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
     // and return none
     foreach (stalled[i]) set_window(stalled[i], FC_HOLD, data_only ? 64 : 8, 256);
@@ -1865,6 +1870,7 @@ module tb_tx #(
     $display("classes %p stall after 8 TLPs each (%s), class %0d must pass them, VC1 %s", stalled,
              data_only ? "data credits" : "header and data credits", move,
              cfg.vc1_en ? "enabled" : "disabled");
+    if (guard >= 0) $display("class %0d idles with a window of 32 headers", guard);
 
     // Queue 12 TLPs of each stalled class at each of three leaves
     for (int k = 0; k < 36; k++) begin
@@ -1928,6 +1934,58 @@ module tb_tx #(
       limit_hdr[stalled[i]] += 32;
       limit_data[stalled[i]] += 1024;
     end
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // A class with a small window keeps asking for a few cells at a time while its partner returns
+  // credit slowly, beside an idle guarded class. 17-cell TLPs of another class with a small window
+  // must still be granted and sent while the busy class has TLPs waiting.
+  task automatic run_room();
+    int busy;
+    int move;
+    int moved;
+    longint start;
+    Tlp movers[$];
+    busy = ivc_of(0, CLS_P);
+    move = ivc_of(1, CLS_P);
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(ivc_of(0, CLS_CPL), FC_NORMAL, 32, 512);
+    partner_restart();
+    $display("class %0d sends 5-cell TLPs from three leaves, class %0d must pass it, class %0d idles guarded",
+             busy, move, ivc_of(0, CLS_CPL));
+
+    // Keep the busy class loaded for the whole test
+    for (int k = 0; k < 1000; k++) begin
+      Tlp t;
+      t = make_sized(0, CLS_P, 5);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+    end
+    for (int n = 0; n < 600; n++) step();
+    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, busy, used_hdr[busy],
+             u_dut.u_ecr.held_r[busy]);
+
+    // Queue eight 17-cell TLPs of the moving class at the same leaves
+    start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      Tlp t;
+      t = make_sized(1, CLS_P, MAX_TLP_CELLS);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+      movers.push_back(t);
+    end
+    moved = 0;
+    while (moved < movers.size() && cycle - start < 4000) begin
+      step();
+      moved = 0;
+      foreach (movers[i]) if (movers[i].delivered) moved++;
+    end
+    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d TLPs of class %0d still queued",
+             cycle, moved, movers.size(), move, cycle - start, queued_count(busy), busy);
+    check(queued_count(busy) != 0, $sformatf("class %0d still loaded while class %0d sends", busy,
+                                             move));
+    check(moved == movers.size(), $sformatf("class %0d sent beside the busy class %0d", move,
+                                            busy));
     wait_done(MAX_CYCLES);
   endtask
 
@@ -2338,6 +2396,7 @@ module tb_tx #(
     else if (test_name == "np_stall") run_np_stall();
     else if (test_name == "vc_stall") run_vc_stall();
     else if (test_name == "class_stall") run_class_stall();
+    else if (test_name == "room") run_room();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
