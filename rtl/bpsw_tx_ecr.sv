@@ -440,7 +440,7 @@ module bpsw_tx_ecr
   // rotating over the classes, and drop the claim at its grant or when its own bound holds it
   // back. While the claim stands, no other class is granted more uncovered cells. A class whose
   // partner's window is small would otherwise refill the room with small asks as its cells leave,
-  // and an 18-cell ask of another class would wait for good.
+  // and a large ask of another class would wait for good.
   always_comb begin
     room_valid_nxt = room_valid_r;
     room_ivc_nxt = room_ivc_r;
