@@ -993,6 +993,26 @@ the test is meant to check.
        while the new link has Cpl credits for eight. Port 2 must receive
        both of its kind 6 UR completions in every round.
      -
+   * - ``top_cfg_ur_stamp``, ``top_cfg_ur_stamp_full``
+     - Port 0 sends configuration requests that reach no function (Type 0
+       with a nonzero Function Number, or Type 1 to port 0's secondary bus
+       naming no port's device or a nonzero function), which the switch
+       answers with UR. A first request with no link-down times its
+       completion out of port 0 (the arrival). In 15 rounds the link of
+       port 0 then falls 1 to 16 cycles, half the arrival, or 12 to 0
+       cycles short of the arrival after a request's beat, for 1 to 100
+       cycles. The request then meets the link-down before it can reach the
+       configuration unit (Architecture, Pipelines and latency), or its
+       completion meets it on the way to port 0 or at port 0's transmit
+       side. In five rounds the partner of port 0 holds its Cpl credits at
+       zero while 4 or 48 requests are sent, so the completions wait staged
+       at port 0 or behind those that are, and the link falls 600 cycles
+       after the first beat for 1, 4 or 40 cycles. The new link gets Cpl
+       credits for 16 completions. No UR completion of a request that
+       entered before the link-down may leave on the new link, and a UR
+       configuration read and a read of port 1 sent after the link-up must
+       complete.
+     -
    * - ``top_reserved_fmt``
      - At port 0 and then at port PPL + 1, each with VC0 NP at its ceiling,
        a TLP with Fmt 101, 110 or 111 and Type 00000 must leave every limit

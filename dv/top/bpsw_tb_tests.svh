@@ -176,6 +176,7 @@ class bpsw_tests;
       "top_ur_link_stamp": ur_link_stamp();
       "top_ur_kind6_stamp": ur_kind6_stamp();
       "top_ur_kind6_stamp_egress_first": ur_kind6_stamp_egress_first();
+      "top_cfg_ur_stamp": cfg_ur_stamp();
       "top_reserved_fmt": reserved_fmt();
       "top_reset_repeat": reset_repeat();
       default: env.fail($sformatf("unknown test %s", name));
@@ -4762,6 +4763,188 @@ class bpsw_tests;
     env.tx[egress].grant(0, CLS_NP, 16, 32);
     traffic_through(requesters[0], 4, "traffic through the requester");
     traffic_through(egress, 4, "traffic through the egress");
+  endtask
+
+  // Configuration request of port 0 that reaches no function: Type 0 with a nonzero Function
+  // Number, or Type 1 to port 0's secondary bus naming no port's device or a nonzero function
+  function bpsw_tlp cfg_to_nothing(int shape);
+    bpsw_tlp cfg;
+    bit [7:0] bus;
+    cfg = new();
+    cfg.kind = shape == 0 ? TK_CFGRD0 : (shape == 3 ? TK_CFGWR1 : TK_CFGRD1);
+    cfg.len_dw = 1;
+    cfg.fill();
+    cfg.req_id = 16'h0000;
+    cfg.tag = env.take_tag(16'h0000);
+    bus = env.model.port[0].sec_bus();
+    case (shape)
+      0: cfg.tgt_id = {8'h00, 5'($urandom_range(31)), 3'(1 + $urandom_range(6))};
+      1: cfg.tgt_id = {bus, 5'(num_ports - 1 + $urandom_range(32 - num_ports)), 3'b000};
+      2: cfg.tgt_id = {bus, 5'($urandom_range(num_ports - 2)), 3'(1 + $urandom_range(6))};
+      default: cfg.tgt_id = {bus, 5'(31), 3'($urandom_range(7))};
+    endcase
+    cfg.reg_num = 10'(CFG_BUS / 4);
+    if (cfg.kind == TK_CFGWR1) for (int b = 0; b < 4; b++) cfg.payload[b] = 8'($urandom);
+    return cfg;
+  endfunction
+
+  // UR completions out of port 0 for the given requests, before and from a cycle
+  function void count_cfg_urs(bpsw_tlp requests[$], longint cut, output int on_old,
+                              output int on_new, output longint first_out);
+    on_old = 0;
+    on_new = 0;
+    first_out = -1;
+    foreach (env.egress_record[0][i]) begin
+      bpsw_tlp out;
+      out = env.egress_record[0][i];
+      if (!out.is_cpl() || out.status != CPL_UR) continue;
+      foreach (requests[r]) begin
+        if (!bpsw_scoreboard::same_txn(out, requests[r])) continue;
+        if (first_out < 0) first_out = out.out_cycle;
+        if (out.out_cycle < cut) on_old++;
+        else on_new++;
+      end
+    end
+  endfunction
+
+  // One round of configuration requests to no function and a link-down of port 0. Without a
+  // hold, the link falls gap cycles after the first request's beat, or not at all when the gap is
+  // negative. With the Cpl credits of port 0 held, it falls 600 cycles after that beat, while the
+  // first completions are staged at port 0 and the later ones wait behind them. Requests still at
+  // the partner then enter on the new link and must be answered.
+  task cfg_ur_round(int count, int gap, int down_for, bit held, output int arrival);
+    bpsw_tlp requests[$];
+    bpsw_tlp old_requests[$];
+    bpsw_tlp new_requests[$];
+    longint fall;
+    longint up;
+    longint first_out;
+    longint start_cycle;
+    int old_before;
+    int old_after;
+    int new_before;
+    int new_after;
+    int free_np;
+    int waiting;
+    bit [31:0] data;
+    bit [2:0] status;
+    string what;
+    what = $sformatf("%0d requests, Cpl %s", count, held ? "held" : "free");
+    if (gap < 0) what = {what, ", no link-down"};
+    else what = {what, $sformatf(", link down %0d cycles after the beat for %0d", gap, down_for)};
+    foreach (env.egress_record[p]) env.egress_record[p] = {};
+
+    // Restart the flow control of port 0, which leaves its partner Cpl limit at zero
+    if (held) begin
+      env.tx[0].set_mode(0, CLS_CPL, PC_HOLD);
+      short_link_down(0, 4, fall, up);
+    end
+
+    // Send the requests and take the link down
+    for (int n = 0; n < count; n++) requests.push_back(cfg_to_nothing(n % 4));
+    foreach (requests[n]) env.send(0, requests[n]);
+    wait_entered(requests[0], what);
+    fall = -1;
+    up = -1;
+    if (gap >= 0) begin
+      while (env.cycle + 1 < requests[0].in_cycle + gap) env.wait_cycles(1);
+      free_np = np_outstanding(0, 0);
+      waiting = env.rx[0].queued();
+      fall = env.cycle + 1;
+      env.set_link(0, 0);
+      env.wait_cycles(down_for);
+      up = env.cycle + 1;
+      env.set_link(0, 1);
+      start_cycle = env.cycle;
+      while (env.rx[0].step_cycle < 0 && env.cycle - start_cycle < 1000) env.wait_cycles(1);
+      env.check(env.rx[0].step_cycle >= 0, $sformatf(
+                "%s: limits of port 0 still zero 1000 cycles after the link-up at cycle %0d",
+                what, up));
+
+      // Give the new link Cpl credits, so that a completion of the old link could leave on it
+      env.tx[0].set_mode(0, CLS_CPL, PC_FINITE);
+      env.tx[0].grant(0, CLS_CPL, 16, 64);
+    end
+    env.wait_cycles(400);
+
+    // Sort the requests by the link that they entered on
+    foreach (requests[n]) begin
+      if (fall >= 0 && requests[n].in_cycle != 0 && requests[n].in_cycle < fall)
+        old_requests.push_back(requests[n]);
+      else new_requests.push_back(requests[n]);
+    end
+    env.drain(20000, what);
+    count_cfg_urs(requests, up, old_before, old_after, first_out);
+    arrival = first_out < 0 ? -1 : int'(first_out - requests[0].in_cycle);
+    count_cfg_urs(old_requests, up, old_before, old_after, first_out);
+    count_cfg_urs(new_requests, up, new_before, new_after, first_out);
+    $display("[%0d] %s: port 0 down at %0d and up at %0d, %0d requests still at the partner and %0d NP header credits free at the fall, %0d requests on the old link (%0d UR completions on it, %0d on the new), %0d on the new link answered %0d times, first UR completion %0d cycles after the first beat",
+             env.cycle, what, fall, up, waiting, free_np, old_requests.size(), old_before,
+             old_after, new_requests.size(), new_after, arrival);
+    env.check(old_after == 0, $sformatf(
+              "%s: port 0 sent %0d UR completions (requester 0000) on its new link from cycle %0d, for configuration requests to no function that it received before its link-down at cycle %0d",
+              what, old_after, up, fall));
+    if (held)
+      env.check(old_before == 0, $sformatf(
+                "%s: %0d UR completions left port 0 while its partner held Cpl credits at zero",
+                what, old_before));
+    if (gap < 0)
+      env.check(new_before + new_after == count, $sformatf(
+                "%s: port 0 sent %0d UR completions for %0d configuration requests", what,
+                new_before + new_after, count));
+    else
+      env.check(new_after == new_requests.size(), $sformatf(
+                "%s: port 0 sent %0d UR completions for the %0d configuration requests that entered on its new link",
+                what, new_after, new_requests.size()));
+
+    // Requests of the new link are still served
+    if (gap >= 0) begin
+      env.cfg_access(0, 0, 16'h0001, CFG_BUS, 0, 4'hf, data, status);
+      env.check(status == CPL_UR, $sformatf(
+                "%s: configuration read of function 1 of port 0 after the link-up completed with status %0d, not UR",
+                what, status));
+      env.cfg_read(1, CFG_BUS, data);
+      env.check(data[23:0] == {env.sub_bus_of(1), env.sec_bus_of(1), 8'd1}, $sformatf(
+                "%s: bus numbers of port 1 read %06h after the link-up of port 0", what,
+                data[23:0]));
+    end
+  endtask
+
+  // UR completions of configuration requests held in the switch across a link-down of port 0
+  task cfg_ur_stamp();
+    int arrival;
+    int unused;
+    int gaps[$];
+    int downs[$];
+    start();
+    env.enumerate();
+    env.tx[0].init_hdr[0][CLS_CPL] = 0;
+    env.tx[0].init_data[0][CLS_CPL] = 0;
+    env.record_traffic = 1;
+
+    // Time the UR completion with no link-down
+    cfg_ur_round(1, -1, 0, 0, arrival);
+    if (arrival < 0) arrival = 60;
+    $display("[%0d] UR completion of a configuration request leaves port 0 %0d cycles after its beat",
+             env.cycle, arrival);
+
+    // From the request ahead of the configuration unit to its completion at the transmit side
+    gaps = '{1, 2, 3, 4, 6, 8, 12, 16, arrival / 2, arrival - 12, arrival - 8, arrival - 4,
+             arrival - 2, arrival - 1, arrival};
+    downs = '{1, 4, 2, 8, 1, 20, 4, 1, 4, 1, 4, 2, 1, 4, 100};
+    foreach (gaps[g]) cfg_ur_round(1, gaps[g] < 1 ? 1 : gaps[g], downs[g], 0, unused);
+
+    // Completions staged at port 0 and behind those
+    cfg_ur_round(4, 600, 1, 1, unused);
+    cfg_ur_round(4, 600, 4, 1, unused);
+    cfg_ur_round(4, 600, 40, 1, unused);
+    cfg_ur_round(48, 600, 1, 1, unused);
+    cfg_ur_round(48, 600, 4, 1, unused);
+    env.record_traffic = 0;
+
+    // Traffic through port 0 drains on the new link
+    env.tx[0].grant(0, CLS_CPL, 32, 512);
+    traffic_through(0, 4, "traffic through port 0");
   endtask
 
   // Non-optional TLPs of one ingress port still predicted at an egress port
