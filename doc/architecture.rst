@@ -77,21 +77,26 @@ further cell carries 32 payload bytes. A TLP with L payload bytes takes
 17 for a 512-byte write. The DLL interfaces at the top level use the same
 layout, which the Interface document gives bit by bit.
 
-A UR completion that ``bpsw_err`` synthesizes has no payload, and its cell
-carries a link stamp in bits that the link never sees. Bit 255
-(``STAMP_VALID_BIT``) marks the stamp, and bits 254 to 252 hold the count of
-the requester port's link-downs, modulo eight, at the time the first beat of
-the request arrived (``LINK_GEN_W``). Rx takes the count at that beat and
-places it in the descriptor (``desc_t.link_gen``) and in the error event
-(``err_ev_t.link_gen``). A request that rx answers itself (kinds 1 and 5)
-gets its stamp from the event, and ``bpsw_err`` drops a queued completion
-whose count is no longer the port's. A routed request carries the count in
-its start cell (``cell_sb_t.link_gen``) to its egress port. When that port
-is contained or its link is down, tx returns the count in the kind 6 event,
-and ``bpsw_err`` stamps the drain completion with it. Every injected TLP is
-marked in its start cell (``cell_sb_t.inj``). The requester port's tx drops
-an injected, stamped completion whose count differs from its own, whichever
-port injected it, and clears both fields as it stages the cell.
+A UR completion that ``bpsw_err`` or ``bpsw_cfg`` synthesizes has no
+payload, and its cell carries a link stamp in bits that the link never sees.
+Bit 255 (``STAMP_VALID_BIT``) marks the stamp, and bits 254 to 252 hold the
+count of the requester port's link-downs, modulo eight, at the time the
+first beat of the request arrived (``LINK_GEN_W``). Rx takes the count at
+that beat and places it in the descriptor (``desc_t.link_gen``) and in the
+error event (``err_ev_t.link_gen``). A request that rx answers itself (kinds
+1 and 5) gets its stamp from the event, and ``bpsw_err`` drops a queued
+completion whose count is no longer the port's. A routed request carries the
+count in its start cell (``cell_sb_t.link_gen``) to its egress port. When
+that port is contained or its link is down, tx returns the count in the kind
+6 event, and ``bpsw_err`` stamps the drain completion with it. Port 0's
+walker hands the count of a configuration request from its descriptor to
+``bpsw_cfg`` beside the configuration cell, and ``bpsw_cfg`` keeps it with
+the completion and stamps the UR completion of a request to no function. A
+completion with status SC carries no stamp, because only UR completions are
+dropped for a link-down (Interface, Link down and link up). Every injected
+TLP is marked in its start cell (``cell_sb_t.inj``). The requester port's tx
+drops an injected, stamped completion whose count differs from its own,
+whichever port injected it, and clears both fields as it stages the cell.
 
 Every internal link carries a ``cell_t``. The types are defined once in the
 package ``bpsw_pkg``, and the tables below give their fields from the most
@@ -1520,7 +1525,7 @@ units that ``bpsw_top`` makes. Every unit runs on ``i_clk`` and takes
        VC
    * - ``bpsw_ordq`` (port 0)
      - ``bpsw_cfg``
-     - Configuration request cells, with ready
+     - Configuration request cells and their link-down counts, with ready
    * - ``bpsw_leaf``
      - ``bpsw_plsel``
      - Acks (``ack_t``) of local start cells, ``FAB_ACK_LAT`` (1) cycle

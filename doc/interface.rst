@@ -946,9 +946,10 @@ and its limits drop to zero when it is disabled.
 UR completions for NPs that a port received before its link went down are
 not sent on the new link, however short the link-down was. This holds for
 every UR completion that the switch makes: those of the receiving port for
-requests without a route (kinds 1 and 5), and those of an egress port that
+requests without a route (kinds 1 and 5), those of an egress port that
 is contained or has its link down (kind 6), in either order of the two
-ports' link-downs. Those of the receiving port still
+ports' link-downs, and those for configuration requests on port 0 to no
+function. Those of the receiving port still
 queued for injection when ``i_link_up`` falls, those queued while it is low,
 and those queued after the link-up for NPs that arrived before the
 link-down are dropped, one a cycle, and each returns its NP header to the UR
@@ -965,6 +966,10 @@ waits only for the port's own injection reserve of two TLPs, which frees
 once the injected TLPs already queued for the port have left the packet
 buffer, and the old completions staged for the port are dropped from the
 link-up on to make room for them.
+
+A configuration completion with status SC is not covered by this rule. If
+port 0's link goes down after the first beat of its request, the completion
+may be sent on the new link or dropped.
 
 The switch tells the completions of the old link apart by a count of the
 port's link-downs, three bits wide, that is taken as the first beat of the

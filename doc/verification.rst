@@ -45,6 +45,9 @@ rules. All unit tests run in ``make test``.
        the old link). Two drain completions queued together for requesters
        whose links went down after their requests arrived must each carry
        the count from its own event, not the requester's present count.
+       In a stream of configuration requests, every third one to no
+       function, each UR completion must carry the link-down count sent
+       with its own request and every other completion no stamp.
      - ``cfg_registers_ppl2``, ``cfg_registers_ppl8``,
        ``cfg_registers_stall_ppl8``
      - passes
@@ -258,8 +261,9 @@ rules. All unit tests run in ``make test``.
      - Pass and bypass choice against the ordering table, P-ahead counts
        across sequence-number wrap, the broadcast side register, the local
        path, read ports with one open packet per internal VC and reset.
-       Each packet handed to the read port carries its descriptor's
-       link-down count.
+       Each packet handed to the read port, and each discard or
+       configuration request handed to the walker, carries its
+       descriptor's link-down count.
      - ``ordq_random_p8_s1``, ``ordq_random_p8_s2``, ``ordq_random_p2_s1``,
        ``ordq_random_port0_p8``, ``ordq_random_port0_p2``,
        ``ordq_bcast_p8``, ``ordq_bcast_p2``, ``ordq_seq_wrap``,
@@ -272,7 +276,8 @@ rules. All unit tests run in ``make test``.
      - Random traffic from every read port of a leaf against a behavioral
        buffer. Every cell must reach its output intact, with the sideband
        of its packet, including the injected flag and link-down count that
-       the read port was handed.
+       the read port was handed. Each configuration cell must reach the
+       configuration port with the link-down count of its walk.
      - ``rdp_random_p8_s1``, ``rdp_random_p8_s2``, ``rdp_random_p2_s1``,
        ``rdp_cut_through_p8``, ``rdp_reset_p8``
      - passes

@@ -13,10 +13,11 @@ module bpsw_cfg
     input logic i_clk,
     input logic i_rst_n,
 
-    // Configuration requests from port 0
-    input  logic              i_req_valid,
-    input  logic [CELL_W-1:0] i_req_data,
-    output logic              o_req_ready,
+    // Configuration requests from port 0, with port 0's link-down count at the first beat
+    input  logic                  i_req_valid,
+    input  logic [    CELL_W-1:0] i_req_data,
+    input  logic [LINK_GEN_W-1:0] i_req_link_gen,
+    output logic                  o_req_ready,
 
     // Completions towards port 0
     output logic o_inj_valid,
@@ -46,6 +47,8 @@ module bpsw_cfg
     logic [31:0] data;
     logic with_data;
     logic vc;
+    logic ur;
+    logic [LINK_GEN_W-1:0] link_gen;
   } cpl_entry_t;
 
   localparam int ENTRY_W = $bits(cpl_entry_t);
@@ -69,6 +72,7 @@ module bpsw_cfg
   logic [3:0] s1_be_r;
   logic [31:0] s1_wdata_r;
   cpl_info_t s1_info_r;
+  logic [LINK_GEN_W-1:0] s1_link_gen_r;
 
   // Stage 2: register read
   logic s2_valid_r;
@@ -78,6 +82,7 @@ module bpsw_cfg
   logic [PORT_W-1:0] s2_port_r;
   logic [CFG_ADDR_W-1:0] s2_addr_r;
   cpl_info_t s2_info_r;
+  logic [LINK_GEN_W-1:0] s2_link_gen_r;
   func_regs_t s2_regs_r;
   logic s2_link_up_r;
 
@@ -100,6 +105,7 @@ module bpsw_cfg
   logic [OUT_COUNT_W-1:0] out_count;
   logic [ENTRY_W-1:0] out_bits;
   cpl_entry_t out_entry;
+  logic [CELL_W-1:0] out_data;
 
   logic req_with_data;
   logic [4:0] req_typ;
@@ -141,6 +147,7 @@ module bpsw_cfg
       s1_info_r <= cpl_info(
           i_req_data[23:19], i_req_data[13:12], i_req_data[63:48], i_req_data[47:40]
       );
+      s1_link_gen_r <= i_req_link_gen;
     end
   end
 
@@ -215,14 +222,15 @@ module bpsw_cfg
 
   always_ff @(posedge i_clk) begin
     if (s1_go) begin
-      s2_hit_r     <= s1_hit;
-      s2_write_r   <= s1_write_r;
-      s2_err_reg_r <= s1_err_reg;
-      s2_port_r    <= s1_port;
-      s2_addr_r    <= s1_addr_r;
-      s2_info_r    <= s1_info_r;
-      s2_regs_r    <= regs_r[s1_port[INDEX_W-1:0]];
-      s2_link_up_r <= link_up_r[s1_port[INDEX_W-1:0]];
+      s2_hit_r      <= s1_hit;
+      s2_write_r    <= s1_write_r;
+      s2_err_reg_r  <= s1_err_reg;
+      s2_port_r     <= s1_port;
+      s2_addr_r     <= s1_addr_r;
+      s2_info_r     <= s1_info_r;
+      s2_link_gen_r <= s1_link_gen_r;
+      s2_regs_r     <= regs_r[s1_port[INDEX_W-1:0]];
+      s2_link_up_r  <= link_up_r[s1_port[INDEX_W-1:0]];
     end
   end
 
@@ -249,6 +257,8 @@ module bpsw_cfg
   assign s2_entry.data = s2_data;
   assign s2_entry.with_data = s2_hit_r && !s2_write_r;
   assign s2_entry.vc = tc_vc(o_cfg[0].vc1_en ? o_cfg[0].vc1_tc_map : '0, s2_info_r.tc);
+  assign s2_entry.ur = !s2_hit_r;
+  assign s2_entry.link_gen = s2_link_gen_r;
 
   bpsw_cfg_fifo #(
       .WIDTH(ENTRY_W),
@@ -273,7 +283,17 @@ module bpsw_cfg
   assign o_inj.dst_vc = out_entry.vc;
   assign o_inj.cls = CLS_CPL;
   assign o_inj.dw_cnt = out_entry.with_data ? DW_CNT_ONE_DW : DW_CNT_NO_DATA;
-  assign o_inj.data = {96'h0, out_entry.data, out_entry.hdr};
+  assign o_inj.data = out_data;
+
+  // Stamp a UR completion with the request's link-down count. Port 0's tx drops
+  // it if port 0's link has gone down since the request's first beat.
+  always_comb begin
+    out_data = {96'h0, out_entry.data, out_entry.hdr};
+    if (out_entry.ur) begin
+      out_data[STAMP_VALID_BIT] = 1'b1;
+      out_data[STAMP_GEN_LSB+:LINK_GEN_W] = out_entry.link_gen;
+    end
+  end
 
   // Publish port state and function IDs
   for (genvar p = 0; p < MAX_PORTS; p++) begin : g_out

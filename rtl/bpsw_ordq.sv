@@ -58,9 +58,10 @@ module bpsw_ordq
 
 
     // Configuration requests
-    output logic              o_loc_valid,
-    output logic [CELL_W-1:0] o_loc_data,
-    input  logic              i_loc_ready
+    output logic                  o_loc_valid,
+    output logic [    CELL_W-1:0] o_loc_data,
+    output logic [LINK_GEN_W-1:0] o_loc_link_gen,
+    input  logic                  i_loc_ready
 );
 
   logic start_valid;
@@ -85,6 +86,7 @@ module bpsw_ordq
   logic [CELL_CNT_W-1:0] walk_cells;
   logic walk_cfg;
   rel_t walk_rel;
+  logic [LINK_GEN_W-1:0] walk_link_gen;
   logic walk_idle;
   logic walk_cfg_ok;
   logic bcast_idle;
@@ -142,6 +144,7 @@ module bpsw_ordq
       .o_walk_cells      (walk_cells),
       .o_walk_cfg        (walk_cfg),
       .o_walk_rel        (walk_rel),
+      .o_walk_link_gen   (walk_link_gen),
       .i_walk_idle       (walk_idle),
       .i_walk_cfg_ok     (walk_cfg_ok),
       .i_bcast_idle      (bcast_idle)
@@ -176,6 +179,7 @@ module bpsw_ordq
       .i_walk_cells      (walk_cells),
       .i_walk_cfg        (walk_cfg),
       .i_walk_rel        (walk_rel),
+      .i_walk_link_gen   (walk_link_gen),
       .o_walk_idle       (walk_idle),
       .o_walk_cfg_ok     (walk_cfg_ok),
       .o_bcast_idle      (bcast_idle),
@@ -198,6 +202,7 @@ module bpsw_ordq
       .i_start_stat      (i_start_stat),
       .o_loc_valid       (o_loc_valid),
       .o_loc_data        (o_loc_data),
+      .o_loc_link_gen    (o_loc_link_gen),
       .i_loc_ready       (i_loc_ready),
       .o_rel_valid       (o_rel_valid),
       .o_rel             (o_rel)

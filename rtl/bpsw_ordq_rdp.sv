@@ -38,6 +38,7 @@ module bpsw_ordq_rdp
     input  logic     [CELL_CNT_W-1:0] i_walk_cells,
     input  logic                      i_walk_cfg,
     input  rel_t                      i_walk_rel,
+    input  logic     [LINK_GEN_W-1:0] i_walk_link_gen,
     output logic                      o_walk_idle,
     output logic                      o_walk_cfg_ok,
     output logic                      o_bcast_idle,
@@ -63,10 +64,11 @@ module bpsw_ordq_rdp
     input  logic       [                 NUM_IVCS-1:0][FAB_CRD_W-1:0] i_lane_crd,
     input  fab_start_t [PORTS_PER_LEAF+NUM_PLANES-1:0][ NUM_IVCS-1:0] i_start_stat,
 
-    // Configuration requests
-    output logic              o_loc_valid,
-    output logic [CELL_W-1:0] o_loc_data,
-    input  logic              i_loc_ready,
+    // Configuration requests, with the requester's link-down count at the first beat
+    output logic                  o_loc_valid,
+    output logic [    CELL_W-1:0] o_loc_data,
+    output logic [LINK_GEN_W-1:0] o_loc_link_gen,
+    input  logic                  i_loc_ready,
 
     output logic o_rel_valid,
     output rel_t o_rel
@@ -187,8 +189,10 @@ module bpsw_ordq_rdp
   logic                                      walk_ptr_ok_r;
   logic     [CELL_CNT_W-1:0]                 walk_left_r;
   rel_t                                      walk_rel_r;
+  logic     [LINK_GEN_W-1:0]                 walk_link_gen_r;
   logic                                      loc_valid_r;
   logic     [    CELL_W-1:0]                 loc_data_r;
+  logic     [LINK_GEN_W-1:0]                 loc_link_gen_r;
 
   // Broadcast in progress
   logic     [   BCAST_W-1:0]                 bcast_cnt_r;
@@ -902,6 +906,7 @@ module bpsw_ordq_rdp
         walk_ptr_ok_r <= 1'b1;
         walk_left_r <= i_walk_cells;
         walk_rel_r <= i_walk_rel;
+        walk_link_gen_r <= i_walk_link_gen;
       end else if (bcast_free_r && walk_idle) begin
         walk_busy_r <= 1'b1;
         walk_cfg_r <= 1'b0;
@@ -915,8 +920,9 @@ module bpsw_ordq_rdp
 
       // Hand the configuration cell over
       if (s2_r.valid && s2_r.walker && s2_r.deliver) begin
-        loc_valid_r <= 1'b1;
-        loc_data_r  <= i_rd_data;
+        loc_valid_r    <= 1'b1;
+        loc_data_r     <= i_rd_data;
+        loc_link_gen_r <= walk_link_gen_r;
       end else if (loc_valid_r && i_loc_ready) begin
         loc_valid_r <= 1'b0;
       end
@@ -1002,6 +1008,7 @@ module bpsw_ordq_rdp
   assign o_bcast_idle = !bcast_last_r && !bcast_free_r;
   assign o_loc_valid = loc_valid_r;
   assign o_loc_data = loc_data_r;
+  assign o_loc_link_gen = loc_link_gen_r;
 
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_room
     logic [QP_W-1:0] used;
@@ -1113,6 +1120,8 @@ module bpsw_ordq_rdp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_loc_valid && !i_loc_ready |=> o_loc_valid && $stable(
       o_loc_data
+  ) && $stable(
+      o_loc_link_gen
   ));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,6 +49,7 @@ module bpsw_ordq_sched
     output logic     [CELL_CNT_W-1:0]                 o_walk_cells,
     output logic                                      o_walk_cfg,
     output rel_t                                      o_walk_rel,
+    output logic     [LINK_GEN_W-1:0]                 o_walk_link_gen,
     input  logic                                      i_walk_idle,
     input  logic                                      i_walk_cfg_ok,
     input  logic                                      i_bcast_idle
@@ -631,6 +632,7 @@ module bpsw_ordq_sched
     o_walk_rel.cls = cls_of(take_queue);
     o_walk_rel.cells = take_entry.cells;
     o_walk_rel.inj = take_entry.inj;
+    o_walk_link_gen = take_entry.link_gen;
   end
 
   // The walk choice of the cycle after a take still holds the entry taken

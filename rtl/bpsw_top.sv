@@ -116,6 +116,7 @@ module bpsw_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] loc_valid;
   logic [NUM_PORTS-1:0][CELL_W-1:0] loc_data;
+  logic [NUM_PORTS-1:0][LINK_GEN_W-1:0] loc_link_gen;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] loc_ready;
 
@@ -163,21 +164,22 @@ module bpsw_top
   bpsw_cfg #(
       .PORTS_PER_LEAF(PORTS_PER_LEAF)
   ) u_cfg (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req_valid(loc_valid[0]),
-      .i_req_data (loc_data[0]),
-      .o_req_ready(loc_ready[0]),
-      .o_inj_valid(cfg_inj_valid),
-      .o_inj      (cfg_inj),
-      .i_inj_ready(cfg_inj_ready),
-      .o_cfg      (port_cfg),
-      .i_link_up  (link_up_all),
-      .i_contained(contained_all),
-      .o_func_id  (func_id),
-      .o_reg_valid(reg_valid),
-      .o_reg_req  (reg_req),
-      .i_reg_rdata(reg_rdata)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (loc_valid[0]),
+      .i_req_data    (loc_data[0]),
+      .i_req_link_gen(loc_link_gen[0]),
+      .o_req_ready   (loc_ready[0]),
+      .o_inj_valid   (cfg_inj_valid),
+      .o_inj         (cfg_inj),
+      .i_inj_ready   (cfg_inj_ready),
+      .o_cfg         (port_cfg),
+      .i_link_up     (link_up_all),
+      .i_contained   (contained_all),
+      .o_func_id     (func_id),
+      .o_reg_valid   (reg_valid),
+      .o_reg_req     (reg_req),
+      .i_reg_rdata   (reg_rdata)
   );
 
   // Hold the configuration input of every other port
@@ -461,6 +463,7 @@ module bpsw_top
           .i_ps_rsp        (ps_rsp[P]),
           .o_loc_valid     (loc_valid[P]),
           .o_loc_data      (loc_data[P]),
+          .o_loc_link_gen  (loc_link_gen[P]),
           .i_loc_ready     (loc_ready[P])
       );
 

@@ -18,6 +18,7 @@ module bpsw_cfg_tb;
   // Configuration requests
   logic req_valid;
   logic [CELL_W-1:0] req_data;
+  logic [LINK_GEN_W-1:0] req_link_gen;
   logic req_ready;
 
   // Unit interconnect
@@ -75,6 +76,7 @@ module bpsw_cfg_tb;
       .i_rst_n    (rst_n),
       .i_req_valid(req_valid),
       .i_req_data (req_data),
+      .i_req_link_gen(req_link_gen),
       .o_req_ready(req_ready),
       .o_inj_valid(cfg_inj_valid),
       .o_inj      (cfg_inj),
@@ -224,6 +226,12 @@ module bpsw_cfg_tb;
     tlp = seen[port].pop_front();
   endtask
 
+  // Link stamp bits that a configuration completion must carry: a UR completion
+  // takes the link-down count sent with its request, any other completion none
+  function automatic logic [LINK_GEN_W:0] exp_stamp(logic [2:0] status, logic [LINK_GEN_W-1:0] gen);
+    return (status == CPL_UR) ? {1'b1, gen} : '0;
+  endfunction
+
   // Send a configuration request and check its completion header
   task automatic cfg_access(bit write, bit type1, logic [7:0] bus, logic [4:0] dev, logic [2:0] fn,
                             logic [11:0] offset, logic [3:0] be, logic [31:0] wdata,
@@ -231,14 +239,21 @@ module bpsw_cfg_tb;
                             output logic [31:0] rdata);
     inj_t tlp;
     logic [9:0] tag;
+    logic [LINK_GEN_W-1:0] gen;
     bit with_data;
     tag = 10'($urandom);
+    gen = LINK_GEN_W'($urandom);
     @(posedge clk);
     req_valid <= 1'b1;
     req_data  <= cfg_request(write, type1, bus, dev, fn, offset, be, wdata, tag);
+    req_link_gen <= gen;
     do @(posedge clk); while (!req_ready);
     req_valid <= 1'b0;
+    req_link_gen <= ~gen;
     wait_inj(0, tlp);
+    check("cpl link stamp", 64'(tlp.data[STAMP_VALID_BIT:STAMP_GEN_LSB]),
+          64'(exp_stamp(exp_status, gen)));
+    check("cpl unused bits", 64'(tlp.data[STAMP_GEN_LSB-1:160]), 0);
     with_data = !write && exp_status == CPL_SC;
     check("cpl dst_port", 64'(tlp.dst_port), 0);
     check("cpl class", 64'(tlp.cls), 64'(CLS_CPL));
@@ -287,6 +302,48 @@ module bpsw_cfg_tb;
     logic [31:0] value;
     read_reg(port, offset, value);
     check($sformatf("port %0d %s", port, what), 64'(value), 64'(exp));
+  endtask
+
+  // A stream of configuration requests, every third one to a missing function,
+  // each sent with its own link-down count. Each UR completion must carry the
+  // count of its own request, and the others no stamp.
+  typedef struct {
+    logic [9:0] tag;
+    logic [2:0] status;
+    logic [LINK_GEN_W-1:0] gen;
+  } sent_t;
+
+  task automatic cfg_stamp_stream();
+    sent_t sent[$];
+    sent_t exp;
+    inj_t tlp;
+    int accepted;
+    $display("step: link stamps of a request stream");
+    accepted = 0;
+    @(posedge clk);
+    while (accepted < 24) begin
+      sent_t next;
+      next.tag = 10'(10'h200 + accepted);
+      next.status = (accepted % 3 == 1) ? CPL_UR : CPL_SC;
+      next.gen = LINK_GEN_W'(accepted * 5 + accepted / 8);
+      req_valid <= 1'b1;
+      req_data <= cfg_request(0, 1, sec_bus, 5'd0, (next.status == CPL_UR) ? 3'd1 : 3'd0, 12'h000,
+                              4'hF, 0, next.tag);
+      req_link_gen <= next.gen;
+      do @(posedge clk); while (!req_ready);
+      sent.push_back(next);
+      accepted++;
+    end
+    req_valid <= 1'b0;
+    req_link_gen <= '0;
+    while (sent.size() != 0) begin
+      exp = sent.pop_front();
+      wait_inj(0, tlp);
+      check("stream tag", 64'({tlp.data[23], tlp.data[19], tlp.data[79:72]}), 64'(exp.tag));
+      check("stream status", 64'(tlp.data[47:45]), 64'(exp.status));
+      check("stream link stamp", 64'(tlp.data[STAMP_VALID_BIT:STAMP_GEN_LSB]),
+            64'(exp_stamp(exp.status, exp.gen)));
+    end
   endtask
 
   // Report an error event from a port's receive or transmit side. A transmit
@@ -806,6 +863,7 @@ module bpsw_cfg_tb;
     rst_n = 1'b0;
     req_valid = 1'b0;
     req_data = '0;
+    req_link_gen = '0;
     rx_err_valid = '0;
     tx_err_valid = '0;
     rx_err = '0;
@@ -865,6 +923,7 @@ module bpsw_cfg_tb;
     cfg_access(1, 1, sec_bus, 5'd0, 3'd2, 12'h018, 4'hF, 32'h1234, port_id(0), CPL_UR, value);
     cfg_access(0, 1, 8'h08, 5'd0, 0, 12'h000, 4'hF, 0, port_id(0), CPL_UR, value);
     expect_reg(1, 12'h018, 32'h0, "bus numbers after UR write");
+    cfg_stamp_stream();
 
     // Byte enables and read-only fields
     $display("step: byte enables");

@@ -98,6 +98,7 @@ module tb_ordq;
   logic [CELL_CNT_W-1:0] walk_cells;
   logic walk_cfg;
   rel_t walk_rel;
+  logic [LINK_GEN_W-1:0] walk_link_gen;
   logic walk_idle;
   logic walk_cfg_ok;
   logic bcast_idle;
@@ -142,6 +143,7 @@ module tb_ordq;
       .o_walk_cells(walk_cells),
       .o_walk_cfg(walk_cfg),
       .o_walk_rel(walk_rel),
+      .o_walk_link_gen(walk_link_gen),
       .i_walk_idle(walk_idle),
       .i_walk_cfg_ok(walk_cfg_ok),
       .i_bcast_idle(bcast_idle)
@@ -740,6 +742,8 @@ module tb_ordq;
       check(walk_cfg == (t.disp == DISP_CFG) && int'(walk_cells) == t.cells && walk_rel.vc == t.vc &&
             walk_rel.cls == t.cls && int'(walk_rel.cells) == t.cells && walk_rel.inj == t.inj,
             $sformatf("%s: walk cfg %0b cells %0d release %p", kind(t), walk_cfg, walk_cells, walk_rel));
+      check(walk_link_gen == t.link_gen, $sformatf("%s: walk link_gen %0d, enqueued with %0d", kind(t),
+                                                   walk_link_gen, t.link_gen));
       walk_busy = 1'b1;
       walk_tlp = t;
       walk_left = t.cells + urand(0, 3);

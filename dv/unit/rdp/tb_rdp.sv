@@ -32,11 +32,13 @@ module tb_rdp;
   logic [PPL-1:0][CELL_CNT_W-1:0] walk_cells;
   logic [PPL-1:0] walk_cfg;
   rel_t [PPL-1:0] walk_rel;
+  logic [PPL-1:0][LINK_GEN_W-1:0] walk_link_gen;
   logic [PPL-1:0] walk_idle;
   logic [PPL-1:0] walk_cfg_ok;
   logic [PPL-1:0] bcast_idle;
   logic [PPL-1:0] loc_valid;
   logic [PPL-1:0][CELL_W-1:0] loc_data;
+  logic [PPL-1:0][LINK_GEN_W-1:0] loc_link_gen;
   logic [PPL-1:0] loc_ready;
   logic [PPL-1:0] rel_valid;
   rel_t [PPL-1:0] rel;
@@ -117,6 +119,7 @@ module tb_rdp;
         .i_walk_cells    (walk_cells_in[0][i]),
         .i_walk_cfg      (walk_cfg_in[0][i]),
         .i_walk_rel      (walk_rel_in[0][i]),
+        .i_walk_link_gen (walk_link_gen_in[0][i]),
         .o_walk_idle     (walk_idle[i]),
         .o_walk_cfg_ok   (walk_cfg_ok[i]),
         .o_bcast_idle    (bcast_idle[i]),
@@ -139,6 +142,7 @@ module tb_rdp;
         .i_start_stat    (start_stat),
         .o_loc_valid     (loc_valid[i]),
         .o_loc_data      (loc_data[i]),
+        .o_loc_link_gen  (loc_link_gen[i]),
         .i_loc_ready     (loc_ready[i]),
         .o_rel_valid     (rel_valid[i]),
         .o_rel           (rel[i])
@@ -211,6 +215,7 @@ module tb_rdp;
   logic [1:0][PPL-1:0][CELL_CNT_W-1:0] walk_cells_in;
   logic [1:0][PPL-1:0] walk_cfg_in;
   rel_t [1:0][PPL-1:0] walk_rel_in;
+  logic [1:0][PPL-1:0][LINK_GEN_W-1:0] walk_link_gen_in;
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -226,6 +231,7 @@ module tb_rdp;
         walk_cells_in[copy][i] = junk ? CELL_CNT_W'(w >> 16) : walk_cells[i];
         walk_cfg_in[copy][i] = junk ? w[31] : walk_cfg[i];
         walk_rel_in[copy][i] = junk ? rel_t'(w >> 32) : walk_rel[i];
+        walk_link_gen_in[copy][i] = junk ? LINK_GEN_W'(w >> 56) : walk_link_gen[i];
       end
     end
   end
@@ -237,6 +243,7 @@ module tb_rdp;
     logic [PPL-1:0] bcast_idle;
     logic [PPL-1:0] loc_valid;
     logic [PPL-1:0][CELL_W-1:0] loc_data;
+    logic [PPL-1:0][LINK_GEN_W-1:0] loc_link_gen;
     logic [PPL-1:0] rel_valid;
     rel_t [PPL-1:0] rel;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -299,6 +306,7 @@ module tb_rdp;
           .i_walk_cells      (walk_cells_in[1][i]),
           .i_walk_cfg        (walk_cfg_in[1][i]),
           .i_walk_rel        (walk_rel_in[1][i]),
+          .i_walk_link_gen   (walk_link_gen_in[1][i]),
           .o_walk_idle       (walk_idle[i]),
           .o_walk_cfg_ok     (walk_cfg_ok[i]),
           .o_bcast_idle      (bcast_idle[i]),
@@ -321,6 +329,7 @@ module tb_rdp;
           .i_start_stat      (start_stat),
           .o_loc_valid       (loc_valid[i]),
           .o_loc_data        (loc_data[i]),
+          .o_loc_link_gen    (loc_link_gen[i]),
           .i_loc_ready       (loc_ready[i]),
           .o_rel_valid       (rel_valid[i]),
           .o_rel             (rel[i])
@@ -376,7 +385,8 @@ module tb_rdp;
             what = $sformatf("done report of port %0d", i);
           if (differ(tb_rdp.rp_valid, rp_valid, i, tb_rdp.rp_cell[i], rp_cell[i]))
             what = $sformatf("cell of read port %0d", i);
-          if (differ(tb_rdp.loc_valid, loc_valid, i, tb_rdp.loc_data[i], loc_data[i]))
+          if (differ(tb_rdp.loc_valid, loc_valid, i, {tb_rdp.loc_link_gen[i], tb_rdp.loc_data[i]},
+                     {loc_link_gen[i], loc_data[i]}))
             what = $sformatf("local cell of port %0d", i);
           if (differ(tb_rdp.rel_valid, rel_valid, i, tb_rdp.rel[i], rel[i]))
             what = $sformatf("release of port %0d", i);
@@ -896,6 +906,7 @@ module tb_rdp;
       walk_cells[i] = '0;
       walk_cfg[i] = 1'b0;
       walk_rel[i] = '0;
+      walk_link_gen[i] = '0;
       loc_ready[i] = (drain || ($urandom_range(99) < 60)) && !(i == 0 && loc_hold);
       for (int n = 0; n < hand_q[i].size(); n++) begin
         int unsigned id;
@@ -949,6 +960,7 @@ module tb_rdp;
           walk_cells[i] = CELL_CNT_W'(pkts[id].cells);
           walk_cfg[i] = (pkts[id].kind == 2);
           walk_rel[i] = pkts[id].rel;
+          walk_link_gen[i] = pkts[id].sb.link_gen;
           if (pkts[id].kind == 2) cfg_expect.push_back(id);
           rel_expect[rel_key(pkts[id].rel)]++;
           retired++;
@@ -1190,6 +1202,9 @@ module tb_rdp;
           p = pkts[id];
           check(loc_data[i] == mem_data[p.port][p.head.unit][p.head.cell_idx],
                 $sformatf("configuration request %0d delivered with the wrong cell", id));
+          check(loc_link_gen[i] == p.sb.link_gen,
+                $sformatf("configuration request %0d delivered with link_gen %0d, walked with %0d", id,
+                          loc_link_gen[i], p.sb.link_gen));
         end
       end
     end
