@@ -482,14 +482,14 @@ packets, because a single-cell packet holds its place for seven cycles,
 from the cycle after the scheduler picks it until the leaf answers its
 cell. One stream of single-cell writes is then granted once a cycle
 against the read-port model of the ordq testbench (``make test``,
-``ordq_small_tlp_stream_p8``). The scheduler also asks for no new packet of an internal VC while the packets that the read port holds of it, open and queued, come to ``RDP_HOLD_CELLS`` (18) cells or more, counted from each packet's grant until its end cell is granted. A granted packet owns its egress credit from the grant at plane selection, and long packets queued behind one that waits for its lane keep that credit from every other leaf for the whole wait. Two 256-byte writes keep the read port busy, while a stream of single-cell packets still queues seven. The limit only delays when a TLP is offered to plane selection, so ordering is unchanged, and the packets already held need nothing from those that wait, so the egress credit argument (Egress credit) still holds. A queued packet keeps its descriptor index,
-what the grant adds (egress port, plane, ack request and tag), and the
-injected flag and link-down count that its start cell carries. The
+``ordq_small_tlp_stream_p8``). The scheduler also asks for no new packet of an internal VC while the packets that the read port holds of it, open and queued, come to ``RDP_HOLD_CELLS`` (18) cells or more, counted from each packet's grant until its end cell is granted. A granted packet owns its egress credit from the grant at plane selection, and long packets queued behind one that waits for its lane keep that credit from every other leaf for the whole wait. Two 256-byte writes keep the read port busy, while a stream of single-cell packets still queues seven. The limit only delays when a TLP is offered to plane selection, so ordering is unchanged, and the packets already held need nothing from those that wait, so the egress credit argument (Egress credit) still holds. A queued packet keeps its descriptor index and
+what the grant adds (egress port, plane, ack request and tag). The
 read port reads one descriptor a cycle, chosen from its registers, and
 holds the head and length of the packet after each open packet until the
 open packet's end cell is read. A packet whose head has not been read by
-then waits for it. The configuration and release fields are read when each
-cell is shown to the leaf and answered. The read port reads a
+then waits for it. The configuration field, the injected flag and the
+link-down count are read from the descriptor when each cell is shown to the
+leaf, and the release fields when it is answered. The read port reads a
 cell without reserving credit. Each cycle it picks, in rotation, an open
 packet whose next cell will find credit on its leaf lane when it arrives.
 It keeps the leaf output of each open packet in a register, together with

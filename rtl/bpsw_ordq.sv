@@ -72,6 +72,8 @@ module bpsw_ordq
   logic [CELL_CNT_W-1:0] desc_cells;
   logic [DESC_IDX_W-1:0] show_desc;
   logic show_cfg_t0;
+  logic show_inj;
+  logic [LINK_GEN_W-1:0] show_link_gen;
   logic [DESC_IDX_W-1:0] rsp_desc;
   logic rsp_vc;
   logic rsp_inj;
@@ -132,6 +134,8 @@ module bpsw_ordq
       .o_desc_cells      (desc_cells),
       .i_show_desc       (show_desc),
       .o_show_cfg_t0     (show_cfg_t0),
+      .o_show_inj        (show_inj),
+      .o_show_link_gen   (show_link_gen),
       .i_rsp_desc        (rsp_desc),
       .o_rsp_vc          (rsp_vc),
       .o_rsp_inj         (rsp_inj),
@@ -167,6 +171,8 @@ module bpsw_ordq
       .i_desc_cells      (desc_cells),
       .o_show_desc       (show_desc),
       .i_show_cfg_t0     (show_cfg_t0),
+      .i_show_inj        (show_inj),
+      .i_show_link_gen   (show_link_gen),
       .o_rsp_desc        (rsp_desc),
       .i_rsp_vc          (rsp_vc),
       .i_rsp_inj         (rsp_inj),

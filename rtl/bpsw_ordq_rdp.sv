@@ -24,6 +24,8 @@ module bpsw_ordq_rdp
     input  logic     [CELL_CNT_W-1:0] i_desc_cells,
     output logic     [DESC_IDX_W-1:0] o_show_desc,
     input  logic                      i_show_cfg_t0,
+    input  logic                      i_show_inj,
+    input  logic     [LINK_GEN_W-1:0] i_show_link_gen,
     output logic     [DESC_IDX_W-1:0] o_rsp_desc,
     input  logic                      i_rsp_vc,
     input  logic                      i_rsp_inj,
@@ -137,8 +139,6 @@ module bpsw_ordq_rdp
     logic ack_req;
     ack_tag_t tag;
     logic bcast;
-    logic inj;
-    logic [LINK_GEN_W-1:0] link_gen;
   } slot_t;
 
   // Packets per internal VC, oldest first; the issue slot may run ahead of the oldest
@@ -300,8 +300,6 @@ module bpsw_ordq_rdp
     slot.ack_req = pkt.ack_req;
     slot.tag = pkt.tag;
     slot.bcast = pkt.bcast;
-    slot.inj = pkt.rel.inj;
-    slot.link_gen = pkt.link_gen;
     return slot;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -748,8 +746,8 @@ module bpsw_ordq_rdp
     o_cell.sb.cfg_t0 = i_show_cfg_t0;
     o_cell.sb.ack_req = show_pkt.ack_req;
     o_cell.sb.tag = show_pkt.tag;
-    o_cell.sb.inj = show_pkt.inj;
-    o_cell.sb.link_gen = show_pkt.link_gen;
+    o_cell.sb.inj = i_show_inj;
+    o_cell.sb.link_gen = i_show_link_gen;
     o_cell.data = i_rd_data;
   end
 

@@ -37,6 +37,8 @@ module bpsw_ordq_sched
     output logic     [CELL_CNT_W-1:0]                 o_desc_cells,
     input  logic     [DESC_IDX_W-1:0]                 i_show_desc,
     output logic                                      o_show_cfg_t0,
+    output logic                                      o_show_inj,
+    output logic     [LINK_GEN_W-1:0]                 o_show_link_gen,
     input  logic     [DESC_IDX_W-1:0]                 i_rsp_desc,
     output logic                                      o_rsp_vc,
     output logic                                      o_rsp_inj,
@@ -608,6 +610,8 @@ module bpsw_ordq_sched
   assign o_desc_head = entry_r[i_desc_idx].head;
   assign o_desc_cells = entry_r[i_desc_idx].cells;
   assign o_show_cfg_t0 = entry_r[i_show_desc].cfg_t0;
+  assign o_show_inj = entry_r[i_show_desc].inj;
+  assign o_show_link_gen = entry_r[i_show_desc].link_gen;
   assign o_rsp_vc = dvc_r[i_rsp_desc];
   assign o_rsp_inj = entry_r[i_rsp_desc].inj;
 

@@ -86,6 +86,8 @@ module tb_ordq;
   buf_ptr_t desc_head;
   logic [CELL_CNT_W-1:0] desc_cells;
   logic show_cfg_t0;
+  logic show_inj;
+  logic [LINK_GEN_W-1:0] show_link_gen;
   logic rsp_vc;
   logic rsp_inj;
   logic free_valid;
@@ -131,6 +133,8 @@ module tb_ordq;
       .o_desc_cells(desc_cells),
       .i_show_desc(start_desc),
       .o_show_cfg_t0(show_cfg_t0),
+      .o_show_inj(show_inj),
+      .o_show_link_gen(show_link_gen),
       .i_rsp_desc(start_desc),
       .o_rsp_vc(rsp_vc),
       .o_rsp_inj(rsp_inj),
@@ -586,6 +590,9 @@ module tb_ordq;
           $sformatf("%s: release record %p", kind(t), start.rel));
     check(start.link_gen == t.link_gen, $sformatf("%s: start link_gen %0d, enqueued with %0d", kind(t),
                                                   start.link_gen, t.link_gen));
+    check(show_inj == t.inj && show_link_gen == t.link_gen,
+          $sformatf("%s: descriptor %0d shows inj %0b link_gen %0d, enqueued with %0b and %0d", kind(t),
+                    start_desc, show_inj, show_link_gen, t.inj, t.link_gen));
     check(t.disp == DISP_BCAST ? dst != PORT_ID : dst == t.dst, $sformatf("%s: start to port %0d", kind(t), dst));
     check(!t.started.exists(dst), $sformatf("%s: second copy to port %0d", kind(t), dst));
     check(!t.last_seen, $sformatf("%s: copy to port %0d after the last copy", kind(t), dst), "broadcast");

@@ -48,6 +48,8 @@ module tb_rdp;
   logic [PPL-1:0][CELL_CNT_W-1:0] desc_cells;
   logic [PPL-1:0][DESC_IDX_W-1:0] show_desc;
   logic [PPL-1:0] show_cfg_t0;
+  logic [PPL-1:0] show_inj;
+  logic [PPL-1:0][LINK_GEN_W-1:0] show_link_gen;
   logic [PPL-1:0][DESC_IDX_W-1:0] rsp_desc;
   logic [PPL-1:0] rsp_vc;
   logic [PPL-1:0] rsp_inj;
@@ -107,6 +109,8 @@ module tb_rdp;
         .i_desc_cells    (desc_cells[i]),
         .o_show_desc     (show_desc[i]),
         .i_show_cfg_t0   (show_cfg_t0[i]),
+        .i_show_inj      (show_inj[i]),
+        .i_show_link_gen (show_link_gen[i]),
         .o_rsp_desc      (rsp_desc[i]),
         .i_rsp_vc        (rsp_vc[i]),
         .i_rsp_inj       (rsp_inj[i]),
@@ -294,6 +298,8 @@ module tb_rdp;
           .i_desc_cells      (desc_cells[i]),
           .o_show_desc       (show_desc[i]),
           .i_show_cfg_t0     (show_cfg_t0[i]),
+          .i_show_inj        (show_inj[i]),
+          .i_show_link_gen   (show_link_gen[i]),
           .o_rsp_desc        (rsp_desc[i]),
           .i_rsp_vc          (rsp_vc[i]),
           .i_rsp_inj         (rsp_inj[i]),
@@ -517,6 +523,7 @@ module tb_rdp;
   logic desc_cfg_t0_m[PPL][PORT_DESCS];
   logic desc_vc_m[PPL][PORT_DESCS];
   logic desc_inj_m[PPL][PORT_DESCS];
+  logic [LINK_GEN_W-1:0] desc_link_gen_m[PPL][PORT_DESCS];
   int descs_freed = 0;
 
   always_comb begin
@@ -524,6 +531,8 @@ module tb_rdp;
       desc_head[i]  = desc_head_m[i][int'(desc_idx[i])];
       desc_cells[i] = desc_cells_m[i][int'(desc_idx[i])];
       show_cfg_t0[i] = desc_cfg_t0_m[i][int'(show_desc[i])];
+      show_inj[i] = desc_inj_m[i][int'(show_desc[i])];
+      show_link_gen[i] = desc_link_gen_m[i][int'(show_desc[i])];
       rsp_vc[i] = desc_vc_m[i][int'(rsp_desc[i])];
       rsp_inj[i] = desc_inj_m[i][int'(rsp_desc[i])];
     end
@@ -542,6 +551,7 @@ module tb_rdp;
     desc_cfg_t0_m[port][d] = pkts[id].sb.cfg_t0;
     desc_vc_m[port][d] = pkts[id].rel.vc;
     desc_inj_m[port][d] = pkts[id].rel.inj;
+    desc_link_gen_m[port][d] = pkts[id].sb.link_gen;
     return d;
   endfunction
 
@@ -552,6 +562,7 @@ module tb_rdp;
     desc_cfg_t0_m[port][d] = 1'($urandom);
     desc_vc_m[port][d] = 1'($urandom);
     desc_inj_m[port][d] = 1'($urandom);
+    desc_link_gen_m[port][d] = LINK_GEN_W'($urandom);
   endfunction
 
   function automatic void clear_descs();
