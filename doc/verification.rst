@@ -617,9 +617,16 @@ the test is meant to check.
        port's link goes down for 100 to 1,600 cycles twice in mid-traffic.
        Every TLP in the switch must leave within 20,000 cycles of the later
        of its entry and the end of the last stall or link-down at its
-       egress port, and within 2,000 cycles counted only while its egress
-       link is idle and up, with partner credits of all three classes of
-       its VC and nothing held. The stalls go on until the partners have
+       egress port, and within 2,000 cycles counted in steps of 4 cycles
+       only while its egress link is idle and up, with partner credits of
+       all three classes of its VC and nothing held. That count starts at
+       the first step in which the switch holds no older TLP of the TLP's
+       stream that it may not pass, by the ordering table as the
+       Transaction ordering document applies it, and fewer than
+       eight older TLPs of its ingress port, ingress VC and class. A
+       broadcast counts as a P of every stream of port 0 until its last
+       copy has left, and no P passes it. Older TLPs only leave, so the
+       count never closes again. The stalls go on until the partners have
        sent every queued TLP. After that, once every stall has ended, the
        switch must drain within 80,000 cycles. The test sends 150 TLPs
        a port unless ``+tlps`` gives another total, and the
@@ -1031,6 +1038,20 @@ the test is meant to check.
        egress idles one cycle in eight while another port's writes leave
        there, and when eight older writes of its port wait at a held
        egress.
+     -
+   * - ``top_sb_stress_open_check``
+     - The scoreboard alone, without the switch, on the start rule of the
+       ``top_stress`` count, in ten variants of a completion or write and
+       the older TLPs in the switch. The count must stay closed behind an
+       older write of its stream (also for a completion with IDO and
+       another requester ID), behind eight older completions of its port
+       and VC to another egress, and, for a completion and for an RO write
+       of port 0, behind a broadcast with no copy to its egress. It must
+       open once the last of them has left (the first of the eight
+       completions), and open at once for a completion alone, an RO
+       completion behind a write of its stream, a completion behind a
+       write of its port to another egress, and behind seven older
+       completions or eight older writes of its port and VC.
      -
    * - ``top_perf_uniform``
      - Egress utilization with uniform random destinations and 256-byte
@@ -1552,7 +1573,7 @@ Results
      - The known-issues list names every unit test that fails.
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - The 96 lines of the ``top_small`` build, among them the 20
+     - The 101 lines of the ``top_small`` build, among them the 20
        ``top_stress`` seeds. The known-issues list names every one that
        fails, with its first failing check.
      - ``make test``

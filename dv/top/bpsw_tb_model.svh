@@ -303,6 +303,8 @@ class bpsw_expect;
   bit progress_open;
   bit progress_flagged;
   longint open_wait;
+  bit stress_open;
+  longint stress_open_cycle;
   bit stress_flagged;
   bit optional;
   bit cpl_io_cfg;

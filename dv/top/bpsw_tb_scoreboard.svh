@@ -346,6 +346,72 @@ class bpsw_scoreboard;
     end
   endfunction
 
+  // Open the stress count of every TLP that no older TLP of its ingress port holds back
+  function void open_stress_counts();
+    bpsw_expect by_port[][$];
+    by_port = new[num_ports];
+    for (int e = 0; e < num_ports; e++) begin
+      foreach (pending[e][i]) begin
+        bpsw_expect item;
+        item = pending[e][i];
+        if (item.optional || item.group != 0 || item.ingress < 0) continue;
+        by_port[item.ingress].push_back(item);
+      end
+    end
+
+    foreach (by_port[p]) begin
+      foreach (by_port[p][k]) begin
+        bpsw_expect item;
+        item = by_port[p][k];
+        if (item.stress_open || !stress_clear(item, by_port[p])) continue;
+        item.stress_open = 1;
+        item.stress_open_cycle = now;
+      end
+    end
+  endfunction
+
+  // No older TLP that it may not pass, and fewer than eight older ones of its queue
+  function bit stress_clear(bpsw_expect item, bpsw_expect others[$]);
+    int older[int];
+    foreach (others[j]) begin
+      bpsw_expect other;
+      other = others[j];
+      if (other.in_cycle >= item.in_cycle || other.serial == item.serial) continue;
+      if (holds_back(item, other)) return 0;
+      if (other.in_vc == item.in_vc && other.tlp.cls() == item.tlp.cls()) older[other.serial] = 1;
+    end
+    return older.num() < 8;
+  endfunction
+
+  // Ordering table between two TLPs of one ingress port, with a broadcast in every stream
+  function bit holds_back(bpsw_expect later, bpsw_expect earlier);
+    if (is_bcast(earlier)) return later.tlp.cls() == CLS_P || applied_wait(later, earlier);
+    if (is_bcast(later)) return earlier.tlp.cls() == CLS_P;
+    if (earlier.egress != later.egress || earlier.vc != later.vc) return 0;
+    return applied_wait(later, earlier);
+  endfunction
+
+  // The table as the switch applies it, stricter than forbidden(). IDO relaxes only P behind
+  // P, RO lets a Cpl or an NP with data pass P, and a read never passes P.
+  function bit applied_wait(bpsw_expect later, bpsw_expect earlier);
+    bpsw_tlp y;
+    bpsw_tlp x;
+    y = later.tlp;
+    x = earlier.tlp;
+    if (x.cls() == CLS_P) begin
+      case (y.cls())
+        CLS_P: return !later.ro_honored && !(later.ido_honored && y.req_id != x.req_id);
+        CLS_NP: return !(later.ro_honored && y.has_data());
+        default: return !later.ro_honored;
+      endcase
+    end
+    return x.is_cpl() && y.is_cpl() && same_txn(x, y);
+  endfunction
+
+  static function bit is_bcast(bpsw_expect item);
+    return item.ingress == 0 && item.tlp.is_msg() && item.tlp.msg_route == MRT_BCAST;
+  endfunction
+
   // Settle a group of alternatives on the side that arrived
   int group_next = 1;
   int group_choice[int];

@@ -164,6 +164,7 @@ class bpsw_tests;
       "top_linkup_ur_held": linkup_ur_held();
       "top_sb_swap_check": sb_swap_check();
       "top_sb_progress_check": sb_progress_check();
+      "top_sb_stress_open_check": sb_stress_open_check();
       "top_stress": stress();
       "top_ecr_cpl_held_writes": ecr_cpl_held_writes();
       "top_ecr_cpl_held_two_vcs": ecr_cpl_held_two_vcs(0);
@@ -3579,6 +3580,109 @@ class bpsw_tests;
     end
   endtask
 
+  // Scoreboard self-test: which older TLPs keep the stress count of a TLP closed
+  task sb_stress_open_check();
+    bpsw_scoreboard probe;
+    int src;
+    int dst;
+    int other;
+    string names[10];
+    start();
+    env.enumerate();
+    src = 1;
+    dst = ppl + 1;
+    other = 2 * ppl + 1;
+    names = '{"completion alone", "older write of its stream", "RO completion behind a write of its stream",
+              "older write of its port to another egress", "eight older completions of its port and VC",
+              "seven older completions of its port and VC", "completion of port 0 behind a broadcast",
+              "RO write of port 0 behind a broadcast", "eight older writes of its port and VC",
+              "IDO completion behind a write of another requester"};
+
+    // Variants 1, 4, 6, 7 and 9 stay closed until the older TLPs leave, the others open at once
+    for (int variant = 0; variant < 10; variant++) begin
+      bpsw_expect held;
+      bpsw_expect ahead[$];
+      bpsw_tlp tlp;
+      int ingress;
+      bit due;
+      probe = new(num_ports, env.model);
+      probe.probe = 1;
+      ingress = variant inside {6, 7} ? 0 : src;
+
+      // Place the older TLPs of the variant
+      probe.now = 10;
+      case (variant)
+        1, 2, 9: ahead.push_back(probe.expect_at(write(src, dst, 16), dst, src, 1));
+        3: ahead.push_back(probe.expect_at(write(src, other, 16), other, src, 1));
+        4, 5:
+        for (int n = 0; n < (variant == 4 ? 8 : 7); n++)
+          ahead.push_back(probe.expect_at(completion_to(src, other, 16), other, src, 1 + n));
+        6, 7: begin
+          tlp = new();
+          tlp.kind = TK_MSGD;
+          tlp.len_dw = 4;
+          tlp.fill();
+          tlp.msg_route = MRT_BCAST;
+          tlp.tc = 0;
+          for (int p = 1; p < num_ports; p++)
+            if (p != dst) ahead.push_back(probe.expect_at(tlp.copy(), p, 0, 1));
+        end
+        8:
+        for (int n = 0; n < 8; n++)
+          ahead.push_back(probe.expect_at(write(src, other, 16), other, src, 1 + n));
+        default: ;
+      endcase
+
+      // Place the TLP under test and open the counts
+      probe.now = 30;
+      if (variant == 7) tlp = write(0, dst, 16, 1);
+      else tlp = completion_to(ingress, dst, 16);
+      tlp.tc = 0;
+      held = probe.expect_at(tlp, dst, ingress, 20);
+      if (variant inside {2, 7}) held.ro_honored = 1;
+
+      // IDO of a completion may pass the P of another requester by the table, not in the switch
+      if (variant == 9) begin
+        held.tlp.ido = 1;
+        held.ido_honored = 1;
+        held.tlp.req_id = ahead[0].tlp.req_id + 1;
+      end
+      probe.open_stress_counts();
+      due = !(variant inside {1, 4, 6, 7, 9});
+      $display("[%0d] variant %0d (%s): %0d older TLPs, count %s", env.cycle, variant,
+               names[variant], ahead.size(), held.stress_open ? "open" : "closed");
+      env.check(held.stress_open == due, $sformatf("variant %0d (%s): count %s, expected %s",
+                                                   variant, names[variant],
+                                                   held.stress_open ? "open" : "closed",
+                                                   due ? "open" : "closed"));
+
+      // Let the older TLPs leave one by one and check when the count opens
+      if (!due) begin
+        probe.now = 50;
+        foreach (ahead[i]) begin
+          void'(probe.deliver(ahead[i].egress, ahead[i].tlp.copy()));
+          probe.open_stress_counts();
+          if (held.stress_open) begin
+            $display("[%0d] variant %0d: count opened after %0d of %0d older TLPs left",
+                     env.cycle, variant, i + 1, ahead.size());
+            env.check(i == (variant == 4 ? 0 : ahead.size() - 1), $sformatf(
+                      "variant %0d: count opened after %0d of %0d older TLPs left", variant,
+                      i + 1, ahead.size()));
+            break;
+          end
+        end
+        env.check(held.stress_open, $sformatf("variant %0d: count still closed with no older TLP left",
+                                              variant));
+        env.check(held.stress_open_cycle == 50, $sformatf("variant %0d: count opened at cycle %0d",
+                                                          variant, held.stress_open_cycle));
+      end
+      foreach (probe.caught[i]) $display("[%0d] variant %0d, the probe reports: %s", env.cycle,
+                                         variant, probe.caught[i]);
+      env.check(probe.caught.size() == 0, $sformatf("variant %0d: the probe reported %0d failures",
+                                                     variant, probe.caught.size()));
+    end
+  endtask
+
   // Completion with data from a port to a requester behind another port
   function bpsw_tlp completion_to(int src, int dst, int dw, bit [2:0] tc = 3'd0);
     bpsw_tlp cpl;
@@ -4152,11 +4256,16 @@ class bpsw_tests;
     stress_links_busy = 0;
   endtask
 
-  // Progress of every TLP in the switch, in steps of 4 cycles
+  // Progress of every TLP in the switch, in steps of 4 cycles. The open count of a TLP starts at
+  // the first step in which no older TLP of its stream that the ordering table forbids it to pass
+  // is in the switch (a broadcast of port 0 counts as a P of every stream of the port) and fewer
+  // than eight older TLPs of its ingress port, ingress VC and class are. Older TLPs only leave,
+  // so an open count stays open.
   task stress_monitor();
     forever begin
       env.wait_cycles(4);
       if (!env.rst_n) continue;
+      env.sb.open_stress_counts();
       for (int e = 0; e < num_ports; e++) begin
         bit up;
         bit idle;
@@ -4179,7 +4288,7 @@ class bpsw_tests;
           longint age;
           item = env.sb.pending[e][i];
           if (item.optional || item.group != 0 || item.ingress < 0 || item.stress_flagged) continue;
-          if (open[item.vc] && idle) item.open_wait += 4;
+          if (item.stress_open && open[item.vc] && idle) item.open_wait += 4;
           age = 0;
           if (!held && up) begin
             since = item.in_cycle > stress_release[e] ? item.in_cycle : stress_release[e];
@@ -4193,10 +4302,11 @@ class bpsw_tests;
           if (age > stress_longest_age) stress_longest_age = age;
           if (item.open_wait > stress_open_bound || age > stress_age_bound) begin
             item.stress_flagged = 1;
-            env.fail($sformatf("stress seed %0d cycle %0d: port %0d -> %0d vc%0d class %0d, expected delivery of %s (entered at cycle %0d, egress free of stalls since cycle %0d), seen nothing after %0d cycles, %0d of them with the egress idle and its VC holding credits (bounds %0d and %0d)",
+            env.fail($sformatf("stress seed %0d cycle %0d: port %0d -> %0d vc%0d class %0d, expected delivery of %s (entered at cycle %0d, count open from cycle %0d, egress free of stalls since cycle %0d), seen nothing after %0d cycles, %0d of them counted with the egress idle and its VC holding credits (bounds %0d and %0d)",
                                stress_seed, env.cycle, item.ingress, e, item.vc, item.tlp.cls(),
-                               item.tlp.describe(), item.in_cycle, stress_release[e], age,
-                               item.open_wait, stress_age_bound, stress_open_bound));
+                               item.tlp.describe(), item.in_cycle,
+                               item.stress_open ? item.stress_open_cycle : -1, stress_release[e],
+                               age, item.open_wait, stress_age_bound, stress_open_bound));
           end
         end
       end
