@@ -15,4 +15,7 @@ export PLACE_DENSITY = 0.55
 # Timing repair
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN = 10
-export HOLD_SLACK_MARGIN = 10
+# The routing unit's outputs leave straight from its lane registers. With a
+# 10 ps margin its BC hold ended at -8.5 ps after detailed routing, so it
+# repairs hold to 40 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter $(BPSW_UNIT),bpsw_route),40,10)

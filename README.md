@@ -54,7 +54,7 @@ target and feature that does not work yet, with its reason.
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | missed, at least 5,271,434 bits with bpsw_spine and bpsw_tx counted by the earlier rules and the buffer's macros, though not yet counted from every unit's netlist (bpsw_plsel and bpsw_buf are not counted) | `make synth` |
-| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not yet passed by any unit (bpsw_route misses only BC hold, by 8.5 ps, as the layout table below gives) | `make pnr` |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passed by bpsw_route at the reduced size, not yet by any other unit, as the layout table below gives | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
@@ -221,7 +221,7 @@ The last layout figures are below, from `make pnr` run one unit at a time (`syn/
 | bpsw_rx | full | 22,966 | detailed routing, stopped in its first iteration (after global routing the flow reports worst setup slack +116.4 ps and no hold violation) | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_err | full | 34,016 | detailed placement, not finished | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_cfg | full | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_route | reduced | 6,869 | sign-off, failed on BC hold | 9,468 of 9,468 | 0 | +156.6 ps | +47.9 ps | +556.2 ps | -8.5 ps |
+| bpsw_route | reduced | 6,869 | sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
 | bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
 
 ## Documents
