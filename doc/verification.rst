@@ -441,6 +441,15 @@ while the broadcast is in the switch may be sent or dropped (Interface,
 Where requests meet), so the scoreboard accepts either. The broadcast
 counts as in the switch while any of its copies is still predicted.
 
+A TLP whose first beat enters from six cycles before to two cycles after a
+change of its egress port's ``i_link_up`` is looked up within four cycles
+of the change, so either link state may route it (Interface, Routing). The
+model then routes it under both states, and where the two differ the
+scoreboard accepts either outcome. A forward to a port whose link is down
+is handled as at a link-down. Exactly one outcome must arrive when each is
+a TLP that must leave, such as a read and its UR completion, and otherwise
+both are optional.
+
 The model follows the link-down count that a request takes at its first
 beat (Interface, Link down and link up). When a port's link goes down, every
 UR completion still predicted for a request that the port received before

@@ -45,6 +45,13 @@ class bpsw_env;
   // Downstream ports that were down or contained when a broadcast entered, by serial
   bit bcast_blocked[int][int];
 
+  // Last change of each port's i_link_up, and the TLPs of the last six cycles, whose header
+  // lookup may still fall within four cycles of a change that has not reached the ports yet
+  longint link_drive_cycle[];
+  bpsw_tlp recent_tlps[$];
+  int recent_ports[$];
+  longint recent_cycles[$];
+
   // UR completions of an old link, by requester port, and how many the last link-down dropped
   bpsw_expect old_link_urs[][$];
   int urs_dropped;
@@ -71,6 +78,7 @@ class bpsw_env;
     completer = new[num_ports];
     link = new[num_ports];
     link_age = new[num_ports];
+    link_drive_cycle = new[num_ports];
     optional_ingress = new[num_ports];
     last_out = new[num_ports];
     last_eop = new[num_ports];
@@ -82,6 +90,7 @@ class bpsw_env;
       completer[p] = new(p, this);
       link[p] = 1;
       model.port[p].link_up = 1;
+      link_drive_cycle[p] = -100;
     end
     rst_n = 0;
     trace = $test$plusargs("trace");
@@ -119,6 +128,8 @@ class bpsw_env;
       sb.now = cycle;
       vif.rst_n = rst_n;
       reset_age = rst_n ? 0 : reset_age + 1;
+      for (int p = 0; p < num_ports; p++)
+        if (vif.link_up[p] !== link[p]) link_changed(p);
       for (int p = 0; p < num_ports; p++) begin
         vif.link_up[p] = link[p];
         link_age[p] = link[p] ? 0 : link_age[p] + 1;
@@ -235,13 +246,125 @@ class bpsw_env;
         either_count++;
       end
     end
+    // Route under both states of an egress link that changed near the lookup
+    for (int p = 0; p < num_ports; p++) begin
+      bpsw_expect alt[$];
+      if (cycle - link_drive_cycle[p] > 2 || !link_matters(tlp, port, p)) continue;
+      flipped_prediction(tlp, port, p, alt);
+      if (same_prediction(items, alt)) continue;
+      either_link(items, alt, tlp, p);
+      foreach (alt[i]) items.push_back(alt[i]);
+    end
+    forget_recent();
+    recent_tlps.push_back(tlp);
+    recent_ports.push_back(port);
+    recent_cycles.push_back(cycle);
+
     foreach (items[i]) begin
-      if (!relaxed && !optional_ingress[port]) mark_cover(items[i]);
+      if (!relaxed && !optional_ingress[port] && !items[i].optional) mark_cover(items[i]);
       sb.pending[items[i].egress].push_back(items[i]);
       by_serial[tlp.serial].push_back(items[i]);
     end
     if (items.size() == 0 && tlp.cls() == CLS_NP) release_tag(tlp);
     if (optional_ingress[port] || relaxed) relax_serial(tlp.serial);
+  endfunction
+
+  // A port's i_link_up changes in this cycle. A TLP whose first beat entered up to six cycles
+  // ago is looked up within four cycles of the change, so the other link state may route it too.
+  function void link_changed(int port);
+    link_drive_cycle[port] = cycle;
+    forget_recent();
+    if (!rst_n) return;
+    foreach (recent_tlps[i]) begin
+      bpsw_tlp tlp;
+      bpsw_expect now_items[$];
+      bpsw_expect old_items[$];
+      bpsw_expect orig[$];
+      tlp = recent_tlps[i];
+      if (!link_matters(tlp, recent_ports[i], port)) continue;
+      predict(model, tlp, recent_ports[i], now_items, 0);
+      flipped_prediction(tlp, recent_ports[i], port, old_items);
+      if (same_prediction(now_items, old_items)) continue;
+      if (by_serial.exists(tlp.serial)) orig = by_serial[tlp.serial];
+      either_link(orig, now_items, tlp, port);
+      foreach (now_items[j]) begin
+        sb.pending[now_items[j].egress].push_back(now_items[j]);
+        by_serial[tlp.serial].push_back(now_items[j]);
+      end
+    end
+  endfunction
+
+  function void forget_recent();
+    while (recent_cycles.size() != 0 && cycle - recent_cycles[0] > 6) begin
+      void'(recent_tlps.pop_front());
+      void'(recent_ports.pop_front());
+      void'(recent_cycles.pop_front());
+    end
+  endfunction
+
+  // Tell whether one port's link state changes the route of a TLP. Broadcasts are left to
+  // reopen_broadcasts. The check makes no object, because each new TLP object draws on the
+  // random sequence of the test, which must not change where the link state does not matter.
+  function bit link_matters(bpsw_tlp tlp, int ingress, int port);
+    outcome_e outcome;
+    outcome_e flipped;
+    int egress;
+    int flipped_egress;
+    bit to_type0;
+    if (tlp.is_msg() && tlp.msg_route == MRT_BCAST) return 0;
+    outcome = model.route(tlp, ingress, egress, to_type0);
+    model.port[port].link_up = !model.port[port].link_up;
+    flipped = model.route(tlp, ingress, flipped_egress, to_type0);
+    model.port[port].link_up = !model.port[port].link_up;
+    return outcome != flipped || egress != flipped_egress;
+  endfunction
+
+  // Predict with one port's link in the other state
+  function void flipped_prediction(bpsw_tlp tlp, int ingress, int port, ref bpsw_expect items[$]);
+    model.port[port].link_up = !model.port[port].link_up;
+    predict(model, tlp, ingress, items, 0);
+    model.port[port].link_up = !model.port[port].link_up;
+  endfunction
+
+  // Take two predictions of one TLP as alternatives. A forward to a port that is down now is
+  // free and its NP may be answered by that port. Two sides that each must arrive form a group,
+  // and otherwise every outcome is free.
+  function void either_link(ref bpsw_expect orig[$], ref bpsw_expect alt[$], input bpsw_tlp tlp,
+                           input int port);
+    bit must_orig;
+    bit must_alt;
+    int group;
+    bpsw_expect urs[$];
+    must_orig = orig.size() != 0;
+    must_alt = alt.size() != 0;
+    foreach (alt[i]) begin
+      if (alt[i].ingress >= 0 && model.port[alt[i].egress].blocked()) begin
+        bpsw_expect ur;
+        alt[i].optional = 1;
+        ur = blocked_ur(alt[i], alt[i].egress);
+        if (ur != null) urs.push_back(ur);
+      end
+    end
+    foreach (urs[i]) alt.push_back(urs[i]);
+    foreach (orig[i]) if (orig[i].optional || orig[i].group != 0) must_orig = 0;
+    foreach (alt[i]) if (alt[i].optional) must_alt = 0;
+    if (must_orig && must_alt) begin
+      group = sb.group_next++;
+      foreach (orig[i]) begin
+        orig[i].group = group;
+        orig[i].side = 0;
+      end
+      foreach (alt[i]) begin
+        alt[i].group = group;
+        alt[i].side = 1;
+      end
+    end else begin
+      foreach (orig[i]) orig[i].optional = 1;
+      foreach (alt[i]) alt[i].optional = 1;
+    end
+    if (trace)
+      $display("[%0d] port %0d link changed near the lookup of #%0d, either state may route it",
+               cycle, port, tlp.serial);
   endfunction
 
   // Expected deliveries of one TLP under one configuration
@@ -700,20 +823,30 @@ class bpsw_env;
         bpsw_expect item;
         item = sb.pending[e][i];
         if (item.ingress == port || e == port) item.optional = 1;
-        if (e == port && item.tlp.cls() == CLS_NP && item.ingress >= 0) begin
+        if (e == port) begin
           bpsw_expect ur;
-          ur = sb.make_expect(model.ur_completion(item.tlp, port), item.ingress, -1,
-                              item.serial);
-          ur.optional = 1;
-          ur.req_port = item.ingress;
-          ur.req_downs = item.in_downs;
-
-          // Set aside a kind 6 completion of a request whose own link went down since
-          if (model.port[item.ingress].old_link(ur.req_downs)) set_aside_ur(ur);
-          else sb.pending[item.ingress].push_back(ur);
+          ur = blocked_ur(item, port);
+          if (ur != null) sb.pending[item.ingress].push_back(ur);
         end
       end
     end
+  endfunction
+
+  // Make the free kind 6 UR completion of an NP whose egress port stops taking TLPs, or null
+  function bpsw_expect blocked_ur(bpsw_expect item, int port);
+    bpsw_expect ur;
+    if (item.tlp.cls() != CLS_NP || item.ingress < 0) return null;
+    ur = sb.make_expect(model.ur_completion(item.tlp, port), item.ingress, -1, item.serial);
+    ur.optional = 1;
+    ur.req_port = item.ingress;
+    ur.req_downs = item.in_downs;
+
+    // Set aside a kind 6 completion of a request whose own link went down since
+    if (model.port[item.ingress].old_link(ur.req_downs)) begin
+      set_aside_ur(ur);
+      return null;
+    end
+    return ur;
   endfunction
 
   // Drop every UR completion still predicted for requests that a port received before its
