@@ -113,26 +113,29 @@ module bpsw_tx_fc
     end
   end
 
-  // Count the cells of a class that the partner's credit surely lets leave. A TLP of n cells
-  // takes one header and at most 2n data credits, so with H header and D data credits the TLPs
-  // that leave in class order cover min(H, D / 2) cells, less at most 16 of a TLP across that mark.
+  // Count the cells of a class that the partner's credit surely lets leave. The TLPs of a class
+  // leave in order until a header or data credit runs out. Every TLP takes one header and has at
+  // least one cell, so H header credits let the first H TLPs leave, at least H cells, unless the
+  // data runs out first. A TLP of n cells takes at most 2n data credits and no TLP more than 34,
+  // so the TLPs before the first whose data does not fit in D credits come to at least D / 2 - 16
+  // cells. The count is the lesser of the two.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic [ECR_W-1:0] hdr_cells;
       logic [ECR_W-1:0] data_cells;
-      logic [ECR_W-1:0] sure;
       if (inf_hdr_r[c]) hdr_cells = ECR_W'(STG_CELLS);
       else if (avail_hdr_r[c] > FC_HDR_W'(1 << (FC_HDR_W - 1))) hdr_cells = '0;
       else if (avail_hdr_r[c] >= FC_HDR_W'(STG_CELLS)) hdr_cells = ECR_W'(STG_CELLS);
       else hdr_cells = ECR_W'(avail_hdr_r[c]);
       if (inf_data_r[c]) data_cells = ECR_W'(STG_CELLS);
       else if (avail_data_r[c] > FC_DATA_W'(1 << (FC_DATA_W - 1))) data_cells = '0;
-      else if (avail_data_r[c] >= FC_DATA_W'(2 * STG_CELLS)) data_cells = ECR_W'(STG_CELLS);
-      else data_cells = ECR_W'(avail_data_r[c] >> 1);
-      sure = hdr_cells < data_cells ? hdr_cells : data_cells;
+      else if (avail_data_r[c] >= FC_DATA_W'(2 * (STG_CELLS + MAX_TLP_CELLS - 1)))
+        data_cells = ECR_W'(STG_CELLS);
+      else if (avail_data_r[c] >= FC_DATA_W'(2 * MAX_TLP_CELLS))
+        data_cells = ECR_W'((avail_data_r[c] >> 1) - FC_DATA_W'(MAX_TLP_CELLS - 1));
+      else data_cells = '0;
       leave_cells[c] = '0;
-      if (vc_up_r[c/NUM_CLASSES] && sure >= ECR_W'(MAX_TLP_CELLS))
-        leave_cells[c] = sure - ECR_W'(MAX_TLP_CELLS - 1);
+      if (vc_up_r[c/NUM_CLASSES]) leave_cells[c] = hdr_cells < data_cells ? hdr_cells : data_cells;
     end
   end
 
