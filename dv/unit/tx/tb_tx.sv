@@ -199,6 +199,20 @@ module tb_tx #(
   longint ret_time[$];
   int ready_pct;
   int ready_force;
+  longint ret_last[NUM_IVCS];
+
+  // Credit stop of the cover check: the class, the stop cycle, the lent cells and the cover that
+  // the design held at the stop, and what was granted and given back after it
+  int stop_class;
+  bit stop_armed;
+  bit stop_done;
+  longint stop_at;
+  int give_log[NUM_IVCS][4];
+  int stop_held;
+  int stop_cover;
+  int stop_granted;
+  int stop_given;
+  int stop_left;
 
   // Receiver
   Tlp rx_tlp;
@@ -405,6 +419,7 @@ module tb_tx #(
 
   // Take grants, spend balances on waiting TLPs, and send one request or release a leaf a cycle
   task automatic ecr_model();
+    for (int c = 0; c < NUM_IVCS; c++) give_log[c][cycle%4] = 0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       while (fabric_id[c].size() != 0 && fabric_due[c][0] <= cycle) begin
         pending[c].push_back(fabric_id[c].pop_front());
@@ -426,6 +441,7 @@ module tb_tx #(
       check(int'(ecg.cells) == asked[s][c], $sformatf("grant of %0d cells to leaf %0d class %0d, asked %0d",
             ecg.cells, s, c, asked[s][c]));
       balance[s][c] += int'(ecg.cells);
+      if (stop_done && c == stop_class && cycle > stop_at) stop_granted += int'(ecg.cells);
       asked[s][c] = 0;
       ask_from[s][c] = cycle + longint'(ask_gap);
       // The grant was on o_ecg in the cycle before this one
@@ -495,6 +511,8 @@ module tb_tx #(
       if (send) begin
         int c;
         c = int'(r.ivc);
+        give_log[c][cycle%4] += int'(r.give);
+        if (stop_done && c == stop_class && cycle >= stop_at) stop_given += int'(r.give);
         if (r.ask) begin
           balance[s][c] = 0;
           asked[s][c] = int'(r.cells);
@@ -669,6 +687,7 @@ module tb_tx #(
       return;
     end
     staged[ivc_of(rx_tlp.vc, rx_tlp.cls)]--;
+    if (stop_done && ivc_of(rx_tlp.vc, rx_tlp.cls) == stop_class) stop_left++;
     vc_dws[rx_tlp.vc] += tx_eop ? int'(tx_dw_cnt) : CELL_DWS;
     if (tx_sop) vc_tlps[rx_tlp.vc]++;
     check(rx_pos < rx_tlp.expect_cells.size() && tx_data == rx_tlp.expect_cells[rx_pos], $sformatf(
@@ -707,6 +726,7 @@ module tb_tx #(
       if (ret_time[i] <= cycle && fc_mode[c] != FC_HOLD) begin
         limit_hdr[c] += 1;
         limit_data[c] += ret_data[i];
+        ret_last[c] = cycle;
         ret_ivc.delete(i);
         ret_data.delete(i);
         ret_time.delete(i);
@@ -821,9 +841,28 @@ module tb_tx #(
     @(stepped);
   endtask
 
+  // Stop returning the credits of the armed class once none has come back for six cycles, and
+  // take the design's lent count and cover at that cycle. Both are the values of the cycle before,
+  // so the gives of the two cycles before that are not yet in the lent count.
+  task automatic stop_credits();
+    int c;
+    c = stop_class;
+    if (!stop_armed || cycle < stop_at || cycle - ret_last[c] < 6) return;
+    fc_mode[c] = FC_HOLD;
+    stop_armed = 1'b0;
+    stop_done = 1'b1;
+    stop_at = cycle;
+    stop_held = int'(u_dut.u_ecr.held_r[c]);
+    stop_cover = int'(u_dut.u_ecr.i_cover[c]);
+    stop_granted = 0;
+    stop_left = 0;
+    stop_given = give_log[c][(cycle-1)%4] + give_log[c][(cycle-2)%4];
+  endtask
+
   // One clock of every model
   task automatic model_cycle();
     cycle++;
+    stop_credits();
     take_lane_credits();
     receive();
     check_side();
@@ -1828,9 +1867,9 @@ module tb_tx #(
   endtask
 
   // One or two classes take the shared remainder while they send and stall when their partner
-  // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent,
-  // and the stalled classes together keep no more than their reserves and 18 cells of the
-  // remainder.
+  // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent
+  // with the link never idle for the posted bound, and the stalled classes together keep no more
+  // than their reserves and 18 cells of the remainder.
   task automatic run_class_stall();
     int stall;
     int stall2;
@@ -1838,12 +1877,17 @@ module tb_tx #(
     int move_hdr;
     int move_data;
     int guard;
+    int busy;
     bit data_only;
     int moved;
     int on_lane[TX_LANES];
     int stalled[$];
     int kept;
+    int kept_most;
     longint start;
+    longint idle_from;
+    longint idle_most;
+    longint beats_seen;
     Tlp movers[$];
     if (!$value$plusargs("stall=%d", stall)) stall = ivc_of(0, CLS_CPL);
     if (!$value$plusargs("stall2=%d", stall2)) stall2 = -1;
@@ -1851,6 +1895,8 @@ module tb_tx #(
     if (!$value$plusargs("move_hdr=%d", move_hdr)) move_hdr = 8;
     if (!$value$plusargs("move_data=%d", move_data)) move_data = 256;
     if (!$value$plusargs("guard=%d", guard)) guard = -1;
+    // A class with a wide window may get TLPs queued behind the stalled ones
+    if (!$value$plusargs("busy=%d", busy)) busy = -1;
     data_only = $test$plusargs("data_only");
     if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
     stalled.push_back(stall);
@@ -1862,6 +1908,7 @@ module tb_tx #(
 
     // Give an idle class a window that guards it
     if (guard >= 0) set_window(guard, FC_NORMAL, 32, 512);
+    if (busy >= 0) set_window(busy, FC_NORMAL, 32, 512);
 
     // Give each stalled class room for eight 17-cell TLPs, in data credits only or in both kinds,
     // and return none
@@ -1891,6 +1938,19 @@ module tb_tx #(
           u_dut.u_ecr.held_r[stalled[i]]
       );
 
+    // Queue twelve 17-cell TLPs of the busy class behind the stalled ones
+    if (busy >= 0) begin
+      for (int k = 0; k < 12; k++) begin
+        Tlp t;
+        t = make_sized(busy / NUM_CLASSES, cls_e'(busy % NUM_CLASSES), MAX_TLP_CELLS);
+        t.leaf = 1 + k % 3;
+        queue_tlp(t);
+      end
+      for (int n = 0; n < 600; n++) step();
+      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, busy, used_hdr[busy],
+               u_dut.u_ecr.held_r[busy]);
+    end
+
     // Queue eight 17-cell TLPs of the other class at the same leaves
     start = cycle;
     for (int k = 0; k < 8; k++) begin
@@ -1901,16 +1961,33 @@ module tb_tx #(
       movers.push_back(t);
     end
     moved = 0;
+    kept_most = 0;
+    idle_from = cycle;
+    idle_most = 0;
+    beats_seen = beats;
     while (moved < movers.size() && cycle - start < 4000) begin
       step();
       moved = 0;
       foreach (movers[i]) if (movers[i].delivered) moved++;
+
+      // Track the stalled classes' part of the remainder by the bench's own count
+      kept = 0;
+      foreach (stalled[i]) begin
+        int lent;
+        lent = lent_cells(stalled[i]);
+        if (lent > POOL_RESERVE) kept += lent - POOL_RESERVE;
+      end
+      if (kept > kept_most) kept_most = kept;
+
+      // Time the longest stretch without a beat on the link
+      if (beats != beats_seen) idle_from = cycle;
+      beats_seen = beats;
+      if (cycle - idle_from > idle_most) idle_most = cycle - idle_from;
     end
     on_lane = '{default: 0};
     foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
-    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1",
-             cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1]);
-    kept = 0;
+    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1, link idle for at most %0d cycles",
+             cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1], idle_most);
     foreach (stalled[i]) begin
       int held;
       held = int'(u_dut.u_ecr.held_r[stalled[i]]);
@@ -1920,13 +1997,18 @@ module tb_tx #(
       if (stalled.size() == 1)
         check(used_hdr[stalled[i]] == 8, $sformatf("stalled class %0d sent what its partner allowed",
                                                    stalled[i]));
-      if (held > POOL_RESERVE) kept += held - POOL_RESERVE;
+      check(held == lent_cells(stalled[i]), $sformatf(
+            "design lends %0d cells to class %0d, the bench counts %0d", held, stalled[i],
+            lent_cells(stalled[i])));
     end
     check(moved == movers.size(), $sformatf("class %0d sent while classes %p are stalled", move,
                                             stalled));
+    check(idle_most < 2000, $sformatf(
+          "link idle for %0d cycles while TLPs of class %0d wait, within the posted bound of 2000",
+          idle_most, move));
     check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
-    check(kept <= POOL_SHARED - 14, $sformatf(
-          "stalled classes keep %0d cells of the remainder, at most 18", kept));
+    check(kept_most <= POOL_SHARED - 14, $sformatf(
+          "stalled classes keep up to %0d cells of the remainder, at most 18", kept_most));
 
     // Release the stalled classes
     foreach (stalled[i]) begin
@@ -1986,6 +2068,109 @@ module tb_tx #(
                                              move));
     check(moved == movers.size(), $sformatf("class %0d sent beside the busy class %0d", move,
                                             busy));
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // Cells of a class that the leaves hold or that granted TLPs still take, by the bench's count
+  function automatic int lent_cells(int c);
+    int n;
+    n = stuck_cells(c);
+    for (int s = 0; s < NUM_LEAVES; s++) n += balance[s][c];
+    return n;
+  endfunction
+
+  function automatic int stuck_cells(int c);
+    int n;
+    n = 0;
+    foreach (tlps[i]) begin
+      Tlp t;
+      t = tlps[i];
+      if (ivc_of(t.vc, t.cls) == c && t.granted != 0 && !t.delivered && !t.dropped) begin
+        n += t.granted;
+        if (rx_tlp == t) n -= rx_pos;
+      end
+    end
+    return n;
+  endfunction
+
+  // Keep 24 TLPs of a class queued at leaves 1 to 3, of one size or of random sizes
+  function automatic void top_up(int c, int size);
+    while (queued_count(c) < 24) begin
+      Tlp t;
+      t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES),
+                     size != 0 ? size : 1 + int'($urandom % MAX_TLP_CELLS));
+      t.leaf = 1 + int'($urandom % 3);
+      queue_tlp(t);
+    end
+  endfunction
+
+  // One class sends while its partner returns credit, and at random points the partner stops
+  // returning it. The cells of the class that then stay in staging, in the fabric or as the leaves'
+  // balance must not exceed what the design had lent at the stop, plus later grants, less its cover.
+  task automatic run_cover();
+    int c;
+    int hdr;
+    int data;
+    int size;
+    int rounds;
+    if (!$value$plusargs("class=%d", c)) c = ivc_of(0, CLS_P);
+    if (!$value$plusargs("hdr=%d", hdr)) hdr = 8;
+    if (!$value$plusargs("data=%d", data)) data = 256;
+    // Cells a TLP, or 0 for random sizes up to MAX_TLP_CELLS
+    if (!$value$plusargs("size=%d", size)) size = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 8;
+    for (int k = 0; k < NUM_IVCS; k++) set_window(k, FC_NORMAL, 8, 256);
+    set_window(c, FC_NORMAL, hdr, data);
+    partner_restart();
+    $display("class %0d with a window of %0d headers and %0d data credits, TLPs of %0s cells",
+             c, hdr, data, size != 0 ? $sformatf("%0d", size) : "1 to 17");
+    for (int round = 0; round < rounds; round++) begin
+      int load;
+      int avail_hdr;
+      int avail_data;
+      int stay;
+      int kept;
+      int bound;
+      load = 300 + int'($urandom % 700);
+      for (int n = 0; n < load; n++) begin
+        top_up(c, size);
+        step();
+      end
+
+      // Stop the partner's returns
+      stop_class = c;
+      stop_at = cycle + 1;
+      stop_armed = 1'b1;
+      while (stop_armed) begin
+        top_up(c, size);
+        step();
+      end
+      avail_hdr = limit_hdr[c] - used_hdr[c];
+      avail_data = limit_data[c] - used_data[c];
+
+      // Let what the credit allows leave
+      for (int n = 0; n < 1500; n++) begin
+        top_up(c, size);
+        step();
+      end
+      stay = stuck_cells(c);
+      kept = lent_cells(c);
+      bound = stop_held + stop_granted - stop_given - stop_cover;
+      $display("[%0d] round %0d: stop at cycle %0d with %0d cells lent, cover %0d, %0d headers and %0d data credits left; %0d cells left, %0d granted and %0d given back since, %0d stay and %0d are balance, bound %0d",
+               cycle, round, stop_at, stop_held, stop_cover, avail_hdr, avail_data, stop_left,
+               stop_granted, stop_given, stay, kept - stay, bound);
+      check(stay != 0, $sformatf("round %0d: class %0d keeps cells after the stop", round, c));
+      check(kept <= bound, $sformatf(
+            "round %0d: %0d cells kept after the stop, at most %0d lent less %0d covered", round,
+            kept, stop_held + stop_granted - stop_given, stop_cover));
+      check(int'(u_dut.u_ecr.held_r[c]) == kept, $sformatf(
+            "round %0d: design lends %0d cells to class %0d, the bench counts %0d", round,
+            u_dut.u_ecr.held_r[c], c, kept));
+
+      // Return the credits again
+      stop_done = 1'b0;
+      fc_mode[c] = FC_NORMAL;
+    end
     wait_done(MAX_CYCLES);
   endtask
 
@@ -2397,6 +2582,7 @@ module tb_tx #(
     else if (test_name == "vc_stall") run_vc_stall();
     else if (test_name == "class_stall") run_class_stall();
     else if (test_name == "room") run_room();
+    else if (test_name == "cover") run_cover();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
