@@ -193,6 +193,7 @@ module bpsw_tx
   logic [NUM_IVCS-1:0] head_bad;
   logic [NUM_IVCS-1:0] fc_ok;
   logic [NUM_IVCS-1:0][ECR_W-1:0] fc_cover;
+  logic [NUM_IVCS-1:0][ECR_W-1:0] clear_cells;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
   logic [NUM_IVCS-1:0] drop_ok;
   logic [NUM_IVCS-1:0] drop_whole;
@@ -847,6 +848,16 @@ module bpsw_tx
     cut_cells_r <= cut_cells;
   end
 
+  // Count the staged completions of each VC that no P waits ahead of. Those can leave on their
+  // own credits, so the lender may count them as covered while the P of their VC is not.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      clear_cells[c] = '0;
+      if (c % NUM_CLASSES == int'(CLS_CPL) && count_r[c-int'(CLS_CPL)+int'(CLS_P)] == '0)
+        clear_cells[c] = ECR_W'(cells_r[c]);
+    end
+  end
+
   // Lend staging cells to the leaves
   bpsw_tx_ecr #(
       .PORT_ID       (PORT_ID),
@@ -863,6 +874,7 @@ module bpsw_tx
       .i_cut_cells (cut_cells_r),
       .i_bank_used (used_r),
       .i_cover     (fc_cover),
+      .i_clear     (clear_cells),
       .i_weight    ({weight_r[1], weight_r[0]}),
       .i_vc_up     ({link_up_r && vc1_en_r, link_up_r}),
       .o_ecg_valid (o_ecg_valid),

@@ -18,6 +18,7 @@ module bpsw_tx_ecr
     input  logic       [  TX_LANES-1:0][ CELL_CNT_W-1:0] i_cut_cells,
     input  logic       [ STG_BANKS-1:0][ BANK_CNT_W-1:0] i_bank_used,
     input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_cover,
+    input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_clear,
     input  logic       [   NUM_VCS-1:0][VC_WEIGHT_W-1:0] i_weight,
     input  logic       [   NUM_VCS-1:0]                  i_vc_up,
     output logic                                         o_ecg_valid,
@@ -134,6 +135,9 @@ module bpsw_tx_ecr
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] held_total;
   logic [SUM_W-1:0] shared_used;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] cover_cells;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] clear_cover;
+  logic [NUM_IVCS-1:0] p_covered;
   logic [NUM_IVCS-1:0][SUM_W-1:0] uncovered;
   logic [NUM_IVCS-1:0][SUM_W-1:0] uncovered_after;
   logic [SUM_W-1:0] uncovered_total;
@@ -158,6 +162,20 @@ module bpsw_tx_ecr
     req_r <= i_ecr;
   end
 
+  // Count as covered the completions that the partner's credit surely lets leave. They wait
+  // behind the P of their VC, so while that P class holds cells its credit may not let leave,
+  // only staged completions with no P ahead count.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      int p;
+      p = c - c % NUM_CLASSES + int'(CLS_P);
+      p_covered[c] = held_r[p] <= i_cover[p];
+      clear_cover[c] = i_clear[c] < i_cover[c] ? SUM_W'(i_clear[c]) : SUM_W'(i_cover[c]);
+      cover_cells[c] = SUM_W'(i_cover[c]);
+      if (c % NUM_CLASSES == int'(CLS_CPL) && !p_covered[c]) cover_cells[c] = clear_cover[c];
+    end
+  end
+
   // Sum the credit held, the part of the shared remainder in use, and the part of it that the
   // partner's credit does not surely let leave
   always_comb begin
@@ -171,7 +189,7 @@ module bpsw_tx_ecr
       held_total = held_total + SUM_W'(held_r[c]);
       if (c % NUM_CLASSES != int'(CLS_NP)) begin
         shared_used = shared_used + over;
-        if (over > SUM_W'(i_cover[c])) uncovered[c] = over - SUM_W'(i_cover[c]);
+        if (over > cover_cells[c]) uncovered[c] = over - cover_cells[c];
       end
       uncovered_total = uncovered_total + uncovered[c];
     end
@@ -211,8 +229,19 @@ module bpsw_tx_ecr
       // stays out of the fit, because the partner's credit can fall between a registered fit and
       // its grant.
       uncovered_after[c] = '0;
-      if (c % NUM_CLASSES != int'(CLS_NP) && over_after > SUM_W'(i_cover[c]))
-        uncovered_after[c] = over_after - SUM_W'(i_cover[c]);
+      if (c % NUM_CLASSES != int'(CLS_NP) && over_after > cover_cells[c])
+        uncovered_after[c] = over_after - cover_cells[c];
+
+      // A P grant beyond the cover of its class also uncovers the completions of its VC that
+      // count as covered, so it is charged with them
+      if (c % NUM_CLASSES == int'(CLS_P) && p_covered[c] && after > SUM_W'(i_cover[c])) begin
+        int q;
+        logic [SUM_W-1:0] over_cpl;
+        q = c + int'(CLS_CPL) - int'(CLS_P);
+        over_cpl = over_reserve(SUM_W'(held_r[q]));
+        if (over_cpl > clear_cover[q])
+          uncovered_after[c] = uncovered_after[c] + over_cpl - clear_cover[q] - uncovered[q];
+      end
       spared[c] = '1;
       joint_over[c] = 1'b0;
       for (int d = 0; d < NUM_IVCS; d++) begin
