@@ -211,6 +211,8 @@ module bpsw_tx_ecr
       logic [SUM_W-1:0] after;
       logic [SUM_W-1:0] over_before;
       logic [SUM_W-1:0] over_after;
+      logic [SUM_W-1:0] over_cpl;
+      int cpl;
       head_leaf[c] = order_r[c][0];
       head_ask[c] = ask_r[c][head_leaf[c]];
       after = SUM_W'(held_r[c]) + SUM_W'(head_ask[c]);
@@ -234,14 +236,12 @@ module bpsw_tx_ecr
 
       // A P grant beyond the cover of its class also uncovers the completions of its VC that
       // count as covered, so it is charged with them
-      if (c % NUM_CLASSES == int'(CLS_P) && p_covered[c] && after > SUM_W'(i_cover[c])) begin
-        int q;
-        logic [SUM_W-1:0] over_cpl;
-        q = c + int'(CLS_CPL) - int'(CLS_P);
-        over_cpl = over_reserve(SUM_W'(held_r[q]));
-        if (over_cpl > clear_cover[q])
-          uncovered_after[c] = uncovered_after[c] + over_cpl - clear_cover[q] - uncovered[q];
-      end
+      cpl = c - c % NUM_CLASSES + int'(CLS_CPL);
+      over_cpl = over_reserve(SUM_W'(held_r[cpl]));
+      if (c % NUM_CLASSES == int'(CLS_P) && p_covered[c] && after > SUM_W'(i_cover[c])
+          && over_cpl > clear_cover[cpl])
+        uncovered_after[c] = uncovered_after[c] + over_cpl - clear_cover[cpl] - uncovered[cpl];
+
       spared[c] = '1;
       joint_over[c] = 1'b0;
       for (int d = 0; d < NUM_IVCS; d++) begin
