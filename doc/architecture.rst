@@ -1127,49 +1127,83 @@ after the request was on ``i_ecr``.
 The partner can stop returning the credits of a class at any time, and the
 cells lent to that class then stay in staging or in the fabric until it
 returns them. Tx therefore reckons, for every P and Cpl class, the part of
-the remainder that it holds beyond what the partner's credit surely lets
-leave (its uncovered part). With ``H`` header and ``D`` data credits
-available for the class, the credit surely lets ``min(H, D / 2) - 16``
-cells leave, or none if this is below 1, and any number where both
-infinite flags are set. The TLPs that leave in class order come to at least
-``min(H, D / 2)`` cells, because a TLP of ``n`` cells takes one header and
-at most ``2n`` data credits, less the cells of the TLP that does not fit
-(at most 16 before the mark). The figure is registered from the available
-credit, which falls in the cycle after a send and before the sent cells
-come back, so it is never ahead of the cells it counts.
+the remainder that it holds beyond the cells that the partner's credit surely
+lets leave (its uncovered part). The TLPs of a class leave in order until a
+header or data credit runs out. With ``H`` header and ``D`` data credits
+available, ``bpsw_tx_fc`` counts ``min(H, D / 2 - 16)`` cells as sure to
+leave (the cover). A negative count is taken as zero, the data term is zero
+below 34 credits, a term whose infinite flag is set counts as 64, and the
+cover is zero while the VC is down. Every TLP takes one header credit and
+has at least one cell, so the first ``H`` TLPs leave whatever their size. A
+cell carries at most two data credits and no TLP more than 34, so the TLPs
+ahead of the first whose data does not fit come to at least ``D / 2 - 16``
+cells. The cover is registered from the available counts. It falls three
+cycles after a TLP is chosen for the link, which is the earliest cycle in
+which a cell of that TLP comes back to the lender, so it is never ahead of
+the cells that it counts.
+
+A completion also waits behind every P of its VC that was staged ahead of
+it. While the P class of a VC holds more cells than its own cover, the Cpl
+class of that VC therefore counts as covered only its staged cells, and only
+while no P of the VC waits in staging, up to its own cover. A P grant that
+takes its class beyond its cover is charged with the completion cells that
+it uncovers. Completions staged behind a stalled P then never keep the
+credit that a P of the other VC needs (``tx_ecr_cpl_behind_p_stall``). While
+its P class holds more than its cover, a Cpl class is protected only as a
+class with a small window (below).
+
+``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
+``tx_ecr_cover_data`` and ``tx_ecr_cover_mixed`` stop the returns of one
+class at random points. After each stop they check that the cells of that
+class that stay in staging, in the fabric or as the leaves' balance are at
+most the cells lent at the stop, plus later grants and less later gives,
+less the cover at the stop. With single-cell TLPs the bound is met exactly.
 
 A grant that raises the uncovered part of its class is made only if two
 bounds still hold after it, each 18 cells (``ECR_SHARED`` less
 ``ECR_ASK_MAX`` plus ``ECR_RESERVE``). The uncovered part of the class
 itself stays within the bound. For every other guarded P or Cpl class, the
 uncovered parts of all classes but that one together stay within the bound.
-A class is guarded once its partner's credit has surely let 14 cells leave
-since its VC came up (for example 30 header and 60 data credits
-available), and until its VC goes down. Whatever classes stall at their
-link for lack of header or data credit, whether VC1 is enabled or not,
-they then hold at most 18 cells of the remainder between them beyond their
-reserves, as long as a guarded class waits. A guarded class can reach an
-18-cell ask once the cells that can leave have left, because its own part
-is covered and the remainder keeps 14 cells for it (``tx_ecr_two_stall``,
-``tx_ecr_two_stall_data``, ``tx_ecr_two_stall_p``,
-``tx_ecr_two_stall_p_data``, ``tx_ecr_two_stall_p2``). While no other
-class is guarded, only the first bound applies, so any class can still
-reach an 18-cell ask while one class stalls (``tx_ecr_cpl_stall``,
-``tx_ecr_cpl_stall_data``, ``tx_ecr_cpl_stall_vc1``,
-``tx_ecr_p_stall_vc1``, ``tx_ecr_vc_stall``, ``tx_ecr_vc_stall_data``).
-Note that a class that is not guarded is not protected against two
-stalled classes. While another class is guarded, such a class can also wait
-for one stalled class, because its own grant would leave too little of the
-remainder for the guarded class if it stalled in turn. The bounds are a
-choice of what to lend and not part of the fit above. A class that a bound
-holds back does not take the claim, and a claimant that a bound holds back
-drops it, so it cannot hold off the other classes while it waits.
+A class is guarded once its cover has reached 14 cells since its VC came up
+(for example with 14 header and 60 data credits available), and until its
+VC goes down. Whatever classes stall at their link for lack of header or
+data credit, whether VC1 is enabled or not, they then hold at most 18 cells
+of the remainder between them beyond their reserves, as long as a guarded
+class waits. A guarded class can reach an 18-cell ask once the cells that
+can leave have left, because its own part is covered and the remainder
+keeps 14 cells for it (``tx_ecr_two_stall``, ``tx_ecr_two_stall_data``,
+``tx_ecr_two_stall_p``, ``tx_ecr_two_stall_p_data``,
+``tx_ecr_two_stall_p2``, and with 16 header and 256 data credits
+``tx_ecr_two_stall_w16``, ``tx_ecr_two_stall_w16_data``,
+``tx_ecr_two_stall_p_w16``, ``tx_ecr_two_stall_p_w16_data``). While no
+other class is guarded, only the first bound applies, so any class can
+still reach an 18-cell ask while one class stalls (``tx_ecr_cpl_stall``,
+``tx_ecr_cpl_stall_data``, ``tx_ecr_cpl_stall_vc1``, ``tx_ecr_p_stall_vc1``,
+``tx_ecr_vc_stall``, ``tx_ecr_vc_stall_data``). The bounds are a choice of
+what to lend and not part of the fit above. A class that a bound holds back
+does not take the claim, and a claimant that a bound holds back drops it,
+so it cannot hold off the other classes while it waits.
+
+A class whose cover stays below 14 cells is not guarded, and it is not
+protected in the same way. Plane selection may spend a 17-cell grant on up
+to 17 single-cell TLPs, of which only the cover ``c`` surely leave, so a
+17-cell TLP of such a class that holds only its reserve adds ``13 - c``
+uncovered cells. While no class
+is guarded, two stalled classes that each keep a 17-cell TLP beyond their
+reserves hold 26 cells of the remainder, and such a class waits until a
+stall ends. While another class is guarded, it gets past one stalled class
+that keeps 13 uncovered cells only if ``c`` is at least 8, for example with
+8 header and 48 data credits (``tx_ecr_guard_p_stall_w8``). Lending such a
+class more would let the classes that stall keep the credit that another
+class needs for a whole TLP. Only a grant that plane selection spends on the
+TLPs it was asked for would let the cover count whole TLPs.
 
 A class whose partner gives a small window keeps most of what it holds
 uncovered even while its TLPs leave, and it asks again for a few cells as
 each TLP leaves. Beside a guarded class, a 17-cell request of another such
-class needs 13 uncovered cells and would then wait for as long as the first
-class stays busy. Tx therefore keeps a second claim, on the uncovered room.
+class needs up to 13 uncovered cells and would then wait for as long as the
+first class stays busy. Tx therefore keeps a second claim, on the uncovered
+room.
 When the joint bound alone has held back the oldest request of a P or Cpl
 class for 32 cycles (``CLAIM_WAIT``), that class takes this claim if it is
 free, the classes taking it in turn. While it stands, no other class is

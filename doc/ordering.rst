@@ -475,12 +475,15 @@ started on the link. Within a VC the following apply.
 A P reaches staging past classes that stall at the link by the egress
 credit rules (Architecture, Egress credit). A P or Cpl class whose
 partner's credit has surely let 14 cells leave since its VC came up (for
-example with 30 header and 60 data credits available) gets its TLPs past
+example with 14 header and 60 data credits available) gets its TLPs past
 any number of stalled classes. A class with a smaller credit window gets
-past one stalled class only, and only while no other class of the port
-has such a window. It does get past another class with a small window
-that keeps sending, because a request that waits for uncovered room
-claims it.
+past one stalled class while no other class of the port is guarded, and
+beside a guarded class only if its credit surely lets 8 cells leave (for
+example 8 header and 48 data credits). It does get past another class with
+a small window that keeps sending, because a request that waits for
+uncovered room claims it. Completions staged behind a stalled P of their VC
+count as uncovered, so they do not keep the egress credit that a P of the
+other VC needs.
 
 Up to two TLPs of one class can arrive at once, one per lane. Staging
 keeps one cell per class that only the oldest incomplete TLP of that class
