@@ -1866,6 +1866,54 @@ module tb_tx #(
     wait_done(MAX_CYCLES);
   endtask
 
+  // Moving TLPs of the stall and room tests, and what the bench saw while they waited
+  Tlp movers[$];
+  int moved;
+  longint move_start;
+  int kept_most;
+  longint idle_most;
+
+  // Queue eight 17-cell TLPs of a class at leaves 1 to 3 and step until they are sent or 4,000
+  // cycles have passed
+  task automatic move_past(int move, int stalled[$]);
+    int kept;
+    longint idle_from;
+    longint beats_seen;
+    movers.delete();
+    move_start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      Tlp t;
+      t = make_sized(move / NUM_CLASSES, cls_e'(move % NUM_CLASSES), MAX_TLP_CELLS);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+      movers.push_back(t);
+    end
+    moved = 0;
+    kept_most = 0;
+    idle_from = cycle;
+    idle_most = 0;
+    beats_seen = beats;
+    while (moved < movers.size() && cycle - move_start < 4000) begin
+      step();
+      moved = 0;
+      foreach (movers[i]) if (movers[i].delivered) moved++;
+
+      // Track the stalled classes' part of the remainder by the bench's own count
+      kept = 0;
+      foreach (stalled[i]) begin
+        int lent;
+        lent = lent_cells(stalled[i]);
+        if (lent > POOL_RESERVE) kept += lent - POOL_RESERVE;
+      end
+      if (kept > kept_most) kept_most = kept;
+
+      // Time the longest stretch without a beat on the link
+      if (beats != beats_seen) idle_from = cycle;
+      beats_seen = beats;
+      if (cycle - idle_from > idle_most) idle_most = cycle - idle_from;
+    end
+  endtask
+
   // One or two classes take the shared remainder while they send and stall when their partner
   // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent
   // with the link never idle for the posted bound, and the stalled classes together keep no more
@@ -1879,16 +1927,8 @@ module tb_tx #(
     int guard;
     int busy;
     bit data_only;
-    int moved;
     int on_lane[TX_LANES];
     int stalled[$];
-    int kept;
-    int kept_most;
-    longint start;
-    longint idle_from;
-    longint idle_most;
-    longint beats_seen;
-    Tlp movers[$];
     if (!$value$plusargs("stall=%d", stall)) stall = ivc_of(0, CLS_CPL);
     if (!$value$plusargs("stall2=%d", stall2)) stall2 = -1;
     if (!$value$plusargs("move=%d", move)) move = ivc_of(0, CLS_P);
@@ -1952,42 +1992,12 @@ module tb_tx #(
     end
 
     // Queue eight 17-cell TLPs of the other class at the same leaves
-    start = cycle;
-    for (int k = 0; k < 8; k++) begin
-      Tlp t;
-      t = make_sized(move / NUM_CLASSES, cls_e'(move % NUM_CLASSES), MAX_TLP_CELLS);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
-      movers.push_back(t);
-    end
-    moved = 0;
-    kept_most = 0;
-    idle_from = cycle;
-    idle_most = 0;
-    beats_seen = beats;
-    while (moved < movers.size() && cycle - start < 4000) begin
-      step();
-      moved = 0;
-      foreach (movers[i]) if (movers[i].delivered) moved++;
-
-      // Track the stalled classes' part of the remainder by the bench's own count
-      kept = 0;
-      foreach (stalled[i]) begin
-        int lent;
-        lent = lent_cells(stalled[i]);
-        if (lent > POOL_RESERVE) kept += lent - POOL_RESERVE;
-      end
-      if (kept > kept_most) kept_most = kept;
-
-      // Time the longest stretch without a beat on the link
-      if (beats != beats_seen) idle_from = cycle;
-      beats_seen = beats;
-      if (cycle - idle_from > idle_most) idle_most = cycle - idle_from;
-    end
+    move_past(move, stalled);
     on_lane = '{default: 0};
     foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
     $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1, link idle for at most %0d cycles",
-             cycle, moved, movers.size(), move, cycle - start, on_lane[0], on_lane[1], idle_most);
+             cycle, moved, movers.size(), move, cycle - move_start, on_lane[0], on_lane[1],
+             idle_most);
     foreach (stalled[i]) begin
       int held;
       held = int'(u_dut.u_ecr.held_r[stalled[i]]);
@@ -2025,9 +2035,7 @@ module tb_tx #(
   task automatic run_room();
     int busy;
     int move;
-    int moved;
-    longint start;
-    Tlp movers[$];
+    int none[$];
     busy = ivc_of(0, CLS_P);
     move = ivc_of(1, CLS_P);
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
@@ -2048,22 +2056,9 @@ module tb_tx #(
              u_dut.u_ecr.held_r[busy]);
 
     // Queue eight 17-cell TLPs of the moving class at the same leaves
-    start = cycle;
-    for (int k = 0; k < 8; k++) begin
-      Tlp t;
-      t = make_sized(1, CLS_P, MAX_TLP_CELLS);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
-      movers.push_back(t);
-    end
-    moved = 0;
-    while (moved < movers.size() && cycle - start < 4000) begin
-      step();
-      moved = 0;
-      foreach (movers[i]) if (movers[i].delivered) moved++;
-    end
+    move_past(move, none);
     $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d TLPs of class %0d still queued",
-             cycle, moved, movers.size(), move, cycle - start, queued_count(busy), busy);
+             cycle, moved, movers.size(), move, cycle - move_start, queued_count(busy), busy);
     check(queued_count(busy) != 0, $sformatf("class %0d still loaded while class %0d sends", busy,
                                              move));
     check(moved == movers.size(), $sformatf("class %0d sent beside the busy class %0d", move,
