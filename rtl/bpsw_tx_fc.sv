@@ -139,6 +139,9 @@ module bpsw_tx_fc
     end
   end
 
+  // Register the cover. It falls three cycles after a TLP is chosen for the link, the earliest
+  // cycle in which one of its cells comes back to the lender, so it never counts cells already
+  // returned.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_cover <= '0;
     else o_cover <= leave_cells;
