@@ -204,6 +204,7 @@ module tb_tx #(
   // Credit stop of the cover check: the class, the stop cycle, the lent cells and the cover that
   // the design held at the stop, and what was granted and given back after it
   int stop_class;
+  int stop_also;
   bit stop_armed;
   bit stop_done;
   longint stop_at;
@@ -849,11 +850,12 @@ module tb_tx #(
     c = stop_class;
     if (!stop_armed || cycle < stop_at || cycle - ret_last[c] < 6) return;
     fc_mode[c] = FC_HOLD;
+    if (stop_also >= 0) fc_mode[stop_also] = FC_HOLD;
     stop_armed = 1'b0;
     stop_done = 1'b1;
     stop_at = cycle;
     stop_held = int'(u_dut.u_ecr.held_r[c]);
-    stop_cover = int'(u_dut.u_ecr.i_cover[c]);
+    stop_cover = int'(u_dut.u_ecr.cover_cells[c]);
     stop_granted = 0;
     stop_left = 0;
     stop_given = give_log[c][(cycle-1)%4] + give_log[c][(cycle-2)%4];
@@ -2108,7 +2110,10 @@ module tb_tx #(
     int data;
     int size;
     int rounds;
+    int ahead;
     if (!$value$plusargs("class=%d", c)) c = ivc_of(0, CLS_P);
+    // The P class of a completion class may send beside it and stop with it
+    if (!$value$plusargs("ahead=%d", ahead)) ahead = -1;
     if (!$value$plusargs("hdr=%d", hdr)) hdr = 8;
     if (!$value$plusargs("data=%d", data)) data = 256;
     // Cells a TLP, or 0 for random sizes up to MAX_TLP_CELLS
@@ -2116,9 +2121,14 @@ module tb_tx #(
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 8;
     for (int k = 0; k < NUM_IVCS; k++) set_window(k, FC_NORMAL, 8, 256);
     set_window(c, FC_NORMAL, hdr, data);
+    if (ahead >= 0) set_window(ahead, FC_NORMAL, 4, 64);
+    stop_also = ahead;
     partner_restart();
     $display("class %0d with a window of %0d headers and %0d data credits, TLPs of %0s cells",
              c, hdr, data, size != 0 ? $sformatf("%0d", size) : "1 to 17");
+    if (ahead >= 0)
+      $display("class %0d sends beside it with 4 headers and 64 data credits and stops with it",
+               ahead);
     for (int round = 0; round < rounds; round++) begin
       int load;
       int avail_hdr;
@@ -2129,6 +2139,7 @@ module tb_tx #(
       load = 300 + int'($urandom % 700);
       for (int n = 0; n < load; n++) begin
         top_up(c, size);
+        if (ahead >= 0) top_up(ahead, 0);
         step();
       end
 
@@ -2138,6 +2149,7 @@ module tb_tx #(
       stop_armed = 1'b1;
       while (stop_armed) begin
         top_up(c, size);
+        if (ahead >= 0) top_up(ahead, 0);
         step();
       end
       avail_hdr = limit_hdr[c] - used_hdr[c];
@@ -2146,6 +2158,7 @@ module tb_tx #(
       // Let what the credit allows leave
       for (int n = 0; n < 1500; n++) begin
         top_up(c, size);
+        if (ahead >= 0) top_up(ahead, 0);
         step();
       end
       stay = stuck_cells(c);
@@ -2165,6 +2178,7 @@ module tb_tx #(
       // Return the credits again
       stop_done = 1'b0;
       fc_mode[c] = FC_NORMAL;
+      if (ahead >= 0) fc_mode[ahead] = FC_NORMAL;
     end
     wait_done(MAX_CYCLES);
   endtask
