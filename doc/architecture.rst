@@ -1154,10 +1154,12 @@ class with a small window (below).
 
 ``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
 ``tx_ecr_cover_data`` and ``tx_ecr_cover_mixed`` stop the returns of one
-class at random points. After each stop they check that the cells of that
-class that stay in staging, in the fabric or as the leaves' balance are at
-most the cells lent at the stop, plus later grants and less later gives,
-less the cover at the stop. With single-cell TLPs the bound is met exactly.
+class at random points, and ``tx_ecr_cover_cpl_behind_p`` stops a Cpl class
+together with the P class of its VC. After each stop they check that the
+cells of that class that stay in staging, in the fabric or as the leaves'
+balance are at most the cells lent at the stop, plus later grants and less
+later gives, less the lender's cover at the stop. With single-cell TLPs the
+bound is met exactly.
 
 A grant that raises the uncovered part of its class is made only if two
 bounds still hold after it, each 18 cells (``ECR_SHARED`` less
