@@ -434,6 +434,18 @@ def main():
         save_durations(durations, all_tests)
         print(f"run times written to {os.path.relpath(SAVED_DURATIONS, ROOT)}", flush=True)
     print(f"all tests done in {time.monotonic() - start:.0f} s", flush=True)
+
+    # Show the processor time of each build with its tests, the largest first
+    by_build = {}
+    for bname, cpu in build_cpu.items():
+        by_build.setdefault(bname, [0.0, 0.0, 0])[0] = cpu
+    for tname, bname, _ in tests:
+        if tname in test_cpu:
+            entry = by_build.setdefault(bname, [0.0, 0.0, 0])
+            entry[1] += test_cpu[tname]
+            entry[2] += 1
+    for bname, (bcpu, tcpu, count) in sorted(by_build.items(), key=lambda item: -sum(item[1][:2])):
+        print(f"processor time of {bname}: {bcpu:.0f} s to build, {tcpu:.0f} s in {count} tests", flush=True)
     print(f"processor time: {sum(build_cpu.values()):.0f} s in {len(build_cpu)} builds,"
           f" {sum(test_cpu.values()):.0f} s in {len(test_cpu)} tests", flush=True)
     if known_failed:
