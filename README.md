@@ -82,76 +82,79 @@ otherwise, with job counts taken from `nproc`. In two chains `make formal` runs 
 missing, and the simulation builds of `make test` and `make mutants` then compile through one object cache in
 `build/ccache`. At its end it prints the wall-clock and processor time of each target and of the whole run, with
 the core count. The runner of `make test` prints the processor time of every build (Verilator and the C++
-compile) and of every test in its result lines, and their totals at its end.
+compile) and of every test in its result lines, then the processor time of each build with its tests, largest
+first, and the totals.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
-two cores, and it aims at half an hour on 8 cores. The last run of `.ci/run`, on a clean clone on 8 cores, took
-2,818 s and used 21,397 s of processor time (`make test` 19,666 s, `make elab` 716 s, `make formal` 515 s,
-`make lint` 475 s, `make coverage` 25 s). Its `make mutants` stopped at the check of its table, and the complete
-run before it measured 1,523 s for that target. Together that is at least 11,460 s on two cores, an estimate
-from processor time, since no run on two cores has been made. It misses both the half hour on 8 cores and the
-2-core limit (`ci_time` in `dv/known_issues.txt`).
+two cores, and it aims at half an hour on 8 cores. No run on two cores has been made, so the 2-core figure is an
+estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores at a load of 30 to 44,
+took 2,818 s and used 21,397 s of processor time (`make test` 19,666 s, `make elab` 716 s, `make formal` 515 s,
+`make lint` 475 s, `make coverage` 25 s), and the run before it measured 1,523 s for `make mutants`. Processor
+time grows with the load of the machine, because the jobs share caches and cores. The build of `top_small`, for
+example, took 1,335 s at a load of 30 to 44 and 779 s at a load of 15 to 22.
 
-The figures below were measured on an 8-core machine at a load of 30 to 44, with coverage and the options of
-`make test` and without the object cache, which is empty on a clean clone. The builds ran under the runner of
-`make test`, and so did the unit tests and four tests of `top_small`. The other tests of `top_small` ran with
-the same arguments under `/usr/bin/time`, and the other C++ levels of `top_small` were compiled by `make` in a
-copy of its build folder. Every test passed with the same check counts at every level, except the two stress
-seeds among them (`top_stress_seed206`, `top_stress_seed213`), which fail as listed in `dv/known_issues.txt`.
+The figures below are those of `make test` measured build by build with its runner and options on an 8-core
+machine at a load of 15 to 22, without the object cache. The executable of `top_full` was built from the same
+sources with the same options in another folder, and its tests ran on it through the runner's own test step.
 
-| Build | C++ level | Verilator (s) | Compile (s) | Tests | Tests (s) |
-|---|---|---|---|---|---|
-| `top_small` | `-O1`, as built | 101 | 1,234 | 18 of its 100 tests | 427.6 |
-| `top_small` | `-O1`, runtime at `-O2` (`OPT_GLOBAL`) | 101 | 1,234, and 35 for the runtime | `top_smoke`, `top_bcast`, `top_random`, `top_reset_repeat` | 116.8 (108.2 as built) |
-| `top_small` | `-O2` | | 547.5 for 10 of its 122 files of per-cycle code, which take 105.7 at `-O1` | not run | |
-| `fabric_p8` | `-O1`, as built | 69 | 492 | all 8 of its tests | 59 |
-| `fabric_p8` | `-O0` | 76 | 291 | all 8 of its tests | 229 |
-| `ordq_p2` | `-O1`, as built before | 4 | 227 | all 5 of its tests | 7.1 |
-| `ordq_p2` | `-O0`, as built now | 4 | 64 | all 5 of its tests | 27.0 |
-| `buf_ppl2` | `-O1`, as built before | 2 | 92 | all 4 of its tests | 2.5 |
-| `buf_ppl2` | `-O0`, as built now | 2 | 56 | all 4 of its tests | 7.9 |
+| Part of `make test` | Build (s) | Tests (s) | Together (s) |
+|---|---|---|---|
+| `top_full`, 45 tests | 2,618 (Verilator 360) | about 5,630 (2,515 for the 12 longest) | about 8,250 |
+| `top_small`, 102 tests | 779 (Verilator 78) | 1,262 | 2,041 |
+| 23 unit benches and `formal_sva`, 222 tests | 2,461 (Verilator 190) | 907 | 3,368 |
+| `make test` | 5,858 | about 7,800 | about 13,660 |
 
-The 18 measured tests of `top_small` run 4,520,000 of the 26,540,000 cycles of its 100 tests, so by cycle
-count its tests take about 2,500 s and the build and tests of the two-port top level about 3,850 s of `make
-test`. The rest of the last run of `make test`, about 15,800 s, went to the full-size top level and the unit
-benches, which were not measured build by build. `-O2` is not used, because its compile of the per-cycle code
-took five times as long on the files measured, and the runtime library at `-O2` ran the four tests no faster.
-`ordq_p2` and `buf_ppl2` compile at `-O0` (`-CFLAGS -O0` on their build lines), which saves 143 s and
-31 s. `fabric_p8`, `ordq_port0_p2` and `formal_sva` stay at `-O1`, because `-O0` saved 194 s, 37 s and 12 s in their
-builds and cost 170 s, 35 s and 7 s in their tests (all their tests, measured the same way). Ten files of
-`top_small` compiled as one unit took 52.1 s against 56.7 s one by one, so grouping Verilator's output would
-save about 0.5 s a file. Grouping has not been tried on a whole build, and the runner keeps one object per file.
+The 12 longest tests of `top_full` were measured, and the other 33 are scaled from their wall-clock times in
+`dv/test_durations.txt` by the ratio of processor to wall-clock time of the 12 (0.53).
 
-The C++ levels of the unit benches were chosen from the earlier figures below, measured one build at a time
-with the runner of `make test` (`scripts/run_tests.py`) at nice 10 on an 8-core machine at a load of 35 to 47,
-with coverage as `make test` builds them. The processor time of a build covers Verilator and the C++ compile,
-and that of the tests their simulation.
-Every test passed with the same check counts at every level and as in the last run of `make test`.
+With the other targets at the figures of the last `.ci/run`, the run needs about 8,460 s on two cores (half of
+16,910 s). The longest chain of dependent steps is the single-threaded Verilator pass of `top_full`, its C++
+compile on two cores and its longest test, about 1,950 s, which the other work overlaps. Adding it in full gives
+10,410 s. The twelve largest tests are all of `top_full`, at 5.2 to 7.2 ms of processor time a cycle against
+0.6 ms for `top_small` without coverage and 0.85 ms with it. Every top-level test first enumerates the switch
+through port 0, one configuration request at a time. At full size that takes 10,500 to 11,900 cycles, 38% of the
+cycles of the 12 measured tests of `top_full`, and at two ports per leaf 20% of the cycles of the tests.
+The top-level tests end when the switch has drained. Their `+cycles` argument is only the cycle watchdog, so no
+test runs idle to its limit. Each test of a unit bench runs its `+cycles` of stimulus and then drains.
+
+The options below were measured and are not used. Results must stay the same, since a test whose random
+stimulus changes can pass or fail differently.
+
+| Option | Measured | Result |
+|---|---|---|
+| `-Os` for the per-cycle code | `top_small` without coverage: 727 s had begun 84 of the 193 compiles, which take 429 s in all at `-O1` | compile too slow, stopped |
+| `-O2` for the per-cycle code | `top_small`: 547.5 s for 10 of its files, which take 105.7 s at `-O1` | compile too slow |
+| Runtime library at `-O2` (`OPT_GLOBAL`) | `top_smoke`, `top_bcast`, `top_random`, `top_reset_repeat` in 116.8 s against 108.2 s | no faster |
+| Two output groups (`--output-groups 2`) | `plsel_p8` compile 349 s against 347 s with one object per file | no faster |
+| Line coverage off in the testbench files (Verilator control file) | `plsel_p8` build 298 s against 364 s, but `plsel_random_p8_s1` ran other stimulus from the same seeds (766,001 checks against 748,526) | stimulus changes |
+
+The C++ levels of the unit benches were chosen from the figures below, measured one build at a time with the
+runner of `make test` at nice 10 on an 8-core machine at a load of 30 to 47, with coverage as `make test` builds
+them. Every test passed with the same check counts at every level.
 
 | Build | C++ level | Build (s) | Tests | Tests (s) |
 |---|---|---|---|---|
+| `fabric_p8` | `-O1`, as built | 561 | all 8 of its tests | 59 |
+| `fabric_p8` | `-O0` | 367 | all 8 of its tests | 229 |
+| `ordq_p2` | `-O1` | 231 | all 5 of its tests | 7.1 |
+| `ordq_p2` | `-O0`, as built | 68 | all 5 of its tests | 27.0 |
+| `buf_ppl2` | `-O1` | 94 | all 4 of its tests | 2.5 |
+| `buf_ppl2` | `-O0`, as built | 58 | all 4 of its tests | 7.9 |
 | `ordq_p8` | `-O1`, as built | 138 | `ordq_random_p8_s1`, `ordq_random_p8_s2`, `ordq_reset_p8`, `ordq_local_path_p8` | 9.7 |
 | `ordq_p8` | `-O2` | 218 | the same | 7.4 |
 | `rdp_p8` | `-O1`, as built | 768 | `rdp_random_p8_s1`, `rdp_cut_through_p8`, `rdp_stall_p8` | 53.8 |
 | `rdp_p8` | `-O0` | 238 | the same | 240.8 |
-| `tx_tb` | `-O1`, as built before | 220 | `tx_random_s1`, `tx_vc_weights_3to1`, `tx_ack_burst` | 6.1 |
-| `tx_tb` | `-O0`, as built now | 87 | the same | 33.5 |
-| `leaf_p8` | `-O1`, as built before | 309 | `leaf_random_p8_s1`, `leaf_reset_p8`, `leaf_rate_p8` | 11.1 |
-| `leaf_p8` | `-O0`, as built now | 165 | the same | 59.9 |
-| `leaf_p8` | `-O0`, as built now | | all 15 of its tests | 144.3 |
+| `tx_tb` | `-O1` | 220 | `tx_random_s1`, `tx_vc_weights_3to1`, `tx_ack_burst` | 6.1 |
+| `tx_tb` | `-O0`, as built | 87 | the same | 33.5 |
+| `leaf_p8` | `-O1` | 309 | `leaf_random_p8_s1`, `leaf_reset_p8`, `leaf_rate_p8` | 11.1 |
+| `leaf_p8` | `-O0`, as built | 165 | the same | 59.9 |
 | `plsel_p8` | `-O1`, as built | 600 | `plsel_random_p8_s1` | 22.1 |
 | `plsel_p8` | `-O0` | 232 | the same | 125.0 |
-| `route_ppl2` | `-O0`, empty cache | 50 with its tests | `route_directed_ppl2`, `route_random_ppl2` | included |
-| `route_ppl2` | `-O0`, second folder, cache filled | 7 with its tests | the same | included |
 
-The `rdp_p8` and `plsel_p8` builds stay at `-O1`, because their fourteen and nineteen tests would lose more
-at `-O0` than their builds gain. Most of the `-O1` compile of `rdp_p8` is one generated file of 8.5 MB that
-holds a single initial block of its testbench. The tx benches and `leaf_p8` are now built at `-O0`, because
-the build time that this saves is larger than the test time that it adds. Mutants M20 and M37 are still
-killed by `tx_random_s1` at that level, and M05 and M27 by `leaf_random_p8_s1` and `leaf_fair_p8`
-(`python3 scripts/mutants.py run` with their `--id`). A build of `route_ppl8` after `route_ppl2` took 5 of its
-30 compiles, the Verilator runtime files, from the cache. The top-level builds were not measured at another
-level, because a two-port build did not get through its C++ compile on the loaded machine.
+`rdp_p8`, `plsel_p8` and `fabric_p8` stay at `-O1`, because their tests would lose more at `-O0` than their
+builds gain, and so do `ordq_port0_p2` and `formal_sva`, whose `-O0` builds saved 37 s and 12 s and cost 35 s and
+7 s in their tests. Mutants M20 and M37 are still killed by `tx_random_s1` at `-O0`, and M05 and M27 by
+`leaf_random_p8_s1` and `leaf_fair_p8` (`python3 scripts/mutants.py run` with their `--id`).
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
 (`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
