@@ -941,6 +941,36 @@ the test is meant to check.
        must stay within the posted bound. All 96 completions must be
        delivered after the credits return.
      -
+   * - ``top_ecr_small_window_cpl_stall``,
+       ``top_ecr_small_window_cpl_data_stall`` and their ``_full`` lines
+     - As ``top_ecr_cpl_held_two_vcs``, but the partner of the last port
+       offers 16 headers and 256 data credits for VC0 P and 32 and 512 for
+       every other class, from a link-down and link-up after enumeration.
+       It returns the credits of each TLP 2 to 40 cycles after the TLP,
+       until it holds the Cpl credits of both VCs, or in the ``data_stall``
+       line only their data credits. Every TC0 write must leave while
+       completions of both VCs wait, in order, equal to the prediction and
+       within the posted bound. No VC may deliver more completions while
+       held than its 512 data credits cover, and all 96 must be delivered
+       after the credits return.
+     -
+   * - ``top_ecr_window4_cpl_stall``, ``top_ecr_window1_cpl_stall`` and
+       their ``_full`` lines
+     - As ``top_ecr_small_window_cpl_stall`` with a VC0 P window of 4
+       headers and 64 data credits, or of 1 header and 32 data credits.
+     -
+   * - ``top_ecr_small_window_p_stall``,
+       ``top_ecr_small_window_p_data_stall`` and their ``_full`` lines
+     - The partner of ``top_ecr_small_window_cpl_stall``, with the window
+       of 16 headers and 256 data credits on VC1 P instead, returns every
+       credit except those of VC0 P, or in the ``data_stall`` line except
+       VC0 P data credits. The four ports each send 12 writes of 128 DW on
+       TC0, of which the initial credit lets 16 leave, and 800 cycles later
+       8 writes of 128 DW on TC5. Every TC5 write must leave while the TC0
+       writes wait, in order, equal to the prediction and within the posted
+       bound, and all 48 TC0 writes must be delivered after the credits
+       return.
+     -
    * - ``top_vc_weights_remote_2_0``, ``top_vc_weights_remote_3_1`` and
        their ``_full`` lines
      - As ``top_vc_weights`` at the last port with weight fields 2,0 or

@@ -174,6 +174,12 @@ class bpsw_tests;
       "top_vc_weights_remote_light": vc_weights_remote_light(0);
       "top_vc_weights_remote_idle": vc_weights_remote_light(1);
       "top_ecr_held_wait": ecr_held_wait();
+      "top_ecr_small_window_cpl_stall": ecr_small_window(0, 0, 16, 256);
+      "top_ecr_small_window_cpl_data_stall": ecr_small_window(0, 1, 16, 256);
+      "top_ecr_small_window_p_stall": ecr_small_window(1, 0, 16, 256);
+      "top_ecr_small_window_p_data_stall": ecr_small_window(1, 1, 16, 256);
+      "top_ecr_window4_cpl_stall": ecr_small_window(0, 0, 4, 64);
+      "top_ecr_window1_cpl_stall": ecr_small_window(0, 0, 1, 32);
       "top_ur_link_stamp": ur_link_stamp();
       "top_ur_kind6_stamp": ur_kind6_stamp();
       "top_ur_kind6_stamp_egress_first": ur_kind6_stamp_egress_first();
@@ -3949,6 +3955,277 @@ class bpsw_tests;
       env.check(entered[i][n].progress_wait <= env.sb.stall_bound, $sformatf(
                 "port %0d write %0d: counted %0d cycles with port %0d idle and holding P credits, bound %0d",
                 sources[i], n, entered[i][n].progress_wait, dst, env.sb.stall_bound));
+    end
+    $display("[%0d] longest count of a write %0d cycles (bound %0d), longest time in the switch %0d cycles",
+             env.cycle, longest, env.sb.stall_bound, longest_inside);
+  endtask
+
+  // Credit return delay of an egress partner drawn afresh every cycle, so that each TLP's
+  // credits come back 2 to 40 cycles after it
+  bit return_jitter_stop;
+  int return_jitter_low;
+  int return_jitter_high;
+
+  task return_jitter(int port);
+    return_jitter_stop = 0;
+    return_jitter_low = 1000;
+    return_jitter_high = 0;
+    fork
+      while (!return_jitter_stop) begin
+        env.tx[port].return_delay = $urandom_range(2, 40);
+        if (env.tx[port].return_delay < return_jitter_low)
+          return_jitter_low = env.tx[port].return_delay;
+        if (env.tx[port].return_delay > return_jitter_high)
+          return_jitter_high = env.tx[port].return_delay;
+        env.wait_cycles(1);
+      end
+    join_none
+  endtask
+
+  // TLPs of one VC and class that a port's partner has counted since its link came up
+  function int partner_count(int port, int v, int c);
+    return env.tx[port].consumed_hdr[v][c];
+  endfunction
+
+  // TLPs of one VC and class still expected at an egress port
+  function int pending_vc_class(int egress, int v, int c);
+    int count;
+    count = 0;
+    foreach (env.sb.pending[egress][i])
+      if (!env.sb.pending[egress][i].optional && env.sb.pending[egress][i].vc == v &&
+          env.sb.pending[egress][i].tlp.cls() == c)
+        count++;
+    return count;
+  endfunction
+
+  // Posted writes of a class with a small partner window past stalled classes of the same
+  // egress port. With p_stall clear the partner holds the Cpl credits of both VCs and the
+  // writes go on TC0 (VC0 P has the window). With p_stall set it holds VC0 P, behind which 12
+  // writes of each source wait, and the writes go on TC5 (VC1 P has the window).
+  task ecr_small_window(bit p_stall, bit data_only, int window_hdr, int window_data);
+    int dst;
+    int sources[4];
+    int window_vc;
+    int held_cls;
+    int held_vcs[$];
+    int held_sent[NUM_VCS];
+    int held_total;
+    int held_room;
+    bit [2:0] write_tc;
+    bpsw_tlp sent[4][8];
+    bpsw_expect entered[4][8];
+    longint left_at[4][8];
+    int matched[4][8];
+    int order[4][$];
+    int delivered;
+    longint writes_sent;
+    longint last_delivery;
+    longint release_cycle;
+    longint next_report;
+    longint longest;
+    longint longest_inside;
+    pc_mode_e hold;
+    string held_what;
+    string held_name;
+    dst = num_ports - 1;
+    sources = '{1, ppl, 2 * ppl, 2 * ppl + 1};
+    window_vc = p_stall ? 1 : 0;
+    write_tc = p_stall ? 3'd5 : 3'd0;
+    held_cls = p_stall ? CLS_P : CLS_CPL;
+    if (p_stall) held_vcs = '{0};
+    else held_vcs = '{0, 1};
+    held_name = p_stall ? "VC0 P" : "Cpl of both VCs";
+    hold = data_only ? PC_HOLD_DATA : PC_HOLD;
+    held_what = data_only ? "data credits" : "header and data credits";
+    start();
+    env.enumerate(1, 1, 2, 1);
+
+    // Give the partner its windows and present them from a restart of the link
+    foreach (env.tx[dst].init_hdr[v, c]) begin
+      env.tx[dst].init_hdr[v][c] = 32;
+      env.tx[dst].init_data[v][c] = 512;
+    end
+    env.tx[dst].init_hdr[window_vc][CLS_P] = window_hdr;
+    env.tx[dst].init_data[window_vc][CLS_P] = window_data;
+    $display("[%0d] restarting the link of port %0d with a VC%0d P window of %0d/%0d, 32/512 for the other classes",
+             env.cycle, dst, window_vc, window_hdr, window_data);
+    env.set_link(dst, 0);
+    env.wait_cycles(200);
+    env.set_link(dst, 1);
+    env.wait_cycles(300);
+    env.check(env.tx[dst].available_hdr(window_vc, CLS_P) == window_hdr &&
+              env.tx[dst].available_data(window_vc, CLS_P) == window_data, $sformatf(
+              "port %0d: partner shows %0d/%0d VC%0d P credits after the link-up, set %0d/%0d",
+              dst, env.tx[dst].available_hdr(window_vc, CLS_P),
+              env.tx[dst].available_data(window_vc, CLS_P), window_vc, window_hdr, window_data));
+    return_jitter(dst);
+
+    // Hold the stalled classes, then load them from the four sources
+    foreach (held_vcs[k]) env.tx[dst].set_mode(held_vcs[k], held_cls, hold);
+    foreach (held_vcs[k]) held_sent[held_vcs[k]] = partner_count(dst, held_vcs[k], held_cls);
+    held_room = 16;
+    if (p_stall) begin
+      $display("[%0d] %s %s held at port %0d, 12 writes of 128 DW on TC0 from ports %0d, %0d, %0d and %0d",
+               env.cycle, held_name, held_what, dst, sources[0], sources[1], sources[2],
+               sources[3]);
+      for (int n = 0; n < 12; n++)
+        foreach (sources[i]) env.send(sources[i], write(sources[i], dst, 128));
+      held_total = 48;
+    end else begin
+      $display("[%0d] %s %s held at port %0d, 12 rounds of two 128 DW completions (TC0, TC5) from ports %0d, %0d, %0d and %0d",
+               env.cycle, held_name, held_what, dst, sources[0], sources[1], sources[2],
+               sources[3]);
+      for (int n = 0; n < 12; n++) begin
+        foreach (sources[i]) begin
+          env.send(sources[i], completion_to(sources[i], dst, 128));
+          env.send(sources[i], completion_to(sources[i], dst, 128, 3'd5));
+        end
+      end
+      held_total = 96;
+    end
+    env.wait_cycles(800);
+    foreach (held_vcs[k])
+      $display("[%0d] VC%0d class %0d: %0d delivered at port %0d on the initial credit, %0d in the switch",
+               env.cycle, held_vcs[k], held_cls,
+               (partner_count(dst, held_vcs[k], held_cls) - held_sent[held_vcs[k]] + 256) % 256,
+               dst, pending_vc_class(dst, held_vcs[k], held_cls));
+
+    // Queue 8 writes of 128 DW at each source and record what the egress port delivers
+    env.egress_record[dst] = {};
+    env.record_traffic = 1;
+    for (int n = 0; n < 8; n++) begin
+      foreach (sources[i]) begin
+        sent[i][n] = write(sources[i], dst, 128);
+        sent[i][n].tc = write_tc;
+        entered[i][n] = null;
+        left_at[i][n] = -1;
+        matched[i][n] = 0;
+        env.send(sources[i], sent[i][n]);
+      end
+    end
+    writes_sent = env.cycle;
+    last_delivery = env.cycle;
+    next_report = env.cycle + 1000;
+    $display("[%0d] 32 writes on TC%0d queued at the sources", env.cycle, write_tc);
+
+    // Wait until every write is out, 4,000 cycles pass without a delivery, or 20,000 cycles
+    delivered = 0;
+    while (delivered < 32 && env.cycle - last_delivery < 4000 &&
+           env.cycle - writes_sent < 20000) begin
+      int left;
+      env.wait_cycles(1);
+      left = note_writes(sent, entered, left_at);
+      if (left != 0) last_delivery = env.cycle;
+      delivered += left;
+      if (env.cycle >= next_report) begin
+        longest = 0;
+        foreach (entered[i, n])
+          if (entered[i][n] != null && left_at[i][n] < 0 && entered[i][n].progress_wait > longest)
+            longest = entered[i][n].progress_wait;
+        $display("[%0d] %0d of 32 writes delivered at port %0d, longest progress count of those in the switch %0d",
+                 env.cycle, delivered, dst, longest);
+        next_report += 1000;
+      end
+    end
+    $display("[%0d] %0d of 32 writes delivered %0d cycles after they were queued", env.cycle,
+             delivered, env.cycle - writes_sent);
+    env.check(delivered == 32, $sformatf(
+              "port %0d: %0d of 32 TC%0d writes still held %0d cycles after they were queued, with a VC%0d P window of %0d/%0d while %s waited for the partner's %s",
+              dst, 32 - delivered, write_tc, env.cycle - writes_sent, window_vc, window_hdr,
+              window_data, held_name, held_what));
+
+    // The held classes must have waited, having sent no more than their initial credit
+    foreach (held_vcs[k]) begin
+      int v;
+      int out;
+      int waiting;
+      v = held_vcs[k];
+      out = (partner_count(dst, v, held_cls) - held_sent[v] + 256) % 256;
+      waiting = pending_vc_class(dst, v, held_cls);
+      $display("[%0d] VC%0d class %0d while held: %0d delivered, %0d waiting, partner has %0d/%0d",
+               env.cycle, v, held_cls, out, waiting, env.tx[dst].available_hdr(v, held_cls),
+               env.tx[dst].available_data(v, held_cls));
+      env.check(waiting != 0, $sformatf(
+                "VC%0d class %0d: nothing waited at port %0d, so the partner's hold did not take", v,
+                held_cls, dst));
+      env.check(out <= held_room, $sformatf(
+                "VC%0d class %0d: %0d TLPs of 128 DW delivered while the partner held its %s, room for %0d",
+                v, held_cls, out, held_what, held_room));
+      if (data_only)
+        env.check(env.tx[dst].available_hdr(v, held_cls) == 32, $sformatf(
+                  "VC%0d class %0d: %0d header credits available, expected all 32 returned", v,
+                  held_cls, env.tx[dst].available_hdr(v, held_cls)));
+    end
+
+    // Resume the held classes and drain, still noting the writes
+    $display("[%0d] returning the %s of %s at port %0d", env.cycle, held_what, held_name, dst);
+    foreach (held_vcs[k]) env.tx[dst].set_mode(held_vcs[k], held_cls, PC_FINITE);
+    release_cycle = env.cycle;
+    while (!env.quiet() && env.cycle - release_cycle < 40000) begin
+      env.wait_cycles(1);
+      void'(note_writes(sent, entered, left_at));
+    end
+    if (env.quiet())
+      $display("[%0d] drained %0d cycles after the credit return", env.cycle,
+               env.cycle - release_cycle);
+    else env.drain(16, "held classes after the credit return");
+    env.record_traffic = 0;
+    return_jitter_stop = 1;
+    $display("[%0d] credit return delays at port %0d drawn from %0d to %0d cycles", env.cycle, dst,
+             return_jitter_low, return_jitter_high);
+    begin
+      int out;
+      int waiting;
+      out = 0;
+      waiting = 0;
+      foreach (held_vcs[k]) begin
+        out += (partner_count(dst, held_vcs[k], held_cls) - held_sent[held_vcs[k]] + 256) % 256;
+        waiting += pending_vc_class(dst, held_vcs[k], held_cls);
+      end
+      env.check(out == held_total && waiting == 0, $sformatf(
+                "port %0d delivered %0d of %0d TLPs of the held classes, %0d still expected", dst,
+                out, held_total, waiting));
+    end
+
+    // Match every delivered write against the prediction, in the order of each source
+    foreach (env.egress_record[dst][k]) begin
+      bpsw_tlp out;
+      bit found;
+      out = env.egress_record[dst][k];
+      if (out.kind != TK_MWR || out.tc != write_tc) continue;
+      found = 0;
+      foreach (entered[i, n]) begin
+        if (found || entered[i][n] == null) continue;
+        if (!entered[i][n].tlp.same(out, entered[i][n].data_mask)) continue;
+        found = 1;
+        matched[i][n]++;
+        order[i].push_back(n);
+      end
+      env.check(found, $sformatf("port %0d delivered a TC%0d write that matches no prediction: %s",
+                                 dst, write_tc, out.describe()));
+    end
+    foreach (sources[i]) begin
+      env.check(order[i].size() == 8, $sformatf("port %0d: %0d of its 8 writes delivered",
+                                                 sources[i], order[i].size()));
+      foreach (order[i][k])
+        env.check(order[i][k] == k, $sformatf("port %0d: write %0d delivered in place %0d",
+                                              sources[i], order[i][k], k));
+    end
+
+    // Check each write against the posted bound
+    longest = 0;
+    longest_inside = 0;
+    foreach (entered[i, n]) begin
+      env.check(entered[i][n] != null && matched[i][n] == 1, $sformatf(
+                "port %0d write %0d: entered %0d, delivered %0d times", sources[i], n,
+                entered[i][n] != null, matched[i][n]));
+      if (entered[i][n] == null) continue;
+      if (left_at[i][n] - entered[i][n].in_cycle > longest_inside)
+        longest_inside = left_at[i][n] - entered[i][n].in_cycle;
+      if (entered[i][n].progress_wait > longest) longest = entered[i][n].progress_wait;
+      env.check(entered[i][n].progress_wait <= env.sb.stall_bound, $sformatf(
+                "port %0d write %0d: counted %0d cycles with port %0d idle and holding VC%0d P credits, bound %0d",
+                sources[i], n, entered[i][n].progress_wait, dst, window_vc, env.sb.stall_bound));
     end
     $display("[%0d] longest count of a write %0d cycles (bound %0d), longest time in the switch %0d cycles",
              env.cycle, longest, env.sb.stall_bound, longest_inside);
