@@ -2068,6 +2068,98 @@ module tb_tx #(
     wait_done(MAX_CYCLES);
   endtask
 
+  // A guarded class and a second class stall, each keeping a 17-cell TLP beyond its reserve. VC1 P
+  // (cover 4) is then held back by the joint bound and VC0 P (cover 8) does not fit the remainder,
+  // so both wait long enough to claim. Once the second stall ends, both must be granted and sent
+  // within the posted bound while the guarded class still stalls.
+  task automatic run_claim_room();
+    int guarded;
+    int second;
+    int room_class;
+    int claim_class;
+    int stalled[$];
+    Tlp waiters[$];
+    int sent;
+    longint freed_at;
+    bit both_seen;
+    guarded = ivc_of(1, CLS_CPL);
+    second = ivc_of(0, CLS_CPL);
+    room_class = ivc_of(1, CLS_P);
+    claim_class = ivc_of(0, CLS_P);
+    stalled = '{guarded, second};
+    idle_pct = 50;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(guarded, FC_HOLD, 16, 256);
+    set_window(second, FC_HOLD, 8, 256);
+    set_window(room_class, FC_NORMAL, 4, 64);
+    set_window(claim_class, FC_NORMAL, 8, 256);
+    partner_restart();
+    $display("classes %0d (guarded) and %0d stall, classes %0d and %0d must be sent once class %0d resumes",
+             guarded, second, room_class, claim_class, second);
+
+    // Stall both classes
+    for (int k = 0; k < 24; k++) begin
+      foreach (stalled[i]) begin
+        Tlp t;
+        if (k >= 9 && stalled[i] == second) continue;
+        t = make_sized(stalled[i] / NUM_CLASSES, cls_e'(stalled[i] % NUM_CLASSES), MAX_TLP_CELLS);
+        t.leaf = 1 + k % 3;
+        queue_tlp(t);
+      end
+    end
+    for (int n = 0; n < 1200; n++) step();
+    foreach (stalled[i])
+      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent, guarded %0d", cycle, stalled[i],
+               used_hdr[stalled[i]], u_dut.u_ecr.held_r[stalled[i]],
+               u_dut.u_ecr.guarded_r[stalled[i]]);
+
+    // Queue four 17-cell TLPs of each waiting class and let both claims come up
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 2; i++) begin
+        Tlp t;
+        int c;
+        c = i == 0 ? room_class : claim_class;
+        t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), MAX_TLP_CELLS);
+        t.leaf = 1 + (k + i) % 3;
+        queue_tlp(t);
+        waiters.push_back(t);
+      end
+    end
+    both_seen = 1'b0;
+    for (int n = 0; n < 400; n++) begin
+      step();
+      if (u_dut.u_ecr.claim_valid_r && u_dut.u_ecr.room_valid_r) both_seen = 1'b1;
+    end
+    $display("[%0d] claim %0d on class %0d, room claim %0d on class %0d, both seen %0d", cycle,
+             u_dut.u_ecr.claim_valid_r, u_dut.u_ecr.claim_ivc_r, u_dut.u_ecr.room_valid_r,
+             u_dut.u_ecr.room_ivc_r, both_seen);
+
+    // Resume the second class by returning its held credit only, so that it stays unguarded, and
+    // time the waiting TLPs
+    fc_mode[second] = FC_NORMAL;
+    freed_at = cycle;
+    sent = 0;
+    while (sent < waiters.size() && cycle - freed_at < 4000) begin
+      step();
+      sent = 0;
+      foreach (waiters[i]) if (waiters[i].delivered) sent++;
+    end
+    $display("[%0d] %0d of %0d waiting TLPs sent %0d cycles after class %0d resumed, class %0d: %0d cells lent",
+             cycle, sent, waiters.size(), cycle - freed_at, second, guarded,
+             u_dut.u_ecr.held_r[guarded]);
+    check(used_hdr[guarded] == 8, $sformatf("guarded class %0d sent what its partner allowed",
+                                             guarded));
+    check(sent == waiters.size() && cycle - freed_at < 2000, $sformatf(
+          "classes %0d and %0d sent within the posted bound of 2000 cycles beside stalled class %0d",
+          room_class, claim_class, guarded));
+
+    // Release the guarded class
+    fc_mode[guarded] = FC_NORMAL;
+    limit_hdr[guarded] += 32;
+    limit_data[guarded] += 1024;
+    wait_done(MAX_CYCLES);
+  endtask
+
   // Cells of a class that the leaves hold or that granted TLPs still take, by the bench's count
   function automatic int lent_cells(int c);
     int n;
@@ -2591,6 +2683,7 @@ module tb_tx #(
     else if (test_name == "vc_stall") run_vc_stall();
     else if (test_name == "class_stall") run_class_stall();
     else if (test_name == "room") run_room();
+    else if (test_name == "claim_room") run_claim_room();
     else if (test_name == "cover") run_cover();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
