@@ -96,6 +96,11 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0][WAIT_W-1:0] joint_wait_r;
   logic [NUM_IVCS-1:0] long_joint;
 
+  // Classes that one claim holds back, and a claim taken in this cycle
+  logic [NUM_IVCS-1:0] room_holds;
+  logic [NUM_IVCS-1:0] claim_holds;
+  logic claim_take;
+
   // Lending turn between the VCs
   logic turn_vc_r;
   logic [VC_WEIGHT_W-1:0] turn_count_r;
@@ -348,12 +353,11 @@ module bpsw_tx_ecr
       joint_held[c] = p_or_cpl && queued_r[c] != '0 && capped[c]
           && uncovered_after[c] <= SUM_W'(STALL_SHARED);
       long_joint[c] = joint_held[c] && joint_wait_r[c] == WAIT_W'(CLAIM_WAIT);
-      allowed[c] = fits[c] && !capped[c];
-      if (room_valid_r && room_ivc_r != IVC_W'(c) && uncovered_after[c] > uncovered[c])
-        allowed[c] = 1'b0;
-      if (p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
-          && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED))
-        allowed[c] = 1'b0;
+      room_holds[c] = room_valid_r && room_ivc_r != IVC_W'(c)
+          && uncovered_after[c] > uncovered[c];
+      claim_holds[c] = p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
+          && shared_used + extra[c] + extra[claim_ivc_r] > SUM_W'(ECR_SHARED);
+      allowed[c] = fits[c] && !capped[c] && !room_holds[c] && !claim_holds[c];
       if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c))
           && shared_used + extra[c] + turn_need > SUM_W'(ECR_SHARED))
@@ -470,17 +474,23 @@ module bpsw_tx_ecr
   // back. While the claim stands, no other class is granted more uncovered cells. A class whose
   // partner's window is small would otherwise refill the room with small asks as its cells leave,
   // and a large ask of another class would wait for good.
+  //
+  // A class that the claim on the remainder holds back does not take the room, and the room is
+  // not taken in a cycle in which that claim is taken. When the two claimants come to hold each
+  // other back, the room is dropped. They could otherwise both wait for as long as a stalled class
+  // keeps part of the remainder.
   always_comb begin
     room_valid_nxt = room_valid_r;
     room_ivc_nxt = room_ivc_r;
     room_rr_nxt = room_rr_r;
     if (room_valid_r && (grant[room_ivc_r] || queued_r[room_ivc_r] == '0
-        || uncovered_after[room_ivc_r] > SUM_W'(STALL_SHARED)))
+        || uncovered_after[room_ivc_r] > SUM_W'(STALL_SHARED)
+        || (claim_holds[room_ivc_r] && room_holds[claim_ivc_r])))
       room_valid_nxt = 1'b0;
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(room_rr_r) + n) % NUM_IVCS;
-      if (!room_valid_r && long_joint[c] && !grant[c]) begin
+      if (!room_valid_r && !claim_take && long_joint[c] && !claim_holds[c] && !grant[c]) begin
         room_valid_nxt = 1'b1;
         room_ivc_nxt = IVC_W'(c);
         room_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
@@ -491,16 +501,21 @@ module bpsw_tx_ecr
   // Take the claim for the next long-waiting head, rotating over the classes, and drop it at its
   // grant. While the turn is active, only a class of the VC with the turn claims, so the VC with
   // the smaller weight cannot hold off the other between its turns.
+  //
+  // Likewise a class that the room claim holds back does not take this claim.
   always_comb begin
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
     claim_rr_nxt = claim_rr_r;
+    claim_take = 1'b0;
     if (claim_valid_r && (grant[claim_ivc_r] || capped[claim_ivc_r])) claim_valid_nxt = 1'b0;
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;
-      if (!claim_valid_r && long_short[c] && (1'(c / NUM_CLASSES) == turn_vc_r || !turn_active))
+      if (!claim_valid_r && long_short[c] && !room_holds[c]
+          && (1'(c / NUM_CLASSES) == turn_vc_r || !turn_active))
       begin
+        claim_take = 1'b1;
         claim_valid_nxt = 1'b1;
         claim_ivc_nxt = IVC_W'(c);
         claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
