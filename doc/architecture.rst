@@ -1217,6 +1217,16 @@ claimant's own bound holds it back. A claimant whose room is held by a class
 that stalls waits as before, and the other classes then get no more
 uncovered cells until the claimant's grant.
 
+A class that one claim holds back does not take the other, because it
+cannot be granted while that claim stands anyway. When both claims are
+wanted in the same cycle, only the claim on the remainder is taken. The
+two claimants can still come to hold each other back later, the room
+claimant needing more of the remainder than the other claimant leaves and
+the remainder claimant raising its uncovered part. The room claim is then
+dropped, and it is not taken again while the claim on the remainder holds
+its class back. Both claimants would otherwise wait for as long as a
+stalled class keeps part of the remainder (``tx_ecr_claim_room``).
+
 Once staged cells drain and idle leaves release their balances, a P or Cpl
 class whose partner's credit surely lets 14 cells leave can reach 36 cells,
 two 17-cell TLPs, and every other P and Cpl class 22 cells. An NP class
