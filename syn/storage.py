@@ -196,11 +196,84 @@ def tree_nodes(node):
             yield from tree_nodes(value)
 
 
+def symbol_address(node):
+    """Address of the symbol that a syntax tree node names."""
+    return int(str(node.get("symbol", "0")).split()[0])
+
+
+def written_symbols(left):
+    """Addresses of the variables that an assignment target writes, whole or in part."""
+    kind = left.get("kind")
+    if kind == "NamedValue":
+        return [symbol_address(left)]
+    if kind in ("ElementSelect", "RangeSelect", "MemberAccess"):
+        return written_symbols(left.get("value", {}))
+    if kind in ("Concatenation", "SimpleAssignmentPattern", "StructuredAssignmentPattern"):
+        return [address for operand in left.get("operands", left.get("elements", []))
+                for address in written_symbols(operand)]
+    return []
+
+
+def copied_register(expression, local_addresses):
+    """Address of the variable that an expression reads as a whole, an element at a
+    constant index or a field, or None for any other expression."""
+    while expression.get("kind") in ("ElementSelect", "MemberAccess"):
+        if expression["kind"] == "ElementSelect" and "constant" not in expression.get("selector", {}):
+            return None
+        expression = expression.get("value", {})
+    if expression.get("kind") != "NamedValue":
+        return None
+    address = symbol_address(expression)
+    return None if address in local_addresses else address
+
+
+def local_copies(block, scope):
+    """Locals declared at the top of a procedural block, as (local name, address of the
+    variable it copies, or None). A local copies a variable when it has no initializer
+    and is written exactly once, whole and outside any condition, from that variable,
+    so its net after elaboration is the copied variable itself."""
+    body = block.get("body", {})
+    if body.get("kind") == "Block":
+        body = body.get("body", {})
+    statements = body.get("list", []) if body.get("kind") == "List" else [body]
+    local_addresses = {}
+    for statement in statements:
+        if statement.get("kind") == "VariableDeclaration":
+            address, _, name = str(statement.get("symbol", "")).partition(" ")
+            local_addresses[int(address)] = name
+
+    # Count every write of each local anywhere in the block
+    writes = {}
+    for node in tree_nodes(block):
+        targets = []
+        if node.get("kind") == "Assignment" and isinstance(node.get("left"), dict):
+            targets = written_symbols(node["left"])
+        elif node.get("kind") == "UnaryOp" and "crement" in str(node.get("op", "")):
+            targets = written_symbols(node.get("operand", {}))
+        for address in targets:
+            writes[address] = writes.get(address, 0) + 1
+
+    copies = {address: None for address in local_addresses}
+    initialized = {member.get("addr") for member in scope.get("members", []) if "initializer" in member}
+    for statement in statements:
+        expression = statement.get("expr", {}) if statement.get("kind") == "ExpressionStatement" else {}
+        left = expression.get("left", {})
+        if expression.get("kind") != "Assignment" or left.get("kind") != "NamedValue":
+            continue
+        address = symbol_address(left)
+        if address in copies and address not in initialized and writes.get(address) == 1 \
+                and not expression.get("op"):
+            copies[address] = copied_register(expression.get("right", {}), local_addresses)
+    return [(local_addresses[address], register) for address, register in copies.items()]
+
+
 def variable_types(ast):
-    """Map hierarchical variable names, as Yosys spells them, to their declared types."""
+    """Map hierarchical variable names, as Yosys spells them, to their declared types, and
+    the locals of procedural blocks that copy a variable to the addresses they copy."""
     bodies = {}
     types = {}
     addresses = {}
+    copies = {}
 
     def index_bodies(node):
         if isinstance(node, dict):
@@ -221,10 +294,18 @@ def variable_types(ast):
         return body
 
     def walk(members, prefix, body):
+        blocks = {member.get("addr"): member for member in members or []
+                  if member.get("kind") == "StatementBlock"}
         for member in members or []:
             kind = member.get("kind")
             name = member.get("name", "")
-            if kind == "Variable":
+            if kind == "ProceduralBlock":
+                # Yosys names an unnamed block $1, $2 and so on, which the key spells as $
+                block = str(member.get("body", {}).get("block", "0")).split()[0]
+                scope = blocks.get(int(block) if block.isdigit() else None, {})
+                for local, register in local_copies(member, scope):
+                    copies.setdefault(f"{prefix}{scope.get('name') or '$'}.{local}", []).append((prefix, register))
+            elif kind == "Variable":
                 types[prefix + name] = member.get("type", "")
                 addresses.setdefault(member.get("addr"), []).append(prefix + name)
             elif kind == "Instance":
@@ -251,7 +332,16 @@ def variable_types(ast):
         if member.get("kind") == "Instance":
             top = resolve(member.get("body"))
             walk(top.get("members"), "", top)
-    return types, addresses
+
+    # Name each copied variable as seen from the scope of its copy
+    def seen_from(prefix, address):
+        visible = [name for name in addresses.get(address, [])
+                   if prefix.startswith(name[:max(name.rfind("."), -1) + 1])]
+        return max(visible, key=len) if visible else None
+
+    copy_of = {local: {seen_from(prefix, address) for prefix, address in sources}
+               for local, sources in copies.items()}
+    return types, addresses, copy_of
 
 
 def entry_writes(ast, addresses):
@@ -352,16 +442,40 @@ def register_bits(design, types):
     return names, memories - {None}, by_source
 
 
-def netlist_arrays(flops, names, types, by_source, entry_written):
+def copied_variable(name, copy_of, sources, by_source):
+    """Variable of a flop that synthesis named after a procedural local holding a copy of
+    it, when the local copies exactly one variable and that variable has a register
+    written at the flop's own source lines."""
+    candidate = re.sub(r"(^|\.)\$\d+(?=\.)", r"\1$", name)
+    while candidate and candidate not in copy_of:
+        cut = max(candidate.rfind("."), candidate.rfind("["))
+        if cut <= 0:
+            return None
+        candidate = candidate[:cut]
+    # A local of the same name that copies nothing, or another variable, rules it out
+    registers = copy_of.get(candidate, set())
+    if len(registers) != 1 or None in registers:
+        return None
+    variable = next(iter(registers))
+    written = set().union(*(by_source.get(key, set()) for key in sources))
+    return variable if variable in written else None
+
+
+def netlist_arrays(flops, names, types, by_source, entry_written, copy_of):
     """Netlist flop bits per declared variable; arrays over the limit apart from the rest."""
     bits = {}
     unmatched = []
     by_input = {}
     unnamed = []
+    copied = {}
     for instance, d_net, sources in flops:
         # Registers are named after the Verilog register plus the cell kind (reg[3]$_DFF_P_)
         name = re.sub(r"\$_[A-Z0-9_]+_$", "", instance)
         variable = names.get(name) or owner(name, types)
+        if variable is None:
+            variable = copied_variable(name, copy_of, sources, by_source)
+            if variable is not None:
+                copied[variable] = copied.get(variable, 0) + 1
         if variable is None:
             unnamed.append((instance, d_net, sources))
             continue
@@ -414,7 +528,7 @@ def netlist_arrays(flops, names, types, by_source, entry_written):
     # counts as array storage, which can only overstate the total
     if anonymous:
         arrays[ANONYMOUS] = (len(anonymous), "no name or source line")
-    return arrays, others, unmatched
+    return arrays, others, unmatched, copied
 
 
 def run_unit(args):
@@ -438,7 +552,7 @@ def run_unit(args):
         cwd=root, check=True)
     with open(ast_file) as handle:
         design = json.load(handle)["design"]
-    types, addresses = variable_types(design)
+    types, addresses, copy_of = variable_types(design)
     entry_written = entry_writes(design, addresses)
 
     # Elaborate for the register behind each bit name that synthesis may keep
@@ -456,7 +570,7 @@ def run_unit(args):
     # Count macros and flops in the netlist
     print(f"storage: {args.unit} reading {os.path.basename(args.netlist)}", flush=True)
     macros, flops = read_netlist(args.netlist, args.unit, sequential_cells(lib_dir))
-    arrays, others, unmatched = netlist_arrays(flops, names, types, by_source, entry_written)
+    arrays, others, unmatched, copied = netlist_arrays(flops, names, types, by_source, entry_written, copy_of)
     wide = {name: value for name, value in others.items()
             if value[0] > ARRAY_MIN_BITS and not name.startswith("unnamed flops of ")}
     stat = os.path.join(args.work, "reports", "asap7", args.unit, "base", "synth_stat.txt")
@@ -472,6 +586,7 @@ def run_unit(args):
                    for name, (count, type_name) in sorted(arrays.items())},
         "other_flop_bits": sum(count for count, _ in others.values()),
         "single_entry_registers": {name: [count, type_name] for name, (count, type_name) in sorted(wide.items())},
+        "copied_flop_bits": copied,
         "unmatched_flop_bits": len(unmatched),
     }
     with open(os.path.join(args.work, "storage.json"), "w") as handle:
@@ -486,6 +601,8 @@ def run_unit(args):
     # Wide registers written whole are single entries and stay outside the count
     for name, (count, type_name) in sorted(wide.items()):
         print(f"  {count:8d}  single  {name}  ({type_name}, written whole, not counted)")
+    for name, count in sorted(copied.items()):
+        print(f"  {count:8d}  copied  {name} (named after a local that copies it)")
     for name, (count, _) in sorted(others.items()):
         if name.startswith("unnamed flops of "):
             print(f"  {count:8d}  placed  {name} (none can pass {ARRAY_MIN_BITS} bits with them)")
