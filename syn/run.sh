@@ -13,7 +13,7 @@ cores=${NUM_CORES:-$(nproc)}
 run_limit=${RUN_LIMIT:-3600}
 
 # Lay out the units past 40,000 cells at two ports per leaf and two planes
-reduced_units=" bpsw_route bpsw_spine bpsw_leaf bpsw_buf "
+reduced_units=" bpsw_route bpsw_spine bpsw_leaf bpsw_buf bpsw_plsel "
 unit_size() {
   if [[ "$mode" == pnr || "$mode" == floorplan ]] && [[ "$reduced_units" == *" $1 "* ]]; then
     echo 2
