@@ -53,10 +53,10 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | missed, at least 5,271,434 bits with bpsw_spine and bpsw_tx counted by the earlier rules and the buffer's macros, though not yet counted from every unit's netlist (bpsw_plsel and bpsw_buf are not counted) | `make synth` |
+| Total storage | at most 5,242,880 bits | missed, at least 5,325,594 bits with bpsw_spine and bpsw_tx counted by the earlier rules and the buffer's macros, though not yet counted from every unit's netlist (bpsw_buf is not counted) | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passed by bpsw_route at the reduced size, not yet by any other unit, as the layout table below gives | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-2,262.2 ps) and bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -158,7 +158,7 @@ Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and us
 `make synth` builds each unit with 8 ports per leaf and 8 planes and times its ports against the budgets of
 the Architecture document (Unit boundaries). Its summary prints each unit's storage
 beside its row of the storage table (Architecture document, Storage) and fails on a unit without a count,
-negative slack or a total over 5,242,880 bits. `make pnr` lays out the units below, the four past 40,000 cells
+negative slack or a total over 5,242,880 bits. `make pnr` lays out the units below, the five past 40,000 cells
 at a reduced size, and `syn/signoff.tcl` fails a unit on a missing report, an unrouted net, a router DRC
 violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
 
@@ -173,7 +173,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
 | bpsw_tx | 32 | 49,010 | +38.7 | VC of the cell on lane 0 (`i_cell`) to a class count (`count_r`) | 567,552 |
-| bpsw_plsel | 4 | not finished | not measured (+66.6 before its latest changes) | still in technology mapping of its submodules, with its hierarchy kept, when the time ran out | not counted |
+| bpsw_plsel | 4 | 260,021 | -2,262.2 | key of a port's last decision (`last_key_r`) through the forwarding of that decision into the stream entry, the dispatch rule, the conflict settling, another port's credit ask (`ask_want`) and the balance update of the egress credit table (`u_ecr`, `tbl_r`) | 54,160 |
 | bpsw_spine | 8 | 79,385 | +5.7 | a register that synthesis left unnamed to the downlink cell output (`o_cell` bit 362) against the fabric link budget, and +81.7 from the uplink cell input (`i_cell`) to an input buffer's head registers | 85,952 |
 | bpsw_ordq | 32 | 129,733 | -173.1 | leaf answer input (`i_cell_rsp_grant`, 1,020 ps budget) to the cell valid output (`o_cell_valid`, 500 ps budget), and -73.7 to a read-port queue register (`q_slot_r`) | 276,224 |
 | bpsw_route | 4 | 98,605 | +271.1 | request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
@@ -193,21 +193,22 @@ all counted is incomplete.
 | Buffer unit links, nullify marks and free lists | 73,728 | not counted | none (bpsw_buf) |
 | Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 |
 | Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
-| Egress credit | 12,000 | 3,840 | bpsw_tx (bpsw_plsel not counted) |
+| Egress credit | 12,000 | 13,328, over | bpsw_plsel 9,488, bpsw_tx 3,840 |
 | Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 276,224, over | bpsw_ordq |
-| Plsel stream and flow tables | 40,960 | not counted | none (bpsw_plsel) |
+| Plsel stream and flow tables | 40,960 | 44,672, over | bpsw_plsel |
 | Error logs and queues, configuration arrays | 12,000 | 17,450, over | bpsw_err 11,040, bpsw_cfg 6,410 |
 | Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none |
 | Arrays outside the storage table | 0 | 26,048, over | bpsw_rx (context pipeline 646 and two credit arrays of 84 a port) |
 
 A vector of one range counts as an array when it is written one entry at a time (Architecture document,
-Storage). The summary also prints the registers over 64 bits that are written whole and so stay outside the
-count, 47,873 bits over the units counted on the current RTL.
+Storage). A flop that synthesis names after a process's local, where the local only copies a register,
+counts with that register. The summary also prints the registers over 64 bits that are written whole and
+so stay outside the count, 47,873 bits over the units counted on the current RTL.
 
 | Unit | Layout size |
 |---|---|
-| bpsw_rx, bpsw_cfg, bpsw_err, bpsw_ordq, bpsw_plsel, bpsw_tx | full (`PORTS_PER_LEAF` 8, `NUM_PLANES` 8 where declared) |
-| bpsw_route, bpsw_spine, bpsw_buf, bpsw_leaf | reduced (`PORTS_PER_LEAF` 2, `NUM_PLANES` 2 where declared) |
+| bpsw_rx, bpsw_cfg, bpsw_err, bpsw_ordq, bpsw_tx | full (`PORTS_PER_LEAF` 8, `NUM_PLANES` 8 where declared) |
+| bpsw_route, bpsw_spine, bpsw_buf, bpsw_leaf, bpsw_plsel | reduced (`PORTS_PER_LEAF` 2, `NUM_PLANES` 2 where declared) |
 
 A plane is always a 4 x 4 switch of 256-bit cells, and `PORTS_PER_LEAF` sets only a few routing bits in it,
 so bpsw_spine synthesizes to 80,427 cells at the reduced size and no size brings it under 40,000 cells.
