@@ -226,7 +226,7 @@ The last layout figures are below, from `make pnr` run one unit at a time (`syn/
 | bpsw_err | full | 34,016 | detailed placement, not finished | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_cfg | full | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_route | reduced | 6,869 | sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
-| bpsw_plsel | reduced | 34,431 | detailed routing, at 80% of its first iteration with 5,606 violations (after global routing the flow reports worst setup slack -526.4 ps and worst hold slack +10.0 ps) | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_plsel | reduced | 34,431 | detailed routing, stopped at 80% of its first iteration with 5,606 violations (after global routing the flow reports worst setup slack -526.4 ps and worst hold slack +10.0 ps) | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
 
 ## Documents
