@@ -225,6 +225,51 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_two_stall_p_data``
      - passes
    * - ``bpsw_tx``
+     - The same with the third class's partner window at 16 header and
+       256 data credits, with the Cpl classes of both VCs stalled while VC0
+       P moves and with VC0 P and VC1 Cpl stalled while VC1 P moves (each
+       also with data credits alone). The smaller windows 8/128, 4/64 and
+       1/32 and the data-limited 32/40 run the same way.
+     - ``tx_ecr_two_stall_w16``, ``tx_ecr_two_stall_w16_data``,
+       ``tx_ecr_two_stall_p_w16``, ``tx_ecr_two_stall_p_w16_data``,
+       ``tx_ecr_two_stall_w8``, ``tx_ecr_two_stall_w4``,
+       ``tx_ecr_two_stall_w1``, ``tx_ecr_two_stall_d40``,
+       ``tx_ecr_two_stall_p_w8_data``, ``tx_ecr_two_stall_p_w4_data``,
+       ``tx_ecr_two_stall_p_w1_data``, ``tx_ecr_two_stall_p_d40_data``
+     - the four 16-header tests pass, the eight smaller windows fail
+       (known issues, ``tx_unguarded_class``)
+   * - ``bpsw_tx``
+     - VC0 P stalls keeping a 17-cell TLP beyond its reserve while VC0 Cpl
+       idles guarded, and eight 17-cell TLPs of VC1 P, whose partner gives
+       the window named, must leave within 4,000 cycles. In the last test
+       VC0 Cpl, with a 32-header window, has completions staged behind the
+       stalled P instead, and VC1 P is guarded.
+     - ``tx_ecr_guard_p_stall_vc1``, ``tx_ecr_guard_p_stall_w8``,
+       ``tx_ecr_guard_p_stall_w4``, ``tx_ecr_guard_p_stall_w1``,
+       ``tx_ecr_guard_p_stall_d40``, ``tx_ecr_cpl_behind_p_stall``
+     - passes, except ``tx_ecr_guard_p_stall_w4``, ``_w1`` and ``_d40``
+       (known issues)
+   * - ``bpsw_tx``
+     - The partner stops returning one class's credits at random points,
+       eight times a test. After each stop the cells of that class that stay
+       in staging, in the fabric or as a leaf's balance must be at most the
+       cells lent at the stop, plus later grants, less later gives and less
+       the lender's cover at the stop. Single-cell TLPs on VC0 and VC1, a
+       data-limited window, mixed sizes, and a Cpl class stopped together
+       with the P class of its VC.
+     - ``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
+       ``tx_ecr_cover_data``, ``tx_ecr_cover_mixed``,
+       ``tx_ecr_cover_cpl_behind_p``
+     - passes
+   * - ``bpsw_tx``
+     - A small-window class keeps taking the uncovered room while a
+       17-cell request of another class waits for it, and two claimants
+       that would hold each other back (one on the remainder, one on the
+       uncovered room). Every waiting TLP must be sent within the test's
+       bound.
+     - ``tx_ecr_room``, ``tx_ecr_claim_room``
+     - passes
+   * - ``bpsw_tx``
      - VC weights with each VC fed from one leaf, whose asks cover two
        256-byte writes and come 8 cycles after each grant, with 12 cycles
        from a grant to staging and the link ready in 82% of cycles. The two
