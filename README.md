@@ -57,7 +57,7 @@ target and feature that does not work yet, with its reason.
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passed by bpsw_route at the reduced size, not yet by any other unit, as the layout table below gives | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-2,262.2 ps) and bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
-| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.4% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
@@ -87,9 +87,9 @@ first, and the totals.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
 two cores, and it aims at half an hour on 8 cores. No run on two cores has been made, so the 2-core figure is an
-estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores at a load of 30 to 44,
-took 2,818 s and used 21,397 s of processor time (`make test` 19,666 s, `make elab` 716 s, `make formal` 515 s,
-`make lint` 475 s, `make coverage` 25 s), and the run before it measured 1,523 s for `make mutants`. Processor
+estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores at a load of about 20,
+took 2,358 s and used 18,413 s of processor time (`make test` 15,240 s, `make mutants` 1,969 s, `make elab` 562 s,
+`make lint` 325 s, `make formal` 298 s, `make coverage` 17 s), at least 9,205 s on two cores. Processor
 time grows with the load of the machine, because the jobs share caches and cores. The build of `top_small`, for
 example, took 1,335 s at a load of 30 to 44 and 779 s at a load of 15 to 22.
 
