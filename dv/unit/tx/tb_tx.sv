@@ -1875,21 +1875,35 @@ module tb_tx #(
   int kept_most;
   longint idle_most;
 
+  // Queue TLPs of one size for a class at leaves 1 to 3 in turn
+  task automatic queue_sized(int c, int cells, int count, output Tlp added[$]);
+    added.delete();
+    for (int k = 0; k < count; k++) begin
+      Tlp t;
+      t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES), cells);
+      t.leaf = 1 + k % 3;
+      queue_tlp(t);
+      added.push_back(t);
+    end
+  endtask
+
+  // Load a busy class with TLPs of one size and let it take what it may for 600 cycles
+  task automatic load_busy(int busy, int cells, int count);
+    Tlp added[$];
+    queue_sized(busy, cells, count, added);
+    for (int n = 0; n < 600; n++) step();
+    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, busy, used_hdr[busy],
+             u_dut.u_ecr.held_r[busy]);
+  endtask
+
   // Queue eight 17-cell TLPs of a class at leaves 1 to 3 and step until they are sent or 4,000
   // cycles have passed
   task automatic move_past(int move, int stalled[$]);
     int kept;
     longint idle_from;
     longint beats_seen;
-    movers.delete();
     move_start = cycle;
-    for (int k = 0; k < 8; k++) begin
-      Tlp t;
-      t = make_sized(move / NUM_CLASSES, cls_e'(move % NUM_CLASSES), MAX_TLP_CELLS);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
-      movers.push_back(t);
-    end
+    queue_sized(move, MAX_TLP_CELLS, 8, movers);
     moved = 0;
     kept_most = 0;
     idle_from = cycle;
@@ -1981,17 +1995,7 @@ module tb_tx #(
       );
 
     // Queue twelve 17-cell TLPs of the busy class behind the stalled ones
-    if (busy >= 0) begin
-      for (int k = 0; k < 12; k++) begin
-        Tlp t;
-        t = make_sized(busy / NUM_CLASSES, cls_e'(busy % NUM_CLASSES), MAX_TLP_CELLS);
-        t.leaf = 1 + k % 3;
-        queue_tlp(t);
-      end
-      for (int n = 0; n < 600; n++) step();
-      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, busy, used_hdr[busy],
-               u_dut.u_ecr.held_r[busy]);
-    end
+    if (busy >= 0) load_busy(busy, MAX_TLP_CELLS, 12);
 
     // Queue eight 17-cell TLPs of the other class at the same leaves
     move_past(move, stalled);
@@ -2047,15 +2051,7 @@ module tb_tx #(
              busy, move, ivc_of(0, CLS_CPL));
 
     // Keep the busy class loaded for the whole test
-    for (int k = 0; k < 1000; k++) begin
-      Tlp t;
-      t = make_sized(0, CLS_P, 5);
-      t.leaf = 1 + k % 3;
-      queue_tlp(t);
-    end
-    for (int n = 0; n < 600; n++) step();
-    $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, busy, used_hdr[busy],
-             u_dut.u_ecr.held_r[busy]);
+    load_busy(busy, 5, 1000);
 
     // Queue eight 17-cell TLPs of the moving class at the same leaves
     move_past(move, none);
