@@ -75,7 +75,9 @@ module bpsw_leaf
   // Open packets per input and VC
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_r;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_nxt;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] lane_r;
+  logic  [       PPL-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] rp_lane_r;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][    LANE_W-1:0] dn_lane_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] lane;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     OUT_W-1:0] lane_nxt;
 
   // Output lanes held by a packet, and the next owner named per target
@@ -146,24 +148,28 @@ module bpsw_leaf
   // Start refusals and next-owner candidates
   logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0]                 pick_found;
   logic  [   NUM_TGT-1:0][  NUM_IVCS-1:0][      IN_W-1:0] pick;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 start_ask;
-  logic  [       PPL-1:0][     TGT_W-1:0]                 rp_start_tgt;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][LOCAL_BITS-1:0] dn_start_port;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 refused_r;
-  logic  [       PPL-1:0][     TGT_W-1:0]                 rp_refused_tgt_r;
-  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0][LOCAL_BITS-1:0] dn_refused_port_r;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     TGT_W-1:0] refused_tgt;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_start_ask;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_refused_r;
+  logic  [NUM_PLANES-1:0][  NUM_IVCS-1:0]                 dn_started_r;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 was_refused;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 was_started;
+  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0][     TGT_W-1:0] last_tgt;
 
   // Allocation
   logic  [    NUM_IN-1:0]                                 in_valid;
   logic  [    NUM_IN-1:0][     IVC_W-1:0]                 in_ivc;
   logic  [    NUM_IN-1:0][     OUT_W-1:0]                 in_out;
   logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                 out_req;
+  logic  [NUM_PLANES-1:0][       PPL-1:0]                 up_req;
   logic  [  NUM_IVCS-1:0][    NUM_IN-1:0]                 in_on_vc;
   logic  [    NUM_IN-1:0]                                 in_gnt;
+  logic  [    NUM_IN-1:0]                                 lane_in_gnt;
+  logic  [       PPL-1:0]                                 up_in_gnt;
   logic  [   NUM_OUT-1:0]                                 out_gnt;
   logic  [   NUM_OUT-1:0][    NUM_IN-1:0]                 out_sel;
+  logic  [NUM_PLANES-1:0][       PPL-1:0]                 up_sel;
   logic  [   NUM_OUT-1:0][      IN_W-1:0]                 out_in;
+  logic  [NUM_PLANES-1:0][LOCAL_BITS-1:0]                 up_in;
   logic  [   NUM_OUT-1:0][     IVC_W-1:0]                 out_ivc;
   logic  [   NUM_OUT-1:0]                                 out_sop;
   logic  [    NUM_IN-1:0]                                 gnt_sop;
@@ -173,8 +179,6 @@ module bpsw_leaf
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 gnt_start;
   logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 open_if_gnt;
   logic  [   NUM_OUT-1:0][  NUM_IVCS-1:0]                 take;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started;
-  logic  [    NUM_IN-1:0][  NUM_IVCS-1:0]                 started_r;
 
   // Data path
   cell_t [       PPL-1:0]                                 rp_cell_r;
@@ -284,20 +288,32 @@ module bpsw_leaf
     end
   end
 
+  // Show the open lane of every input. Downlink packets hold tx lanes only.
+  always_comb begin
+    for (int i = 0; i < PPL; i++) begin
+      lane[i] = rp_lane_r[i];
+    end
+    for (int d = 0; d < NUM_PLANES; d++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        lane[PPL+d][v] = OUT_W'(dn_lane_r[d][v]);
+      end
+    end
+  end
+
   // Precompute what a start or a continuation finds, so the read-port cell only selects
   // among results. The tables are indexed by the raw VC code, which avoids the index
   // arithmetic on the cell's path.
   always_comb begin
     for (int i = 0; i < PPL; i++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        cont_ok[i][v] = out_can[lane_r[i][v]][v];
+        cont_ok[i][v] = out_can[lane[i][v]][v];
       end
     end
 
     // A downlink packet continues on a tx lane only, so its lane selects among those
     for (int d = 0; d < NUM_PLANES; d++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
-        cont_ok[PPL+d][v] = lane_can[lane_r[PPL+d][v][LANE_W-1:0]];
+        cont_ok[PPL+d][v] = lane_can[dn_lane_r[d][v]];
       end
     end
 
@@ -317,7 +333,7 @@ module bpsw_leaf
         for (int i = 0; i < PPL; i++) begin
           code_open[i][c] = open_r[i][v];
           code_cont[i][c] = cont_ok[i][v];
-          code_lane[i][c] = lane_r[i][v];
+          code_lane[i][c] = lane[i][v];
           for (int p = 0; p < PPL; p++) begin
             local_ready[i][p][c] = start_ok[p][v] && (!named_r[p][v] || (next_r[p][v] == IN_W'(i)));
           end
@@ -368,7 +384,6 @@ module bpsw_leaf
       logic is_local;
       logic start_ready;
       logic [OUT_W-1:0] start_lane;
-      int t;
 
       code = i_rp_cell[i].ivc;
       port = i_rp_cell[i].sb.dst_port[LOCAL_BITS-1:0];
@@ -397,15 +412,6 @@ module bpsw_leaf
         rp_req_out[i][o] = i_rp_valid[i]
             && (i_rp_cell[i].sop ? aimed && start_hit[i][o][code] : cont_hit[i][o][code]);
       end
-
-      // Record a refused start for naming, away from the grant path
-      t = is_local ? int'(port) : PPL + int'(plane);
-      if (t >= NUM_TGT) t = 0;
-      for (int v = 0; v < NUM_IVCS; v++) begin
-        start_ask[i][v] = i_rp_valid[i] && i_rp_cell[i].sop && (is_local || (int'(plane) < NUM_PLANES))
-            && (rp_ivc[i] == IVC_W'(v));
-      end
-      rp_start_tgt[i] = TGT_W'(t);
     end
 
     // Route downlink heads to their tx port, alternating lanes to spread starts
@@ -428,15 +434,14 @@ module bpsw_leaf
         prefer1 = (((PPL + d) % 2) == 1) ^ toggle_r;
 
         if (open_r[PPL+d][v]) begin
-          dn_req_out[d][v] = lane_r[PPL+d][v];
+          dn_req_out[d][v] = lane[PPL+d][v];
           dn_req[d][v] = dn_head_valid[d][v] && !dn_head_sop[d][v] && cont_ok[PPL+d][v];
         end else begin
           dn_req_out[d][v] = (ok1 && (prefer1 || !ok0)) ? lane1 : lane0;
           dn_req[d][v] = dn_head_valid[d][v] && dn_head_sop[d][v] && turn && (ok0 || ok1);
         end
 
-        start_ask[PPL+d][v] = dn_head_valid[d][v] && dn_head_sop[d][v];
-        dn_start_port[d][v] = port;
+        dn_start_ask[d][v] = dn_head_valid[d][v] && dn_head_sop[d][v];
       end
     end
   end
@@ -480,7 +485,7 @@ module bpsw_leaf
             : i_dn_cell[d].sb.dst_port[LOCAL_BITS-1:0];
         lane0 = OUT_W'(port) * OUT_W'(TX_LANES);
         turn = !named_r[port][v] || (next_r[port][v] == IN_W'(PPL + d));
-        open_lane = OUT_W'(lane_r[PPL+d][v][LANE_W-1:0]);
+        open_lane = OUT_W'(dn_lane_r[d][v]);
         if (open_r[PPL+d][v]) begin
           dn_ahead_kept[d][v] = valid && !sop && lane_crd_one[open_lane];
         end else begin
@@ -599,22 +604,48 @@ module bpsw_leaf
             && (in_out[PPL+d][LANE_W-1:0] == LANE_W'(o));
       end
     end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      up_req[k] = out_req[NUM_LANES+k][PPL-1:0];
+    end
   end
 
   // Allocate in the cycle a head is seen. A later stage here would stretch every credit
-  // loop past five cycles and cap one VC below a cell a cycle.
+  // loop past five cycles and cap one VC below a cell a cycle. Uplinks take read-port
+  // cells only, so their allocator has the read ports alone as inputs.
   bpsw_fab_alloc #(
       .NUM_IN (NUM_IN),
-      .NUM_OUT(NUM_OUT)
+      .NUM_OUT(NUM_LANES)
   ) u_alloc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_out_req(out_req),
-      .o_in_gnt (in_gnt),
-      .o_out_gnt(out_gnt),
-      .o_out_sel(out_sel),
-      .o_out_in (out_in)
+      .i_out_req(out_req[NUM_LANES-1:0]),
+      .o_in_gnt (lane_in_gnt),
+      .o_out_gnt(out_gnt[NUM_LANES-1:0]),
+      .o_out_sel(out_sel[NUM_LANES-1:0]),
+      .o_out_in (out_in[NUM_LANES-1:0])
   );
+
+  bpsw_fab_alloc #(
+      .NUM_IN (PPL),
+      .NUM_OUT(NUM_PLANES)
+  ) u_up_alloc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_out_req(up_req),
+      .o_in_gnt (up_in_gnt),
+      .o_out_gnt(out_gnt[NUM_OUT-1:NUM_LANES]),
+      .o_out_sel(up_sel),
+      .o_out_in (up_in)
+  );
+
+  // Merge the grants of both allocators
+  always_comb begin
+    in_gnt = lane_in_gnt | NUM_IN'(up_in_gnt);
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      out_sel[NUM_LANES+k] = NUM_IN'(up_sel[k]);
+      out_in[NUM_LANES+k]  = IN_W'(up_in[k]);
+    end
+  end
 
   // Collect the winner's VC and cell kind per output
   always_comb begin
@@ -649,7 +680,7 @@ module bpsw_leaf
     for (int i = 0; i < NUM_IN; i++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         open_nxt[i][v] = in_gnt[i] ? open_if_gnt[i][v] : open_r[i][v];
-        lane_nxt[i][v] = (in_gnt[i] && gnt_open[i][v]) ? in_out[i] : lane_r[i][v];
+        lane_nxt[i][v] = (in_gnt[i] && gnt_open[i][v]) ? in_out[i] : lane[i][v];
       end
     end
   end
@@ -672,25 +703,41 @@ module bpsw_leaf
   end
 
   // Name the next owner of a target among inputs whose start was not taken, in rotation
-  // after the last one named, and clear the name when that input starts. Refusals are
-  // registered first to keep the search off the allocation path.
+  // after the last one named, and clear the name when that input starts. Names look only
+  // at the last cycle's refusals and starts, which keeps the search off the allocation path.
+  //
+  // A read port's last start is rebuilt from its answer registers and the captured cell,
+  // which holds the cell of every answer. A downlink keeps its refusals and starts per VC,
+  // and takes their target from the VC's routing sideband: the sideband stays in place for
+  // at least three cycles after its start leaves, so it still names the target of a start
+  // or refusal of the last cycle.
   always_comb begin
-    for (int i = 0; i < NUM_IN; i++) begin
+    for (int i = 0; i < PPL; i++) begin
+      logic [LOCAL_BITS-1:0] port;
+      logic [PLANE_W-1:0] plane;
+      logic is_local;
+      logic asked;
+      int t;
+
+      port = rp_cell_r[i].sb.dst_port[LOCAL_BITS-1:0];
+      plane = rp_cell_r[i].sb.plane;
+      is_local = (rp_cell_r[i].sb.dst_port >> LOCAL_BITS) == PORT_W'(LEAF_ID);
+      asked = o_rp_rsp_valid[i] && rp_cell_r[i].sop && (is_local || (int'(plane) < NUM_PLANES));
+      t = is_local ? int'(port) : PPL + int'(plane);
+      if (t >= NUM_TGT) t = 0;
       for (int v = 0; v < NUM_IVCS; v++) begin
-        started[i][v] = in_gnt[i] && gnt_start[i][v];
+        logic on_vc;
+        on_vc = ivc_index(rp_cell_r[i].ivc) == IVC_W'(v);
+        was_refused[i][v] = asked && on_vc && !o_rp_rsp_grant[i];
+        was_started[i][v] = o_rp_rsp_valid[i] && rp_cell_r[i].sop && on_vc && o_rp_rsp_grant[i];
+        last_tgt[i][v] = TGT_W'(t);
       end
     end
-  end
-
-  // Target of each registered refusal or start. A read port asks for one VC a cycle, so
-  // it keeps one target, and a downlink reaches tx ports only.
-  always_comb begin
-    for (int v = 0; v < NUM_IVCS; v++) begin
-      for (int i = 0; i < PPL; i++) begin
-        refused_tgt[i][v] = rp_refused_tgt_r[i];
-      end
-      for (int d = 0; d < NUM_PLANES; d++) begin
-        refused_tgt[PPL+d][v] = TGT_W'(dn_refused_port_r[d][v]);
+    for (int d = 0; d < NUM_PLANES; d++) begin
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        was_refused[PPL+d][v] = dn_refused_r[d][v];
+        was_started[PPL+d][v] = dn_started_r[d][v];
+        last_tgt[PPL+d][v] = TGT_W'(dn_head_dst[d][v][LOCAL_BITS-1:0]);
       end
     end
   end
@@ -710,7 +757,7 @@ module bpsw_leaf
         pick_after = '0;
         pick_any = '0;
         for (int i = NUM_IN - 1; i >= 0; i--) begin
-          asked[i] = refused_r[i][v] && (refused_tgt[i][v] == TGT_W'(t));
+          asked[i] = was_refused[i][v] && (last_tgt[i][v] == TGT_W'(t));
           if (asked[i]) begin
             pick_found[t][v] = 1'b1;
             pick_any = IN_W'(i);
@@ -739,7 +786,7 @@ module bpsw_leaf
 
         for (int i = 0; i < NUM_IN; i++) begin
           named_mask[i] = next_r[t][v] == IN_W'(i);
-          started_vc[i] = started_r[i][v] && (refused_tgt[i][v] == TGT_W'(t));
+          started_vc[i] = was_started[i][v] && (last_tgt[i][v] == TGT_W'(t));
         end
 
         if (named_r[t][v] && ((started_vc & named_mask) != '0)) named_nxt[t][v] = 1'b0;
@@ -764,31 +811,31 @@ module bpsw_leaf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
-      lane_r <= '0;
+      rp_lane_r <= '0;
+      dn_lane_r <= '0;
       held_r <= '0;
-      rp_refused_tgt_r <= '0;
-      dn_refused_port_r <= '0;
       named_r <= '0;
       next_r <= '0;
-      refused_r <= '0;
-      started_r <= '0;
+      dn_refused_r <= '0;
+      dn_started_r <= '0;
       toggle_r <= 1'b0;
       lane_crd_r <= {NUM_LANES{TX_CRD_W'(TX_LANE_CRD_INIT)}};
     end else begin
       open_r  <= open_nxt;
-      lane_r  <= lane_nxt;
       held_r  <= held_nxt;
       named_r <= named_nxt;
       next_r  <= next_nxt;
-      for (int i = 0; i < NUM_IN; i++) begin
+      for (int i = 0; i < PPL; i++) begin
+        rp_lane_r[i] <= lane_nxt[i];
+      end
+      for (int d = 0; d < NUM_PLANES; d++) begin
         for (int v = 0; v < NUM_IVCS; v++) begin
-          refused_r[i][v] <= start_ask[i][v] && !(in_gnt[i] && in_on_vc[v][i]);
+          dn_lane_r[d][v] <= LANE_W'(lane_nxt[PPL+d][v]);
+          dn_refused_r[d][v] <= dn_start_ask[d][v] && !(in_gnt[PPL+d] && in_on_vc[v][PPL+d]);
+          dn_started_r[d][v] <= in_gnt[PPL+d] && gnt_start[PPL+d][v];
         end
       end
       lane_crd_r <= lane_crd_nxt;
-      started_r <= started;
-      rp_refused_tgt_r <= rp_start_tgt;
-      dn_refused_port_r <= dn_start_port;
       toggle_r <= !toggle_r;
     end
   end
@@ -809,14 +856,15 @@ module bpsw_leaf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // Take the ack from the captured cell, which holds every cell answered
+  always_comb begin
     for (int i = 0; i < PPL; i++) begin
-      o_loc_ack[i].src_port <= i_rp_cell[i].sb.src_port;
-      o_loc_ack[i].dst_port <= i_rp_cell[i].sb.dst_port;
-      o_loc_ack[i].vc       <= i_rp_cell[i].ivc.vc;
-      o_loc_ack[i].cls      <= i_rp_cell[i].ivc.cls;
-      o_loc_ack[i].plane    <= '0;
-      o_loc_ack[i].tag      <= i_rp_cell[i].sb.tag;
+      o_loc_ack[i].src_port = rp_cell_r[i].sb.src_port;
+      o_loc_ack[i].dst_port = rp_cell_r[i].sb.dst_port;
+      o_loc_ack[i].vc       = rp_cell_r[i].ivc.vc;
+      o_loc_ack[i].cls      = rp_cell_r[i].ivc.cls;
+      o_loc_ack[i].plane    = '0;
+      o_loc_ack[i].tag      = rp_cell_r[i].sb.tag;
     end
   end
 
@@ -825,7 +873,7 @@ module bpsw_leaf
     for (int i = 0; i < PPL; i++) begin
       for (int v = 0; v < NUM_IVCS; v++) begin
         o_rp_open[i][v] = open_r[i][v];
-        o_rp_crd[i][v]  = out_pub[lane_r[i][v]][v];
+        o_rp_crd[i][v]  = out_pub[lane[i][v]][v];
       end
     end
     for (int t = 0; t < NUM_TGT; t++) begin
@@ -1005,7 +1053,7 @@ module bpsw_leaf
     for (genvar v = 0; v < NUM_IVCS; v++) begin : g_vc
       a_downlink_open_lane_is_tx :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          open_r[PPL+d][v] |-> int'(lane_r[PPL+d][v]) < NUM_LANES);
+          open_nxt[PPL+d][v] |-> int'(lane_nxt[PPL+d][v]) < NUM_LANES);
     end
   end
 
