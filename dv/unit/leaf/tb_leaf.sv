@@ -78,6 +78,7 @@ module tb_leaf;
   int short_len = 0;
   int rate_len = MAX_TLP_CELLS;
   bit race_mode = 0;
+  bit race_downlink = 0;
   bit directed = 0;
   bit tx_frozen = 0;
   int gen_cycles = 20000;
@@ -606,6 +607,10 @@ module tb_leaf;
   task automatic race_script();
     int remote;
     remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    if (race_downlink) begin
+      race_downlink_script();
+      return;
+    end
     case (cycle)
       5: tx_frozen = 1'b1;
       10: begin
@@ -639,6 +644,54 @@ module tb_leaf;
         end
       end
     end
+  endtask
+
+  // Hold both lanes of port 0 for VC 1 from read ports while tx returns no credit, then
+  // offer a VC 1 start to port 0 from the last downlink and later from downlink 0. The
+  // last downlink was refused first, so it must be named for port 0 alone and start first
+  // once a lane frees. A downlink names the target of its refusal from its VC's routing
+  // sideband, and this checks that the name goes to that target.
+  task automatic race_downlink_script();
+    int remote;
+    int last;
+    remote = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    last = NPL - 1;
+    case (cycle)
+      5: tx_frozen = 1'b1;
+      10: begin
+        for (int i = 0; i < 2; i++) begin
+          rp_id[i][1]  = new_packet(8, 1, LEAF_ID * PPL, LEAF_ID * PPL + i, 0);
+          rp_idx[i][1] = 0;
+        end
+      end
+      20: begin
+        dn_id[last][1]  = new_packet(2, 1, LEAF_ID * PPL, remote, last);
+        dn_idx[last][1] = 0;
+        race_id = dn_id[last][1];
+      end
+      25: begin
+        dn_id[0][1]  = new_packet(3, 1, LEAF_ID * PPL, remote + 1, 0);
+        dn_idx[0][1] = 0;
+      end
+      40: begin
+        check(start_stat[0][1].named && int'(start_stat[0][1].next) == PPL + last,
+              "refused downlink start did not name its downlink for its target");
+        for (int t = 1; t < PPL + NPL; t++) begin
+          check(!start_stat[t][1].named, $sformatf("target %0d named without a refusal", t));
+        end
+        tx_frozen = 1'b0;
+      end
+      default: ;
+    endcase
+    if (cycle > 40 && !race_seen) begin
+      for (int l = 0; l < TX_LANES; l++) begin
+        if (tx_valid[0][l] && tx_cell[0][l].sop && ivc_index(tx_cell[0][l].ivc) == 1) begin
+          race_seen = 1'b1;
+          check(tx_cell[0][l].data[31:0] == race_id, "other start taken before the named downlink");
+        end
+      end
+    end
+    if (cycle == 299) check(race_seen, "named downlink start never seen");
   endtask
 
   // Follow the two VCs of downlink 0 at tx ports 0 and 1. A cell seen now was granted two
@@ -848,6 +901,7 @@ module tb_leaf;
     turn_mode = $test$plusargs("turn");
     named_mode = $test$plusargs("named");
     race_mode = $test$plusargs("race");
+    race_downlink = $test$plusargs("race_downlink");
     fill_mode = $test$plusargs("fill");
     directed  = rate_mode || race_mode || contend_mode || fill_mode || share_mode || fair_mode
         || turn_mode || named_mode;
