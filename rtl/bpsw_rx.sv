@@ -342,6 +342,7 @@ module bpsw_rx
   rx_ctx_t [ENQ_LAT:0] ctx_r;
   rx_ctx_t [ENQ_LAT:0] ctx;
   logic [ENQ_LAT:0] ctx_valid_r;
+  logic [ENQ_LAT:1][HDR_W-1:0] hdr_r;
   logic in_line_fault;
 
   // A length fault found before the enqueue turns the TLP into a discard
@@ -356,7 +357,6 @@ module bpsw_rx
     new_ctx.len_fault = len_fault;
     new_ctx.ep = info.ep;
     new_ctx.cells = s1_inj_r ? CELL_CNT_W'(1) : info.cells;
-    new_ctx.hdr = s1_data_r[HDR_W-1:0];
     new_ctx.inj_port = s1_inj_port_r;
     new_ctx.inj_vc = s1_inj_vc_r;
     new_ctx.link_gen = link_gen_r;
@@ -395,6 +395,14 @@ module bpsw_rx
   always_ff @(posedge i_clk) begin
     ctx_r[0] <= new_ctx;
     for (int age = 1; age <= ENQ_LAT; age++) ctx_r[age] <= ctx[age-1];
+  end
+
+  // Keep the header of each TLP for its error event. At age 0 the header is
+  // still in the write register, because no closing cell, which is written
+  // as zeros, leaves in the cycle of a start.
+  always_ff @(posedge i_clk) begin
+    hdr_r[1] <= o_wr_data[HDR_W-1:0];
+    for (int age = 2; age <= ENQ_LAT; age++) hdr_r[age] <= hdr_r[age-1];
   end
 
   // Build the descriptor
@@ -482,7 +490,7 @@ module bpsw_rx
     o_err.kind <= enq_event ? enq_kind : EV_MALFORMED;
     o_err.src_port <= PORT_W'(PORT_ID);
     o_err.link_gen <= enq_event ? enq.link_gen : link_gen_r;
-    o_err.hdr <= enq_event ? enq.hdr : cur_hdr_r;
+    o_err.hdr <= enq_event ? hdr_r[ENQ_LAT] : cur_hdr_r;
   end
 
   // Count cells into and out of the buffer, with the cells the buffer pads
@@ -639,6 +647,10 @@ module bpsw_rx
   // Error events never collide
   a_event_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enq_event && late_fault_r));
+
+  // A start leaves its header in the write register
+  a_start_header_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !synthetic);
 `endif
 
 endmodule

@@ -120,6 +120,12 @@ module bpsw_rx_credit
     return sum;
   endfunction
 
+  // Hold a class's committed room in the width of the port reservation and
+  // saturate it, because a class past the reservation leaves no free room
+  // whatever its value. The need of a class is at most its minimum.
+  localparam int COMMIT_W = $clog2(PORT_HALVES + 1);
+  localparam int NEED_W = $clog2(min_halves(int'(CLS_P)) + 1);
+
   // Restart at link-down and step after link-up
   logic link_up_r;
   logic restart;
@@ -217,9 +223,9 @@ module bpsw_rx_credit
 
   // Per-class measurements for the port sums
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0][FC_HDR_W-1:0] open_hdr;
-  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][HALF_W-1:0] commit_r;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][COMMIT_W-1:0] commit_r;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] commit_descs_r;
-  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][HALF_W-1:0] need_r;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0][NEED_W-1:0] need_r;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] need_descs_r;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] overrun;
 
@@ -473,10 +479,15 @@ module bpsw_rx_credit
       logic [DATA_GAP_W-1:0] data_excess_r;
       logic [ HDR_GAP_W-1:0] hdr_restore_d_r;
       logic [DATA_GAP_W-1:0] data_restore_d_r;
+      logic [    HALF_W-1:0] commit_sum;
+      logic [    HALF_W-1:0] need_sum;
+
+      assign commit_sum = hdr_commit_halves_r + data_commit_d_r;
+      assign need_sum   = hdr_need_halves_r + data_need_d_r;
 
       always_ff @(posedge i_clk) begin
-        commit_r[vc][cls] <= hdr_commit_halves_r + data_commit_d_r;
-        need_r[vc][cls] <= hdr_need_halves_r + data_need_d_r;
+        commit_r[vc][cls] <= (commit_sum > HALF_W'({COMMIT_W{1'b1}})) ? '1 : COMMIT_W'(commit_sum);
+        need_r[vc][cls] <= NEED_W'(need_sum);
         hdr_excess_r <= hdr_gap_d_r - hdr_restore_r;
         data_excess_r <= data_gap_d_r - data_restore_r;
         hdr_restore_d_r <= hdr_restore_r;
@@ -728,6 +739,11 @@ module bpsw_rx_credit
       a_limit_data_monotonic :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           prev_ok_r |-> FC_DATA_W'(limit_data_r - prev_data_r) <= FC_DATA_W'(DATA_STEP));
+
+      // The need of a class never passes its minimum
+      a_need_width :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          32'(need_sum) <= HDR_HALVES * MIN_HDR + MIN_DATA);
 
       // Outstanding credits stay within the ceiling, far below half the counter range
       localparam int CEIL_ANY_HDR = (vc == 0 && cls == int'(CLS_NP)) ? NP_SOLE_HDR : CEIL_HDR;

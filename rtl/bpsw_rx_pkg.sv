@@ -45,7 +45,6 @@ package bpsw_rx_pkg;
     logic [PORT_W-1:0] inj_port;
     logic inj_vc;
     logic [LINK_GEN_W-1:0] link_gen;
-    logic [HDR_W-1:0] hdr;
     buf_ptr_t head;
     route_rsp_t rsp;
   } rx_ctx_t;

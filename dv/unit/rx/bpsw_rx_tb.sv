@@ -2175,6 +2175,7 @@ module bpsw_rx_tb;
   task automatic check_random(int p);
     int w, bad, malformed_events, malformed_min, malformed_max, injected, unknown;
     int route_bad, routed_checked;
+    int header_misses, header_checked, e;
     route_bad = 0;
     routed_checked = 0;
     w = 0;
@@ -2246,6 +2247,30 @@ module bpsw_rx_tb;
     malformed_events = 0;
     foreach (err_q[p][i]) if (err_q[p][i].kind == EV_MALFORMED) malformed_events++;
     malformed_max = malformed_min + unknown;
+
+    // Match each malformed TLP, in order, to a malformed event with its own header
+    header_misses = 0;
+    header_checked = 0;
+    e = 0;
+    for (int i = 0; i < sent_q[p].size(); i++) begin
+      if (sent_q[p][i].outcome != EXP_MALFORMED && sent_q[p][i].outcome != EXP_NULLIFIED) continue;
+      while (e < err_q[p].size() &&
+             !(err_q[p][e].kind == EV_MALFORMED && err_q[p][e].hdr == sent_q[p][i].hdr)) begin
+        e++;
+      end
+      if (e < err_q[p].size()) begin
+        header_checked++;
+        e++;
+      end else begin
+        if (header_misses < 5) begin
+          $display("  port %0d TLP %0d: no malformed event with its header %h", p, i,
+                   sent_q[p][i].hdr);
+        end
+        header_misses++;
+      end
+    end
+    check(header_misses == 0 && header_checked > 0, $sformatf(
+          "port %0d %0d malformed TLPs reported in order with their headers", p, header_checked));
     check(malformed_events >= malformed_min && malformed_events <= malformed_max, $sformatf(
           "port %0d malformed events %0d within %0d..%0d",
           p,
