@@ -19,3 +19,6 @@ export SETUP_SLACK_MARGIN = 10
 # 10 ps margin its BC hold ended at -8.5 ps after detailed routing, so it
 # repairs hold to 40 ps.
 export HOLD_SLACK_MARGIN = $(if $(filter $(BPSW_UNIT),bpsw_route),40,10)
+export BPSW_HOLD_BUFFER_PERCENT = 60
+export PRE_CTS_TCL = $(BPSW_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BPSW_ROOT)/syn/repair.tcl
