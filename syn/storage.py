@@ -746,6 +746,7 @@ def run_summary(args):
     total = sum(sum(row.values()) for row in figures.values())
     if missing:
         verdict = f"INCOMPLETE, not counted: {' '.join(missing)}"
+        problems.append(f"total storage incomplete without {' '.join(missing)}")
     elif total <= BUDGET_BITS:
         verdict = "within"
     else:
@@ -763,10 +764,16 @@ def run_summary(args):
             problems.append(f"rows over their line and no known issue {ROWS_ISSUE}")
     for problem in problems:
         lines.append(f"FAIL: {problem}")
-    lines.append("synth: " + ("pass" if not problems else f"{len(problems)} problems"))
-    lines.append(f"{0 if problems else 1} passed, {1 if problems else 0} failed")
+
+    # Each unit passes or fails on its own problems, and the total on the rest
+    failed_units = {unit for unit in INSTANCES if any(problem.startswith(unit + " ") for problem in problems)}
+    total_failed = len(problems) > sum(1 for problem in problems if problem.split()[0] in INSTANCES)
+    failed = len(failed_units) + total_failed
+    passed = len(INSTANCES) + 1 - failed
+    lines.append(f"synth: {passed} passed, {failed} failed ({len(INSTANCES)} units and the storage total)")
     text = "\n".join(lines)
     print(text)
+    os.makedirs(works[0], exist_ok=True)
     with open(os.path.join(works[0], "summary.txt"), "w") as handle:
         handle.write(text + "\n")
     return 0 if not problems else 1
