@@ -58,16 +58,19 @@ unit_hier() {
 
 # Units, largest first, with the memory in GiB that one run may take
 # Synthesis memory is the peak of the yosys run at full size. Layout memory
-# grows with the cells of the layout size and peaks in detailed routing.
+# grows with the cells of the layout size and peaks in detailed routing, where
+# bpsw_cfg took 17.0 GB, bpsw_err 14.4 GB and bpsw_tx 14.6 GB at full size and
+# bpsw_rx 8.6 GB.
 synth_units=(bpsw_leaf bpsw_plsel bpsw_ordq bpsw_route bpsw_spine bpsw_tx bpsw_buf bpsw_cfg bpsw_err bpsw_rx)
 pnr_units=(bpsw_spine bpsw_ordq bpsw_tx bpsw_cfg bpsw_plsel bpsw_err bpsw_leaf bpsw_buf bpsw_rx bpsw_route)
 unit_memory() {
   if [[ "$mode" == pnr || "$mode" == floorplan ]]; then
     case $1 in
-      bpsw_spine) echo 20 ;;
-      bpsw_ordq | bpsw_tx | bpsw_cfg) echo 15 ;;
-      bpsw_plsel | bpsw_err | bpsw_leaf | bpsw_buf) echo 10 ;;
-      bpsw_rx) echo 8 ;;
+      bpsw_spine) echo 22 ;;
+      bpsw_ordq | bpsw_cfg) echo 18 ;;
+      bpsw_tx | bpsw_err) echo 16 ;;
+      bpsw_plsel | bpsw_leaf | bpsw_buf) echo 10 ;;
+      bpsw_rx) echo 9 ;;
       *) echo 4 ;;
     esac
   else
