@@ -32,7 +32,9 @@ module bpsw_tx_fc
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] used_data_r;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] used_data_nxt;
   logic [NUM_IVCS-1:0][FC_HDR_W-1:0] avail_hdr_r;
+  logic [NUM_IVCS-1:0][FC_HDR_W-1:0] avail_hdr_nxt;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] avail_data_r;
+  logic [NUM_IVCS-1:0][FC_DATA_W-1:0] avail_data_nxt;
   logic [NUM_VCS-1:0] vc_up;
   logic [NUM_VCS-1:0] vc_up_r;
   logic cons_valid_r;
@@ -84,6 +86,8 @@ module bpsw_tx_fc
         used_hdr_nxt[c]  = '0;
         used_data_nxt[c] = '0;
       end
+      avail_hdr_nxt[c]  = limit_hdr_r[c] - used_hdr_nxt[c];
+      avail_data_nxt[c] = limit_data_r[c] - used_data_nxt[c];
     end
   end
 
@@ -106,10 +110,8 @@ module bpsw_tx_fc
       inf_data_r   <= i_pc_data_inf;
       used_hdr_r   <= used_hdr_nxt;
       used_data_r  <= used_data_nxt;
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        avail_hdr_r[c]  <= limit_hdr_r[c] - used_hdr_nxt[c];
-        avail_data_r[c] <= limit_data_r[c] - used_data_nxt[c];
-      end
+      avail_hdr_r  <= avail_hdr_nxt;
+      avail_data_r <= avail_data_nxt;
     end
   end
 
@@ -118,30 +120,30 @@ module bpsw_tx_fc
   // least one cell, so H header credits let the first H TLPs leave, at least H cells, unless the
   // data runs out first. A TLP of n cells takes at most 2n data credits and no TLP more than 34,
   // so the TLPs before the first whose data does not fit in D credits come to at least D / 2 - 16
-  // cells. The count is the lesser of the two.
+  // cells. The count is the lesser of the two, taken from the counts of the next cycle.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic [ECR_W-1:0] hdr_cells;
       logic [ECR_W-1:0] data_cells;
-      if (inf_hdr_r[c]) hdr_cells = ECR_W'(STG_CELLS);
-      else if (avail_hdr_r[c] > FC_HDR_W'(1 << (FC_HDR_W - 1))) hdr_cells = '0;
-      else if (avail_hdr_r[c] >= FC_HDR_W'(STG_CELLS)) hdr_cells = ECR_W'(STG_CELLS);
-      else hdr_cells = ECR_W'(avail_hdr_r[c]);
-      if (inf_data_r[c]) data_cells = ECR_W'(STG_CELLS);
-      else if (avail_data_r[c] > FC_DATA_W'(1 << (FC_DATA_W - 1))) data_cells = '0;
-      else if (avail_data_r[c] >= FC_DATA_W'(2 * (STG_CELLS + MAX_TLP_CELLS - 1)))
+      if (i_pc_hdr_inf[c/NUM_CLASSES][c%NUM_CLASSES]) hdr_cells = ECR_W'(STG_CELLS);
+      else if (avail_hdr_nxt[c] > FC_HDR_W'(1 << (FC_HDR_W - 1))) hdr_cells = '0;
+      else if (avail_hdr_nxt[c] >= FC_HDR_W'(STG_CELLS)) hdr_cells = ECR_W'(STG_CELLS);
+      else hdr_cells = ECR_W'(avail_hdr_nxt[c]);
+      if (i_pc_data_inf[c/NUM_CLASSES][c%NUM_CLASSES]) data_cells = ECR_W'(STG_CELLS);
+      else if (avail_data_nxt[c] > FC_DATA_W'(1 << (FC_DATA_W - 1))) data_cells = '0;
+      else if (avail_data_nxt[c] >= FC_DATA_W'(2 * (STG_CELLS + MAX_TLP_CELLS - 1)))
         data_cells = ECR_W'(STG_CELLS);
-      else if (avail_data_r[c] >= FC_DATA_W'(2 * MAX_TLP_CELLS))
-        data_cells = ECR_W'((avail_data_r[c] >> 1) - FC_DATA_W'(MAX_TLP_CELLS - 1));
+      else if (avail_data_nxt[c] >= FC_DATA_W'(2 * MAX_TLP_CELLS))
+        data_cells = ECR_W'((avail_data_nxt[c] >> 1) - FC_DATA_W'(MAX_TLP_CELLS - 1));
       else data_cells = '0;
       leave_cells[c] = '0;
-      if (vc_up_r[c/NUM_CLASSES]) leave_cells[c] = hdr_cells < data_cells ? hdr_cells : data_cells;
+      if (vc_up[c/NUM_CLASSES]) leave_cells[c] = hdr_cells < data_cells ? hdr_cells : data_cells;
     end
   end
 
-  // Register the cover. It falls three cycles after a TLP is chosen for the link, the earliest
-  // cycle in which one of its cells comes back to the lender, so it never counts cells already
-  // returned.
+  // Register the cover of the next cycle. The lender judges the cells that leave by it a cycle
+  // later, three cycles after a TLP is chosen for the link, which is the earliest cycle in which
+  // one of its cells comes back to the lender, so it never counts cells already returned.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_cover <= '0;
     else o_cover <= leave_cells;
