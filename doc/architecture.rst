@@ -712,8 +712,14 @@ Every TLP that ``bpsw_plsel`` grants must be covered by egress credit of its
 egress port and internal VC, whether the port is remote or local and
 whether the TLP is a broadcast copy or was injected. Each plsel keeps one
 entry per egress port and internal VC (192 entries at full size). A grant
-subtracts the TLP's ``cells`` (from ``ps_req_t``) from the entry's balance in
-the decision cycle, and only one grant a cycle may spend from one entry.
+subtracts the TLP's ``cells`` (from ``ps_req_t``) from the entry's balance,
+and only one grant a cycle may spend from one entry. The table takes a
+spend, an ask or the end of a hold in the cycle after the decision, so that
+the decision and the table update each have a cycle. The decision stage
+reads every entry with the change of the cycle before applied, so the next
+decision sees it as if the table had taken it at once. At most one port
+changes an entry in a cycle, which keeps that bypass to one match per
+port.
 
 .. list-table:: Egress credit entry (12 bits)
    :header-rows: 1
@@ -742,7 +748,10 @@ the decision cycle, and only one grant a cycle may spend from one entry.
 
 When the path rule allows a TLP and its own limits leave room (ack depth,
 flow count, local depth) but the balance is short, plsel sends an ask on
-the channel toward the egress port's leaf. The ask gives back the whole
+the channel toward the egress port's leaf. It does not ask while a request
+of another port for the same entry is covered by the balance and allowed
+by its own rule and limits, even if that request then loses a conflict,
+because the ask gives the balance back. The ask gives back the whole
 balance and asks for the TLP's cells, or ``ECR_ASK_MIN`` (9) if that is
 more, or ``ECR_ASK_MIN_NP`` (2) for NP. While the ask is outstanding the
 entry holds nothing, and no other TLP of the leaf can spend from it or ask
@@ -785,7 +794,9 @@ next-leaf permutation every egress port has one such flow, which must carry
 Each channel is registered and carries at most one ask or release a cycle.
 The asks of one cycle toward one leaf are taken in the rotating port order
 of the decision stage, and the others are refused and asked again by
-ordq. When a release and an ask want the same channel, they take turns.
+ordq. When a release and an ask want the same channel, they take turns. A
+release skips an entry that a request of the same cycle asks for or could
+spend from.
 
 Ports that want the same entry take turns to ask, in rounds. Each port
 keeps one record of the entry it waits to ask for, or last asked for. A port

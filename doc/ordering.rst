@@ -368,9 +368,10 @@ local port i is bound to plane i modulo the number of planes.
 A stream of P without RO or IDO that never runs dry would keep its plane
 for good, even when another stream holds it. Plsel therefore refuses such a
 P, without taking a wait slot, while the stream has P in flight, another
-stream holds its bound plane and a free plane is left for it. The stream
-then drains and rebinds with a later P. The hold ends once the stream is
-idle, so it cannot starve the P.
+stream holds its bound plane and a plane is free for its destination leaf
+and VC. Whether the other choosers of the cycle leave that plane to it is
+not asked. The stream then drains and rebinds with a later P. The hold
+ends once the stream is idle, so it cannot starve the P.
 
 A flow may take a new plane only when its count, including dispatches still
 in the pipeline, is zero.

@@ -385,7 +385,11 @@ rules. All unit tests run in ``make test``.
        or after the first spend of a two-TLP ask, while another port waits
        for the same balance must give up the hold. The waiting port must
        be granted within 60 cycles and ahead of the holder, and the holder
-       within 120. Every
+       within 120. Two ports that ask for one balance in consecutive
+       decision cycles must each see the other's spend or ask: of 8 cells
+       left, 5 and then 5 cells leave the second write short, 3 and then 3
+       cells are both granted without delay, and an ask for 17 cells leaves
+       nothing for a 2-cell write in the next cycle. Every
        test also checks that a stream whose plane another stream holds is
        refused while it has writes in flight and a free plane would be
        found, and that it leaves the plane once drained. Only
@@ -407,6 +411,7 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_np_stall_p2``, ``plsel_ecr_e1_p8``, ``plsel_ecr_e1_p2``,
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_ecr_hold_wait_p8``, ``plsel_ecr_hold_wait_p2``,
+       ``plsel_ecr_back_to_back_p8``, ``plsel_ecr_back_to_back_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
      - all pass in the last run of these tests

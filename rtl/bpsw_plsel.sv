@@ -116,6 +116,7 @@ module bpsw_plsel
   logic [PPL-1:0][PLANE_W-1:0] s1_best;
   logic [PPL-1:0][NPL-1:0] s1_least;
   logic [PPL-1:0][NPL-1:0] s1_free;
+  logic [PPL-1:0][ECR_IDX_W-1:0] s1_crd_idx;
   logic [PPL-1:0] s1_open_any;
   logic [LOCAL_BITS-1:0] rr_r;
 
@@ -163,15 +164,15 @@ module bpsw_plsel
   stream_wr_t [PPL-1:0] stream_wr;
   flow_wr_t [PPL-1:0] flow_wr;
 
-  // Decisions and acks of the previous cycle, not yet visible in the values read with them
+  // Decisions and acks of the previous cycle, not yet visible in the values
+  // read with them. Whether they hit the stream in the decision stage is
+  // found at choice and registered, to keep the key compares off the decision.
   stream_wr_t [PPL-1:0] last_stream_wr_r;
-  stream_key_t [PPL-1:0] last_key_r;
+  logic [PPL-1:0] last_hit_r;
   flow_wr_t [PPL-1:0] last_flow_wr_r;
-  logic [PPL-1:0][ACK_SLOTS-1:0] last_ack_valid_r;
-  logic [PPL-1:0][ACK_SLOTS-1:0][STREAM_IDX_W-1:0] last_ack_idx_r;
+  logic [PPL-1:0][ACK_SLOTS-1:0] last_ack_hit_r;
   ack_tag_t [PPL-1:0][ACK_SLOTS-1:0] last_ack_tag_r;
-  logic [PPL-1:0] last_loc_ack_valid_r;
-  logic [PPL-1:0][STREAM_IDX_W-1:0] last_loc_ack_idx_r;
+  logic [PPL-1:0] last_loc_ack_hit_r;
 
   // P decisions of the last cycles, for the refusal chain
   p_decision_t [PPL-1:0][CHAIN_CYCLES-1:0] chain_r;
@@ -438,6 +439,8 @@ module bpsw_plsel
 
       // Keep the first least loaded plane, rotating from the port, for a choice without a free plane
       s1_best[p] = first_from(s1_least[p], p);
+
+      s1_crd_idx[p] = ECR_IDX_W'(int'(i_req[p].dst_port) * NUM_IVCS + int'(ivc_index(ivc)));
     end
   end
 
@@ -448,7 +451,7 @@ module bpsw_plsel
   logic [PPL-1:0] crd_ok;
   logic [PPL-1:0] can_ask;
   logic [PPL-1:0][ECR_IDX_W-1:0] crd_idx;
-  logic [PPL-1:0] same_entry_grant;
+  logic [PPL-1:0] same_entry_cand;
   logic [PPL-1:0] ask_want;
   // Only the credit module needs to know which asks went out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -483,15 +486,16 @@ module bpsw_plsel
   end
 
   // Ask for egress credit when only the balance is short, and not while
-  // another port spends the same balance
+  // another port may spend the same balance. A port that the balance covers
+  // holds off the ask even when it loses a conflict, because waiting for the
+  // grants would put the conflict settling in front of the ask choice.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      same_entry_grant[p] = 1'b0;
+      same_entry_cand[p] = 1'b0;
       for (int q = 0; q < PPL; q++) begin
-        if (q != p && s2_valid_r[q] && grant[q] && crd_idx[q] == crd_idx[p])
-          same_entry_grant[p] = 1'b1;
+        if (q != p && s2_cand[q] && crd_idx[q] == crd_idx[p]) same_entry_cand[p] = 1'b1;
       end
-      ask_want[p] = ready[p] && !s2_own_full[p] && !crd_ok[p] && can_ask[p] && !same_entry_grant[p];
+      ask_want[p] = ready[p] && !s2_own_full[p] && !crd_ok[p] && can_ask[p] && !same_entry_cand[p];
     end
   end
 
@@ -503,11 +507,12 @@ module bpsw_plsel
       .i_rst_n    (i_rst_n),
       .i_chk_valid(s2_valid_r),
       .i_chk_req  (s2_req_r),
+      .i_chk_idx  (crd_idx),
       .o_crd_ok   (crd_ok),
       .o_can_ask  (can_ask),
-      .o_chk_idx  (crd_idx),
       .i_want     (s2_valid_r & ready),
       .i_short    (s2_valid_r & ready & ~s2_own_full & ~crd_ok),
+      .i_cand     (s2_cand),
       .i_spend    (s2_valid_r & grant),
       .i_ask      (ask_want),
       .i_rr       (s2_rr_r),
@@ -545,6 +550,7 @@ module bpsw_plsel
     for (int p = 0; p < PPL; p++) begin
       logic [LOCAL_BITS:0] rank;
       logic [PLANE_BITS:0] seen;
+      logic [NPL-1:0][PLANE_W-1:0] nth_free;
       rank = '0;
       for (int q = 0; q < PPL; q++) begin
         logic earlier;
@@ -553,16 +559,16 @@ module bpsw_plsel
           rank = rank + (LOCAL_BITS + 1)'(1);
       end
       s2_free[p] = s2_free_r[p] & ~recent_new[s2_leaf[p]];
-      s2_found[p] = 1'b0;
-      s2_pick[p] = s2_best_r[p];
+
+      // List the free planes in order first, so that the rank only selects
       seen = '0;
+      for (int k = 0; k < NPL; k++) nth_free[k] = '0;
       for (int k = 0; k < NPL; k++) begin
-        if (s2_free[p][k] && 32'(seen) == 32'(rank)) begin
-          s2_found[p] = 1'b1;
-          s2_pick[p]  = PLANE_W'(k);
-        end
+        if (s2_free[p][k]) nth_free[PLANE_BITS'(seen)] = PLANE_W'(k);
         seen = seen + (PLANE_BITS + 1)'(s2_free[p][k]);
       end
+      s2_found[p] = 32'(rank) < 32'(seen);
+      s2_pick[p] = s2_found[p] ? nth_free[PLANE_BITS'(rank)] : s2_best_r[p];
 
       // A plain P leaves its bound plane only for a plane found above
       s2_better[p] = !s2_stay[p] && s2_found[p];
@@ -616,27 +622,24 @@ module bpsw_plsel
     always_comb begin
       // Only the counts and the plane of the last decision are forwarded
       /* verilator lint_off UNUSEDSIGNAL */
-      stream_wr_t  last;
+      stream_wr_t last;
       /* verilator lint_on UNUSEDSIGNAL */
-      stream_key_t key;
       last = last_stream_wr_r[p];
-      key = s2_key_r[p];
       s2_entry[p] = s2_entry_r[p];
       s2_local[p] = s2_local_r[p];
 
       // Take off the acks applied while the tables were read
       for (int a = 0; a < ACK_SLOTS; a++) begin
-        if (last_ack_valid_r[p][a] && !key.is_local && last_ack_idx_r[p][a] == key.idx) begin
+        if (last_ack_hit_r[p][a]) begin
           s2_entry[p].bound   = s2_entry[p].bound - CNT_W'(last_ack_tag_r[p][a].on_bound);
           s2_entry[p].off_ro  = s2_entry[p].off_ro - CNT_W'(last_ack_tag_r[p][a].off_ro);
           s2_entry[p].off_ido = s2_entry[p].off_ido - CNT_W'(last_ack_tag_r[p][a].off_ido);
         end
       end
-      if (last_loc_ack_valid_r[p] && key.is_local && last_loc_ack_idx_r[p] == key.idx)
-        s2_local[p] = s2_local[p] - CNT_W'(1);
+      if (last_loc_ack_hit_r[p]) s2_local[p] = s2_local[p] - CNT_W'(1);
 
       // Add the last decision
-      if (last.valid && last_key_r[p] == key) begin
+      if (last.valid && last_hit_r[p]) begin
         s2_entry[p].bound = s2_entry[p].bound + CNT_W'(last.inc_bound);
         s2_entry[p].off_ro = s2_entry[p].off_ro + CNT_W'(last.inc_ro);
         s2_entry[p].off_ido = s2_entry[p].off_ido + CNT_W'(last.inc_ido);
@@ -723,6 +726,7 @@ module bpsw_plsel
         .i_flow_plane (s2_flow_plane[p]),
         .i_best_plane (s2_pick[p]),
         .i_best_better(s2_better[p]),
+        .i_free_any   (|s2_free[p]),
         .i_shared     (s2_shared[p]),
         .i_no_room    (s2_no_room[p]),
         .i_chained    (s2_chained[p]),
@@ -735,22 +739,20 @@ module bpsw_plsel
         .o_flow_wr    (flow_wr[p])
     );
 
-    // Keep the acks of this cycle for the correction of the next
+    // Keep the acks of this cycle that hit the stream read, for the correction of the next
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        last_ack_valid_r[p] <= '0;
-        last_loc_ack_valid_r[p] <= 1'b0;
+        last_ack_hit_r[p] <= '0;
+        last_loc_ack_hit_r[p] <= 1'b0;
       end else begin
-        last_ack_valid_r[p] <= ack_valid;
-        last_loc_ack_valid_r[p] <= loc_ack_valid;
+        for (int a = 0; a < ACK_SLOTS; a++) begin
+          last_ack_hit_r[p][a] <= ack_valid[a] && !s1_key[p].is_local && ack_idx[a] == s1_key[p].idx;
+        end
+        last_loc_ack_hit_r[p] <= loc_ack_valid && s1_key[p].is_local && loc_ack_idx == s1_key[p].idx;
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      last_ack_idx_r[p] <= ack_idx;
-      last_ack_tag_r[p] <= ack_tag;
-      last_loc_ack_idx_r[p] <= loc_ack_idx;
-    end
+    always_ff @(posedge i_clk) last_ack_tag_r[p] <= ack_tag;
   end
 
   // Pipeline registers
@@ -795,7 +797,8 @@ module bpsw_plsel
       s2_least_r[p] <= s1_least[p];
       s2_free_r[p] <= s1_free[p];
       s2_open_any_r[p] <= s1_open_any[p];
-      last_key_r[p] <= s2_key_r[p];
+      last_hit_r[p] <= s1_key[p] == s2_key_r[p];
+      crd_idx[p] <= s1_crd_idx[p];
       o_rsp[p].grant <= grant[p];
       o_rsp[p].plane <= plane[p];
       o_rsp[p].ack_req <= ack_req[p];

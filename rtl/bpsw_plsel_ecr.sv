@@ -15,13 +15,17 @@ module bpsw_plsel_ecr
     // Credit check of the requests in the decision stage
     input  logic    [PPL-1:0]                i_chk_valid,
     input  ps_req_t [PPL-1:0]                i_chk_req,
+    // A reduced build uses the low index bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [PPL-1:0][ECR_IDX_W-1:0] i_chk_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic    [PPL-1:0]                o_crd_ok,
     output logic    [PPL-1:0]                o_can_ask,
-    output logic    [PPL-1:0][ECR_IDX_W-1:0] o_chk_idx,
 
     // Outcome of the decision stage
     input logic [PPL-1:0] i_want,
     input logic [PPL-1:0] i_short,
+    input logic [PPL-1:0] i_cand,
     input logic [PPL-1:0] i_spend,
     input logic [PPL-1:0] i_ask,
     input logic [$clog2(PPL)-1:0] i_rr,
@@ -44,6 +48,29 @@ module bpsw_plsel_ecr
   localparam int TICK_W = $clog2(ECR_IDLE_CYCLES);
 
   ecr_entry_t tbl_r[ENTRIES];
+
+  // Spend, ask or end of a hold that each port made in the last cycle. It
+  // reaches tbl_r a cycle late, to keep the decision stage apart from the
+  // table update, so every read of an entry in the decision stage takes the
+  // pending change over tbl_r. A spend or ask holds the entry's new balance,
+  // state and owner, and the end of a hold only its state, because a release
+  // may take the balance in between. At most one port changes an entry in one cycle, because only
+  // one request spends from an entry, only the holder ends a hold, and no
+  // port asks for an entry that another port spends from or holds.
+  logic [PPL-1:0] pend_valid_r;
+  logic [PPL-1:0] pend_fresh_r;
+  logic [PPL-1:0][ENTRY_W-1:0] pend_entry_r;
+  logic [PPL-1:0][CELL_CNT_W-1:0] pend_bal_r;
+  ecr_state_e [PPL-1:0] pend_state_r;
+  logic [PPL-1:0][LOCAL_W-1:0] pend_owner_r;
+
+  // Entries as the decision stage sees them, with the pending changes
+  logic [PPL-1:0][CELL_CNT_W-1:0] view_bal;
+  ecr_state_e [PPL-1:0] view_state;
+  logic [PPL-1:0][LOCAL_W-1:0] view_owner;
+  logic [PPL-1:0][CELL_CNT_W-1:0] new_bal;
+  ecr_state_e [PPL-1:0] new_state;
+  logic [NUM_LEAVES-1:0] release_pending;
 
   // Release sweep and idle tick
   logic [NUM_LEAVES-1:0][CHAN_W-1:0] sweep_r;
@@ -103,12 +130,24 @@ module bpsw_plsel_ecr
   logic [NUM_LEAVES-1:0] release_fire;
   logic [NUM_LEAVES-1:0] release_touched;
 
-  function automatic logic [ECR_IDX_W-1:0] entry_of(logic [PORT_W-1:0] port, logic vc, cls_e cls);
-    ivc_t ivc;
-    ivc.vc  = vc;
-    ivc.cls = cls;
-    return ECR_IDX_W'(int'(port) * NUM_IVCS + int'(ivc_index(ivc)));
-  endfunction
+  // Read every checked entry, and take a pending change of it instead
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      chk_entry[p]  = ENTRY_W'(i_chk_idx[p]);
+      view_bal[p]   = tbl_r[chk_entry[p]].bal;
+      view_state[p] = tbl_r[chk_entry[p]].state;
+      view_owner[p] = tbl_r[chk_entry[p]].owner;
+      for (int q = 0; q < PPL; q++) begin
+        if (pend_valid_r[q] && pend_entry_r[q] == chk_entry[p]) begin
+          view_state[p] = pend_state_r[q];
+          if (pend_fresh_r[q]) begin
+            view_bal[p]   = pend_bal_r[q];
+            view_owner[p] = pend_owner_r[q];
+          end
+        end
+      end
+    end
+  end
 
   // Size every ask, at least the minimum grant of the class. A second TLP that
   // waits behind the asking one is covered too while both fit in ECR_ASK_MAX,
@@ -133,13 +172,9 @@ module bpsw_plsel_ecr
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       logic mine;
-      chk_entry[p] =
-          ENTRY_W'(entry_of(i_chk_req[p].dst_port, i_chk_req[p].dst_vc, i_chk_req[p].cls));
-      o_chk_idx[p] = ECR_IDX_W'(chk_entry[p]);
       chk_leaf[p] = LEAF_W'(i_chk_req[p].dst_port >> LOCAL_BITS);
-      mine = tbl_r[chk_entry[p]].state == ECR_IDLE
-          || (tbl_r[chk_entry[p]].state == ECR_HELD && int'(tbl_r[chk_entry[p]].owner) == p);
-      o_crd_ok[p] = i_chk_valid[p] && mine && tbl_r[chk_entry[p]].bal >= i_chk_req[p].cells;
+      mine = view_state[p] == ECR_IDLE || (view_state[p] == ECR_HELD && int'(view_owner[p]) == p);
+      o_crd_ok[p] = i_chk_valid[p] && mine && view_bal[p] >= i_chk_req[p].cells;
       rec_same[p] = rec_valid_r[p] && rec_entry_r[p] == chk_entry[p];
       rec_mine[p] = rec_same[p] && !rec_served_r[p];
       rec_others[p] = 1'b0;
@@ -154,44 +189,53 @@ module bpsw_plsel_ecr
   // Record only a wait on another port, and keep a waiting record until it is served
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      own_pending[p] = tbl_r[chk_entry[p]].state != ECR_IDLE && int'(tbl_r[chk_entry[p]].owner) == p;
-      hold_end[p] = i_short[p] && tbl_r[chk_entry[p]].state == ECR_HELD
-          && int'(tbl_r[chk_entry[p]].owner) == p;
+      own_pending[p] = view_state[p] != ECR_IDLE && int'(view_owner[p]) == p;
+      hold_end[p] = i_short[p] && view_state[p] == ECR_HELD && int'(view_owner[p]) == p;
       rec_take[p] = i_short[p] && !own_pending[p]
           && !(rec_valid_r[p] && !rec_served_r[p] && !rec_same[p]);
       round_end[p] = o_ask_sent[p] && !rec_others[p];
       more_take[p] = i_chk_valid[p] && !i_spend[p] && own_pending[p] && rec_same[p]
           && i_chk_req[p].desc != ask_desc_r[p];
       keep_held[p] = pair_r[p] && pair_entry_r[p] == chk_entry[p]
-          && tbl_r[chk_entry[p]].bal != i_chk_req[p].cells;
+          && view_bal[p] != i_chk_req[p].cells;
     end
   end
 
-  // Pick one ask per channel, rotating from the decision stage's first port
+  // Pick one ask per channel, the first from the decision stage's first
+  // port, with every port compared with every other at once. The distances
+  // from that port are unsigned, so that the order starts at i_rr.
   always_comb begin
-    ask_win = '0;
     ask_any = '0;
-    for (int n = 0; n < PPL; n++) begin
-      int p;
-      p = (int'(i_rr) + n) % PPL;
-      if (i_ask[p] && !ask_any[chk_leaf[p]]) begin
-        ask_win[p] = 1'b1;
-        ask_any[chk_leaf[p]] = 1'b1;
+    for (int p = 0; p < PPL; p++) begin
+      logic [LOCAL_BITS-1:0] p_dist;
+      p_dist = LOCAL_BITS'(p) - i_rr;
+      ask_win[p] = i_ask[p];
+      for (int q = 0; q < PPL; q++) begin
+        logic [LOCAL_BITS-1:0] q_dist;
+        q_dist = LOCAL_BITS'(q) - i_rr;
+        if (q != p && q_dist < p_dist && i_ask[q] && chk_leaf[q] == chk_leaf[p]) ask_win[p] = 1'b0;
       end
+      if (i_ask[p]) ask_any[chk_leaf[p]] = 1'b1;
     end
   end
 
   // Release at the sweep position when the entry has gone stale. A release
   // yields to an ask on its channel every other time, and skips an entry that a
-  // request spends or asks on in the same cycle.
+  // request may spend from or asks on in the same cycle. A spend or ask still
+  // pending clears the stale flag, so its entry is not ready.
   always_comb begin
     for (int d = 0; d < NUM_LEAVES; d++) begin
       sweep_idx[d] = ENTRY_W'(d * CHAN_ENTRIES + int'(sweep_r[d]));
+      release_pending[d] = 1'b0;
+      for (int q = 0; q < PPL; q++) begin
+        if (pend_valid_r[q] && pend_fresh_r[q] && pend_entry_r[q] == sweep_idx[d])
+          release_pending[d] = 1'b1;
+      end
       release_ready[d] = tbl_r[sweep_idx[d]].stale && tbl_r[sweep_idx[d]].bal != '0
-          && tbl_r[sweep_idx[d]].state != ECR_OUT;
+          && tbl_r[sweep_idx[d]].state != ECR_OUT && !release_pending[d];
       release_touched[d] = 1'b0;
       for (int p = 0; p < PPL; p++) begin
-        if ((i_spend[p] || i_ask[p]) && chk_entry[p] == sweep_idx[d]) release_touched[d] = 1'b1;
+        if ((i_cand[p] || i_ask[p]) && chk_entry[p] == sweep_idx[d]) release_touched[d] = 1'b1;
       end
       release_fire[d] = release_ready[d] && !release_touched[d]
           && (!ask_any[d] || release_first_r[d]);
@@ -355,11 +399,46 @@ module bpsw_plsel_ecr
             o_ecr[d].dst_local <= LOCAL_W'(i_chk_req[p].dst_port[LOCAL_BITS-1:0]);
             o_ecr[d].ivc <= ivc_index(ivc);
             o_ecr[d].ask <= 1'b1;
-            o_ecr[d].give <= ECR_W'(tbl_r[chk_entry[p]].bal);
+            o_ecr[d].give <= ECR_W'(view_bal[p]);
             o_ecr[d].cells <= ask_size[p];
           end
         end
       end
+    end
+  end
+
+  // Work out the change each port makes, for the next cycle
+  always_comb begin
+    for (int p = 0; p < PPL; p++) begin
+      new_bal[p]   = view_bal[p];
+      new_state[p] = view_state[p];
+      if (hold_end[p]) new_state[p] = ECR_IDLE;
+      if (i_spend[p]) begin
+        new_bal[p]   = view_bal[p] - i_chk_req[p].cells;
+        new_state[p] = (view_state[p] == ECR_HELD && keep_held[p]) ? ECR_HELD : ECR_IDLE;
+      end
+      if (o_ask_sent[p]) begin
+        new_bal[p]   = '0;
+        new_state[p] = ECR_OUT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      pend_valid_r <= i_spend | o_ask_sent | hold_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPL; p++) begin
+      pend_fresh_r[p] <= i_spend[p] || o_ask_sent[p];
+      pend_entry_r[p] <= chk_entry[p];
+      pend_bal_r[p]   <= new_bal[p];
+      pend_state_r[p] <= new_state[p];
+      pend_owner_r[p] <= o_ask_sent[p] ? LOCAL_W'(p) : view_owner[p];
     end
   end
 
@@ -376,6 +455,18 @@ module bpsw_plsel_ecr
         ecr_entry_t entry;
         entry = tbl_r[e];
 
+        // Apply the change of the last cycle
+        for (int p = 0; p < PPL; p++) begin
+          if (pend_valid_r[p] && int'(pend_entry_r[p]) == e) begin
+            entry.state = pend_state_r[p];
+            if (pend_fresh_r[p]) begin
+              entry.bal   = pend_bal_r[p];
+              entry.owner = pend_owner_r[p];
+              entry.stale = 1'b0;
+            end
+          end
+        end
+
         // Mark the entry in use while an eligible TLP asks for it. A held grant
         // counts only its owner's TLPs, so it is released if the owner stops
         // asking while other ports wait for the entry.
@@ -385,25 +476,7 @@ module bpsw_plsel_ecr
             entry.used = 1'b1;
         end
 
-        // Give a held balance to every port, unless its holder asks again
-        for (int p = 0; p < PPL; p++) begin
-          if (hold_end[p] && int'(chk_entry[p]) == e) entry.state = ECR_IDLE;
-        end
-
-        // Apply the spends, asks, grants and releases
-        for (int p = 0; p < PPL; p++) begin
-          if (i_spend[p] && int'(chk_entry[p]) == e) begin
-            entry.bal   = entry.bal - i_chk_req[p].cells;
-            entry.state = (entry.state == ECR_HELD && keep_held[p]) ? ECR_HELD : ECR_IDLE;
-            entry.stale = 1'b0;
-          end
-          if (o_ask_sent[p] && int'(chk_entry[p]) == e) begin
-            entry.bal   = '0;
-            entry.state = ECR_OUT;
-            entry.owner = LOCAL_W'(p);
-            entry.stale = 1'b0;
-          end
-        end
+        // Apply the grants and releases
         if (i_ecg_valid[PORT] && i_ecg[PORT].leaf == LEAF_W'(LEAF_ID)
             && i_ecg[PORT].ivc == IVC_W'(IVC)) begin
           entry.bal   = entry.bal + i_ecg[PORT].cells;
@@ -428,6 +501,24 @@ module bpsw_plsel_ecr
   end
 
 `ifndef SYNTHESIS
+  // Entries with the pending changes applied, for the checks here and in the benches
+  ecr_entry_t tbl_now[ENTRIES];
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      tbl_now[e] = tbl_r[e];
+      for (int p = 0; p < PPL; p++) begin
+        if (pend_valid_r[p] && int'(pend_entry_r[p]) == e) begin
+          tbl_now[e].state = pend_state_r[p];
+          if (pend_fresh_r[p]) begin
+            tbl_now[e].bal   = pend_bal_r[p];
+            tbl_now[e].owner = pend_owner_r[p];
+            tbl_now[e].stale = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar d = 0; d < NUM_LEAVES; d++) begin : g_chan_check
     a_release_gives :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -442,7 +533,16 @@ module bpsw_plsel_ecr
     a_grant_asked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ecg_valid[e] && i_ecg[e].leaf == LEAF_W'(LEAF_ID)
-        |-> tbl_r[e*NUM_IVCS+int'(i_ecg[e].ivc)].state == ECR_OUT);
+        |-> tbl_now[e*NUM_IVCS+int'(i_ecg[e].ivc)].state == ECR_OUT);
+  end
+
+  // Only one port changes an entry in a cycle
+  for (genvar p = 0; p < PPL; p++) begin : g_pend_check
+    for (genvar q = p + 1; q < PPL; q++) begin : g_other
+      a_pend_one :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          pend_valid_r[p] && pend_valid_r[q] |-> pend_entry_r[p] != pend_entry_r[q]);
+    end
   end
 
   for (genvar p = 0; p < PPL; p++) begin : g_port_check
@@ -453,7 +553,7 @@ module bpsw_plsel_ecr
         i_ask[p] |-> o_can_ask[p] && !o_crd_ok[p] && !i_spend[p]);
     a_short_not_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hold_end[p] |=> tbl_r[$past(chk_entry[p])].state != ECR_HELD);
+        hold_end[p] |-> ##2 tbl_r[$past(chk_entry[p], 2)].state != ECR_HELD);
   end
 `endif
 

@@ -27,6 +27,7 @@ module bpsw_plsel_rule
     input logic [PLANE_W-1:0] i_flow_plane,
     input logic [PLANE_W-1:0] i_best_plane,
     input logic i_best_better,
+    input logic i_free_any,
     input logic i_shared,
     input logic i_no_room,
     input logic i_chained,
@@ -82,8 +83,12 @@ module bpsw_plsel_rule
     idle = i_stream.bound == '0 && (!i_wait_hit || (waiter && i_wait.rem == '0));
     pinned = i_flow_cnt != '0;
 
-    // Hold a stream of plain P that shares its plane until it is idle, so that it can rebind
-    drain = plain_p && i_remote && i_shared && i_best_better && !idle;
+    // Hold a stream of plain P that shares its plane while a plane is free,
+    // until it is idle, so that it can rebind. Whether a free plane is left
+    // for this request after the other choosers of its row is not asked,
+    // because that count would put the choice of every port in front of the
+    // ready flag and the conflict settling.
+    drain = plain_p && i_remote && i_shared && i_free_any && !idle;
 
     // Apply the table of waits and planes
     go = 1'b1;

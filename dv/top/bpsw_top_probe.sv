@@ -232,7 +232,7 @@ module bpsw_top_probe
     for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ecr_tap
       logic [NUM_IVCS-1:0] out;
       for (genvar c = 0; c < NUM_IVCS; c++) begin : g_ivc
-        assign out[c] = bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_r[e*NUM_IVCS+c].state
+        assign out[c] = bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_now[e*NUM_IVCS+c].state
             == bpsw_plsel_pkg::ECR_OUT;
       end
       assign ecr_out_tap[l][e] = |out;
@@ -241,7 +241,7 @@ module bpsw_top_probe
       always_comb begin
         bal_tap[l][e] = '0;
         for (int c = 0; c < NUM_IVCS; c++)
-          bal_tap[l][e] += SUM_W'(bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_r[e*NUM_IVCS+c].bal);
+          bal_tap[l][e] += SUM_W'(bpsw_top.g_leaf[l].u_plsel.u_ecr.tbl_now[e*NUM_IVCS+c].bal);
       end
     end
     for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_tap

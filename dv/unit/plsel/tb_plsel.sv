@@ -1992,6 +1992,82 @@ module tb_plsel;
                                                               (cold_total - warm_total) / rounds));
   endtask
 
+  // Two ports of the leaf request one balance in consecutive decision cycles,
+  // from 8 cells left of a 9-cell grant. The balance takes a spend or an ask a
+  // cycle after its decision, so the second decision must see the first one
+  // pending: 5 then 5 cells leave the second short, 3 then 3 cells spend 6 of
+  // the 8 and a later ask gives back 2, and an ask for 17 cells leaves nothing
+  // for a 2-cell write in the next cycle.
+  task automatic ecr_back_to_back(int rounds);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int kind_of_round = round % 3;
+      int first_port = round % PPL;
+      int second_port = (round + 1) % PPL;
+      int first_cells = (kind_of_round == 0) ? 5 : (kind_of_round == 1) ? 3 : 17;
+      int second_cells = (kind_of_round == 0) ? 5 : (kind_of_round == 1) ? 3 : 2;
+      Tlp one_cell;
+      Tlp first;
+      Tlp second;
+      Tlp last;
+      longint start;
+
+      // Leave 8 cells of a 9-cell grant for every port
+      drain_credit(dst, v);
+      one_cell = make_tlp(second_port, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 1);
+      queue[second_port].push_back(one_cell);
+      start = now;
+      while (!one_cell.granted && now < start + 100) step();
+      repeat (4) step();
+      check(one_cell.granted && m_bal[dst][v] == 8 && !m_held[dst][v] && !m_out[dst][v], $sformatf(
+            "ecr_back_to_back round %0d: balance %0d, held %0b after the one-cell write", round, m_bal[dst][v],
+            m_held[dst][v]));
+
+      // Offer the two writes one cycle apart
+      first = make_tlp(first_port, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, first_cells);
+      second = make_tlp(second_port, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, second_cells);
+      queue[first_port].push_back(first);
+      offer_only[first_port] = first;
+      step();
+      queue[second_port].push_back(second);
+      offer_only[second_port] = second;
+      step();
+      check(second.first_req == first.first_req + 1, $sformatf(
+            "ecr_back_to_back round %0d: writes first offered %0d cycles apart", round,
+            second.first_req - first.first_req));
+      start = now;
+      while (!(first.granted && second.granted) && now < start + 300) step();
+      check(first.granted && second.granted, $sformatf("ecr_back_to_back round %0d: %s granted %0b, %s granted %0b",
+                                                       round, kind(first), first.granted, kind(second),
+                                                       second.granted));
+      case (kind_of_round)
+        0: check(first.granted_at == first.first_req + PS_LAT && second.granted_at > second.first_req + PS_LAT,
+                 $sformatf("ecr_back_to_back round %0d: 5 then 5 cells of 8 granted after %0d and %0d cycles",
+                           round, first.granted_at - first.first_req, second.granted_at - second.first_req));
+        1: check(first.granted_at == first.first_req + PS_LAT && second.granted_at == second.first_req + PS_LAT,
+                 $sformatf("ecr_back_to_back round %0d: 3 then 3 cells of 8 granted after %0d and %0d cycles",
+                           round, first.granted_at - first.first_req, second.granted_at - second.first_req));
+        default: check(second.denies > 0, $sformatf(
+                       "ecr_back_to_back round %0d: %s granted in the cycle after the ask for 17 cells", round,
+                       kind(second)));
+      endcase
+      for (int i = 0; i < PPL; i++) offer_only[i] = null;
+
+      // Make the leaf ask, which gives back what the two writes left
+      last = make_tlp(first_port, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 17);
+      queue[first_port].push_back(last);
+      start = now;
+      while (!last.granted && now < start + 300) step();
+      check(last.granted, $sformatf("ecr_back_to_back round %0d: %s never granted", round, kind(last)));
+      $display("[%0d] ecr_back_to_back round %0d: %0d then %0d cells granted %0d and %0d cycles after the offer",
+               now, round, first_cells, second_cells, first.granted_at - first.first_req,
+               second.granted_at - second.first_req);
+      drain();
+    end
+  endtask
+
   // Unacked remote grants that need an ack, per plane, to one leaf
   function automatic int depth_of(int plane, int leaf);
     int n = 0;
@@ -2209,6 +2285,7 @@ module tb_plsel;
       "ecr_e1": ecr_e1(cycles / 500);
       "ecr_latency": ecr_latency(cycles / 200);
       "ecr_hold_wait": ecr_hold_wait(cycles / 2000);
+      "ecr_back_to_back": ecr_back_to_back(cycles / 1000);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
