@@ -56,7 +56,7 @@ target and feature that does not work yet, with its reason.
 | Total storage | at most 5,242,880 bits | missed, at least 5,325,594 bits with bpsw_spine and bpsw_tx counted by the earlier rules and the buffer's macros, though not yet counted from every unit's netlist (bpsw_buf is not counted) | `make synth` |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passed by bpsw_route at the reduced size, not yet by any other unit, as the layout table below gives | `make pnr` |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-647.0 ps, in an earlier run) and bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps) and bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.4% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -176,7 +176,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
 | bpsw_tx | 32 | 49,010 | +38.7 | VC of the cell on lane 0 (`i_cell`) to a class count (`count_r`) | 567,552 |
-| bpsw_plsel | 4 | 240,965 | -647.0 (an earlier run, before the ask order of the egress credit module was corrected) | occupancy tick counter (`occ_tick_r`) through the ageing of the plane occupancy and the dispatches of the eight ports, applied one after another, to an owner register (`occ_owner_r`) | not counted |
+| bpsw_plsel | 4 | 244,044 | -589.3 | destination leaf of a port's request in the decision stage (`s2_leaf`) through the rank of the choosers of its row, the free-plane pick, the dispatch rule and another port's stream table update (`u_stream`, `tbl_r`) | 54,160 |
 | bpsw_spine | 8 | 79,385 | +5.7 | a register that synthesis left unnamed to the downlink cell output (`o_cell` bit 362) against the fabric link budget, and +81.7 from the uplink cell input (`i_cell`) to an input buffer's head registers | 85,952 |
 | bpsw_ordq | 32 | 129,733 | -173.1 | leaf answer input (`i_cell_rsp_grant`, 1,020 ps budget) to the cell valid output (`o_cell_valid`, 500 ps budget), and -73.7 to a read-port queue register (`q_slot_r`) | 276,224 |
 | bpsw_route | 4 | 98,605 | +271.1 | request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
