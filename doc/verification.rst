@@ -623,6 +623,54 @@ short. Every cycle from reset, whether or not a window is given, the probe
 checks that the parts add up to the lent count for every egress port, and
 the test fails at the first cycle in which they do not.
 
+With ``+perf_probe`` the probe also checks every lender in every cycle
+against the split of its pool (Architecture, section "Egress credit" under
+"Egress"). No more than 64 cells may be lent in all, and no more than 8 to
+an NP class. The P and Cpl classes may hold no more than 32 cells between
+them beyond their 4-cell reserves. The test fails at the first cycle in
+which a lender exceeds one of these limits.
+
+The probe also counts, from reset, the pipeline hazards in the table below.
+Every test run with ``+perf_probe`` prints the counts at its end, and a test
+that aims at a hazard fails unless it meets it a set number of times, so
+that a change of the design that moves its stimulus away from the hazard is
+seen.
+
+.. list-table:: Hazard counts of the probe
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Count
+     - Event
+   * - ``HZ_SPEND_BACK_TO_BACK``
+     - Plane selection spends from one egress credit entry in two
+       consecutive cycles.
+   * - ``HZ_SPEND_SAME_CYCLE``
+     - Two spends from one entry in one cycle, which the design should
+       never make.
+   * - ``HZ_SPEND_AT_GRANT``
+     - A spend from an entry in the cycle in which the lender's grant for
+       it arrives or in one of the two cycles after.
+   * - ``HZ_GIVE_AFTER_SPEND``
+     - A leaf gives back the balance of an entry, by an ask or a release,
+       within three cycles of a spend from it.
+   * - ``HZ_RELEASE_AT_REQUEST``
+     - A leaf releases the balance of an entry within three cycles of a
+       request for it that is spent or refused for egress credit alone.
+   * - ``HZ_RETURN_AT_GRANT``
+     - A lender grants in a cycle in which its link takes a beat, or in the
+       cycle after, so that staging is freed while it lends.
+   * - ``HZ_STREAM_BACK_TO_BACK``, ``HZ_STREAM_PLANE_SWITCH``
+     - Remote grants of one stream in consecutive cycles, and those of them
+       that take another plane than the grant before.
+   * - ``HZ_READ_AT_FULL``, ``HZ_REFUSE_AT_FULL``
+     - A read port reads the buffer, or the leaf refuses one of its cells,
+       while the port reports no room for granted packets in some internal
+       VC.
+   * - ``HZ_POOL_CONTENDED``
+     - A lender has 48 cells or more lent while asks of two or more leaves
+       wait.
+
 The same table gives the mean cycles from a TLP's grant at plane selection
 to the leaf taking its start cell from the read port (``to_start``), to the
 start cell's write into staging (``to_stage``), and to its end cell's read
@@ -1162,6 +1210,47 @@ the test is meant to check.
        write of its port to another egress, and behind seven older
        completions or eight older writes of its port and VC.
      -
+   * - ``top_ecr_spend_race``
+     - Every other port sends bursts of 2 to 12 TC0 TLPs to port PPL + 1
+       for 50,000 cycles, with gaps of up to 30 cycles or of 240 to 560
+       cycles. Most are single-cell writes, reads and completions, and the
+       rest writes and completions of 2 to 4 cells and writes of 9 to 17.
+       One port of each leaf also sends a 1-DW write, read and completion on
+       TC5 every 500 to 530 cycles, so that requests meet the release of
+       their balance. The partner offers 8 headers and 64 data credits for P
+       and Cpl and returns them 2 to 40 cycles after each TLP. Everything
+       must drain within the posted bound, and the probe must count at least
+       300 entries spent back to back, 250 spent at a grant, 50 given back
+       after a spend, 5 requests at a release and 300 grants while the link
+       frees staging.
+     -
+   * - ``top_ord_stream_planes``
+     - Ports 1 and 3 PPL + 1 send 64 runs of 24 to 40 single-cell TLPs to
+       port 2 PPL + 1 at line rate: plain, RO and IDO writes of two
+       requesters, reads, and completions of two transactions with RO on
+       half of them. The other ports of their leaves send 512-byte writes to
+       the egress leaf, so that the planes differ in depth. Every fourth run
+       is on TC5. The ordering checker must find no forbidden pass, and the
+       probe must count at least 600 grants of one stream in consecutive
+       cycles and 120 of them on another plane than the grant before.
+     - R1
+   * - ``top_rdp_queue_full``
+     - Port 1 sends 6,000 single-cell writes, a twentieth of them reads,
+       at line rate to ports 0, PPL + 1, 2 PPL and 3 PPL + 1 in turn, while
+       three ports of other leaves send 512-byte writes to each of them. The
+       read port's queue must be full in at least 600 cycles in which it
+       reads the buffer, and the writes must arrive in order.
+     -
+   * - ``top_ecr_converge_small_window``
+     - Every other port sends 24 rounds of eight mixed TLPs (small and
+       large writes, reads, small and large completions, on TC0 and TC5)
+       to the last port at once. Its partner offers 4 headers and 64 data
+       credits for P and Cpl and 2 and 8 for NP on both VCs, returned 2 to
+       40 cycles after each TLP, and in every fourth round holds VC0 Cpl for
+       600 cycles or VC1 NP for 1,000. No TLP may overrun the partner's
+       credit, everything must drain, and the lender must have 48 cells or
+       more lent with asks of two leaves waiting in at least 1,000 cycles.
+     - E1
    * - ``top_perf_uniform``
      - Egress utilization with uniform random destinations and 256-byte
        writes, target at least 92%.

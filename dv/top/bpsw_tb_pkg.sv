@@ -77,6 +77,24 @@ package bpsw_tb_pkg;
 
   int unsigned cover_hits[CV_COUNT];
 
+  // Pipeline hazards that the fabric probe counts from reset, for the tests that aim at them
+  typedef enum int {
+    HZ_SPEND_BACK_TO_BACK,
+    HZ_SPEND_SAME_CYCLE,
+    HZ_SPEND_AT_GRANT,
+    HZ_GIVE_AFTER_SPEND,
+    HZ_RELEASE_AT_REQUEST,
+    HZ_RETURN_AT_GRANT,
+    HZ_STREAM_BACK_TO_BACK,
+    HZ_STREAM_PLANE_SWITCH,
+    HZ_READ_AT_FULL,
+    HZ_REFUSE_AT_FULL,
+    HZ_POOL_CONTENDED,
+    HZ_COUNT
+  } hazard_e;
+
+  longint unsigned hazard_hits[HZ_COUNT];
+
   function automatic void cover_hit(cover_point_e point);
     cover_hits[point]++;
   endfunction

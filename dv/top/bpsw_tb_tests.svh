@@ -186,10 +186,15 @@ class bpsw_tests;
       "top_cfg_ur_stamp": cfg_ur_stamp();
       "top_reserved_fmt": reserved_fmt();
       "top_reset_repeat": reset_repeat();
+      "top_ecr_spend_race": ecr_spend_race();
+      "top_ord_stream_planes": ord_stream_planes();
+      "top_rdp_queue_full": rdp_queue_full();
+      "top_ecr_converge_small_window": ecr_converge_small_window();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     if (env.quiet()) env.check_credits_restored();
     env.sb.final_check();
+    if ($test$plusargs("perf_probe")) show_hazards();
     $display("[%0d] posted bound: longest wait behind stalled NP requests %0d idle cycles, longest progress count %0d idle cycles with P credits (bound %0d)",
              env.cycle, env.sb.longest_stall, env.sb.longest_progress_wait, env.sb.stall_bound);
     $display("[%0d] equal predictions of one stream with another TLP between them: %0d", env.cycle,
@@ -5769,4 +5774,332 @@ class bpsw_tests;
     return $sformatf("at cycle %0d %s", records[index].out_cycle - base,
                      records[index].describe());
   endfunction
+  // Print the pipeline hazards that the fabric probe has counted since reset
+  function void show_hazards();
+    for (int k = 0; k < HZ_COUNT; k++)
+      $display("[%0d] hazard %s: %0d", env.cycle, hazard_e'(k), hazard_hits[k]);
+  endfunction
+
+  // A test that aims at a hazard must have met it, or its checks prove nothing about it
+  function void check_hazard(hazard_e point, longint unsigned minimum);
+    env.check(hazard_hits[point] >= minimum, $sformatf(
+              "hazard %s met %0d times, fewer than the %0d the test aims at", point,
+              hazard_hits[point], minimum));
+  endfunction
+
+  // The hazard counts and the egress credit checks run in the fabric probe
+  function void need_probe();
+    if (!$test$plusargs("perf_probe"))
+      env.fail("this test needs +perf_probe for its hazard counts and egress credit checks");
+  endfunction
+
+  // One burst of TC0 TLPs from a port to an egress: mostly single-cell writes, reads and
+  // completions, some of 2 to 4 cells and a few of 9 to 17, so that a leaf's balance is short
+  // of a TLP while other ports spend from it
+  task spend_burst(int src, int dst, int count);
+    for (int n = 0; n < count; n++) begin
+      bpsw_tlp tlp;
+      int pick;
+      pick = $urandom_range(99);
+      if (pick < 35) tlp = write(src, dst, 1);
+      else if (pick < 50) tlp = read(src, dst, 1);
+      else if (pick < 60) tlp = completion_to(src, dst, 1);
+      else if (pick < 75) tlp = write(src, dst, 8 + $urandom_range(16));
+      else if (pick < 85) tlp = completion_to(src, dst, 8 + $urandom_range(16));
+      else tlp = write(src, dst, 64 + $urandom_range(64));
+      env.send(src, tlp);
+    end
+  endtask
+
+  // Bursts from one port until a cycle, with short gaps or gaps around the release period of an
+  // unused egress credit balance (256 to 512 cycles)
+  task spend_race_source(int src, int dst, longint stop_cycle);
+    while (env.cycle < stop_cycle) begin
+      spend_burst(src, dst, 2 + $urandom_range(10));
+      throttle(src, 16);
+      if ($urandom_range(9) < 7) env.wait_cycles($urandom_range(30));
+      else env.wait_cycles(240 + $urandom_range(320));
+    end
+  endtask
+
+  // A 1-DW write, read and completion on TC5 from one port every gap to gap + 30 cycles, so that each
+  // VC1 entry of its leaf goes unused for a release period and its next request falls at a
+  // random phase of the release sweep
+  task release_trickle(int src, int dst, int gap, longint stop_cycle);
+    while (env.cycle < stop_cycle) begin
+      bpsw_tlp tlp;
+      tlp = write(src, dst, 1);
+      tlp.tc = 3'd5;
+      env.send(src, tlp);
+      tlp = read(src, dst, 1);
+      tlp.tc = 3'd5;
+      env.send(src, tlp);
+      tlp = completion_to(src, dst, 1, 3'd5);
+      env.send(src, tlp);
+      env.wait_cycles(gap + $urandom_range(30));
+    end
+  endtask
+
+  // Bursts of mostly single-cell TC0 TLPs from every other port to one egress port, so that one
+  // egress credit entry of a leaf is spent in consecutive cycles, in the cycles of a grant to it
+  // and just before its balance is given back by an ask. One port of each leaf also sends TC5
+  // TLPs at intervals a little over two release periods, so that requests meet the release of
+  // their entry. The partner's P and Cpl windows of 8 headers and 64 data credits, returned 2
+  // to 40 cycles after each TLP, keep staging and the lender's pool busy, so that cells come
+  // back in the cycles of grants and an overspent balance overruns staging.
+  task ecr_spend_race();
+    int dst;
+    int gap;
+    longint stop_cycle;
+    need_probe();
+    dst = ppl + 1;
+
+    // Take the trickle's gap from +trickle_gap, where 0 sends no trickle
+    if (!$value$plusargs("trickle_gap=%d", gap)) gap = 500;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      env.tx[dst].init_hdr[v][CLS_P] = 8;
+      env.tx[dst].init_data[v][CLS_P] = 64;
+      env.tx[dst].init_hdr[v][CLS_CPL] = 8;
+      env.tx[dst].init_data[v][CLS_CPL] = 64;
+      env.tx[dst].init_hdr[v][CLS_NP] = 4;
+      env.tx[dst].init_data[v][CLS_NP] = 8;
+    end
+    start();
+    env.enumerate(1, 1, 2, 1);
+    return_jitter(dst);
+    stop_cycle = env.cycle + 50000;
+    $display("[%0d] bursts from every other port to port %0d until cycle %0d", env.cycle, dst,
+             stop_cycle);
+    for (int p = 0; p < num_ports; p++) begin
+      if (p == dst) continue;
+      fork
+        automatic int src = p;
+        spend_race_source(src, dst, stop_cycle);
+      join_none
+      if (gap > 0 && (p % ppl == ppl - 1 || (p == dst - 1 && dst % ppl == ppl - 1))) begin
+        fork
+          automatic int src = p;
+          release_trickle(src, dst, gap, stop_cycle);
+        join_none
+      end
+    end
+    while (env.cycle < stop_cycle) begin
+      env.wait_cycles(10000);
+      $display("[%0d] %0d TLPs delivered at port %0d, %0d outstanding, %0d requests at a release",
+               env.cycle, env.sb.delivered_port[dst], dst, env.sb.outstanding_at(dst),
+               hazard_hits[HZ_RELEASE_AT_REQUEST]);
+    end
+    env.wait_cycles(600);
+    env.drain(40000, "bursts to one egress");
+    return_jitter_stop = 1;
+    check_hazard(HZ_SPEND_BACK_TO_BACK, 300);
+    check_hazard(HZ_SPEND_AT_GRANT, 250);
+    check_hazard(HZ_GIVE_AFTER_SPEND, 50);
+    if (gap > 0) check_hazard(HZ_RELEASE_AT_REQUEST, 5);
+    check_hazard(HZ_RETURN_AT_GRANT, 300);
+  endtask
+
+  // A random run of single-cell TLPs of one stream: plain, RO and IDO writes of two requesters,
+  // reads, and completions of two transactions, some with RO, in byte count order
+  task stream_run(int src, int dst, bit [2:0] tc, int count, int round);
+    bit [15:0] requester[2];
+    bit [7:0] txn_tag[2];
+    int txn_left[2];
+    requester[0] = env.requester(src);
+    requester[1] = {env.sec_bus_of(src) + 8'd1, 8'h08};
+    for (int k = 0; k < 2; k++) begin
+      txn_tag[k] = 8'(4 * round + 2 * src + k);
+      txn_left[k] = 4 * (8 + $urandom_range(24));
+    end
+    for (int n = 0; n < count; n++) begin
+      bpsw_tlp tlp;
+      int pick;
+      pick = $urandom_range(99);
+      if (pick < 25) tlp = write(src, dst, 1 + $urandom_range(3));
+      else if (pick < 50) tlp = write(src, dst, 1 + $urandom_range(3), 1);
+      else if (pick < 70) begin
+        tlp = write(src, dst, 1 + $urandom_range(3), 0, 1);
+        tlp.req_id = requester[$urandom_range(1)];
+      end else if (pick < 80) tlp = read(src, dst, 1);
+      else begin
+        int k;
+        int dw;
+        k = $urandom_range(1);
+        if (txn_left[k] == 0) k = 1 - k;
+        if (txn_left[k] == 0) begin
+          tlp = write(src, dst, 1);
+        end else begin
+          dw = 1 + $urandom_range(3);
+          if (4 * dw > txn_left[k]) dw = txn_left[k] / 4;
+          tlp = completion_to(src, dst, dw);
+          tlp.tag = txn_tag[k];
+          tlp.byte_count = 12'(txn_left[k]);
+          tlp.ro = $urandom_range(1);
+          txn_left[k] -= 4 * dw;
+        end
+      end
+      tlp.tc = tc;
+      env.send(src, tlp);
+    end
+  endtask
+
+  // 512-byte writes from a port to the ports of a leaf other than one, until told to stop
+  task plane_load(int src, int dst_leaf, int avoid);
+    while (!stop_load) begin
+      int dst;
+      do dst = dst_leaf * ppl + $urandom_range(ppl - 1);
+      while (dst == avoid && ppl > 1);
+      if (dst != avoid && dst != src) env.send(src, write(src, dst, 128));
+      throttle(src, 4);
+      env.wait_cycles($urandom_range(8));
+    end
+  endtask
+
+  // Two streams to one egress port send runs of single-cell TLPs of every path rule at line
+  // rate, while the rest of their leaves load the planes toward the egress leaf unevenly, so
+  // that decisions of one stream in consecutive cycles take different planes and each must see
+  // the one before it
+  task ord_stream_planes();
+    int dst;
+    int sources[2];
+    int loaders[$];
+    need_probe();
+    dst = 2 * ppl + 1;
+    sources = '{1, 3 * ppl + 1};
+    start();
+    env.enumerate(1, 1, 2, 1);
+    stop_load = 0;
+    foreach (sources[k]) begin
+      int base;
+      base = leaf_of(sources[k]) * ppl;
+      for (int q = base; q < base + ppl; q++) if (q != sources[k]) loaders.push_back(q);
+    end
+    foreach (loaders[k]) begin
+      fork
+        automatic int src = loaders[k];
+        plane_load(src, leaf_of(dst), dst);
+      join_none
+    end
+    $display("[%0d] streams from ports %0d and %0d to port %0d, planes loaded from %0d ports",
+             env.cycle, sources[0], sources[1], dst, loaders.size());
+    for (int round = 0; round < 64; round++) begin
+      foreach (sources[k]) stream_run(sources[k], dst, round % 4 == 3 ? 3'd5 : 3'd0,
+                                      24 + $urandom_range(16), round);
+      foreach (sources[k]) throttle(sources[k], 12);
+      if (round % 8 == 7)
+        $display("[%0d] round %0d: %0d pairs checked, %0d consecutive decisions of one stream, %0d on another plane",
+                 env.cycle, round + 1, env.sb.ordering_checks, hazard_hits[HZ_STREAM_BACK_TO_BACK],
+                 hazard_hits[HZ_STREAM_PLANE_SWITCH]);
+    end
+    stop_load = 1;
+    env.drain(60000, "single-cell streams across planes");
+    $display("[%0d] passes examined %0d", env.cycle, env.sb.ordering_checks);
+    check_hazard(HZ_STREAM_BACK_TO_BACK, 600);
+    check_hazard(HZ_STREAM_PLANE_SWITCH, 120);
+  endtask
+
+  // A port sends single-cell writes, and a few 1-DW reads, at line rate in turn to egress
+  // ports on every leaf, while two other ports send 512-byte writes to each of those egress
+  // ports. Start cells then wait for held lanes and are refused, so the read port's queue of
+  // granted packets fills while the buffer answers its reads.
+  task rdp_queue_full();
+    int src;
+    int targets[$];
+    need_probe();
+    src = 1;
+    targets = '{0, ppl + 1, 2 * ppl, 3 * ppl + 1};
+    start();
+    env.enumerate(1, 1, 2, 0);
+    stop_load = 0;
+    foreach (targets[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        int other;
+        do other = $urandom_range(num_ports - 1);
+        while (other == src || other == targets[k] || leaf_of(other) == leaf_of(targets[k]));
+        fork
+          automatic int from = other;
+          automatic int to = targets[k];
+          while (!stop_load) begin
+            env.send(from, write(from, to, 128));
+            throttle(from, 4);
+          end
+        join_none
+      end
+    end
+    $display("[%0d] port %0d sends single-cell writes to ports %0d, %0d, %0d and %0d", env.cycle,
+             src, targets[0], targets[1], targets[2], targets[3]);
+    for (int n = 0; n < 6000; n++) begin
+      int dst;
+      dst = targets[n % targets.size()];
+      if ($urandom_range(19) == 0) env.send(src, read(src, dst, 1));
+      else env.send(src, write(src, dst, 1 + $urandom_range(3)));
+      throttle(src, 24);
+      if (n % 1000 == 999)
+        $display("[%0d] %0d writes queued, %0d reads while a read-port queue was full, %0d refusals",
+                 env.cycle, n + 1, hazard_hits[HZ_READ_AT_FULL], hazard_hits[HZ_REFUSE_AT_FULL]);
+    end
+    stop_load = 1;
+    env.drain(60000, "single-cell writes behind held lanes");
+    check_hazard(HZ_READ_AT_FULL, 600);
+  endtask
+
+  // Every other port sends mixed TLPs of both VCs to one egress port at once, in rounds, while
+  // its partner offers small windows in every class (P and Cpl 4 headers and 64 data credits,
+  // NP 2 and 8) and returns each TLP's credits 2 to 40 cycles after it. Partway through, the
+  // partner also holds VC0 Cpl and then VC1 NP for a while.
+  task ecr_converge_small_window();
+    int dst;
+    int sent;
+    need_probe();
+    dst = num_ports - 1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      env.tx[dst].init_hdr[v][CLS_P] = 4;
+      env.tx[dst].init_data[v][CLS_P] = 64;
+      env.tx[dst].init_hdr[v][CLS_CPL] = 4;
+      env.tx[dst].init_data[v][CLS_CPL] = 64;
+      env.tx[dst].init_hdr[v][CLS_NP] = 2;
+      env.tx[dst].init_data[v][CLS_NP] = 8;
+    end
+    start();
+    env.enumerate(1, 1, 2, 1);
+    return_jitter(dst);
+    sent = 0;
+    for (int round = 0; round < 24; round++) begin
+      for (int p = 0; p < num_ports; p++) begin
+        if (p == dst) continue;
+        for (int n = 0; n < 8; n++) begin
+          bpsw_tlp tlp;
+          int pick;
+          pick = $urandom_range(99);
+          if (pick < 25) tlp = write(p, dst, 1 + $urandom_range(3), $urandom_range(3) == 0);
+          else if (pick < 50) tlp = write(p, dst, 64 + $urandom_range(64));
+          else if (pick < 65) tlp = read(p, dst, 1 + $urandom_range(15));
+          else if (pick < 80) tlp = completion_to(p, dst, 1 + $urandom_range(7));
+          else tlp = completion_to(p, dst, 64 + $urandom_range(64));
+          tlp.tc = $urandom_range(1) ? 3'd5 : 3'd0;
+          env.send(p, tlp);
+          sent++;
+        end
+      end
+      if (round % 8 == 4) begin
+        $display("[%0d] partner of port %0d holds VC0 Cpl credits for 600 cycles", env.cycle, dst);
+        env.tx[dst].set_mode(0, CLS_CPL, PC_HOLD);
+        env.wait_cycles(600);
+        env.tx[dst].set_mode(0, CLS_CPL, PC_FINITE);
+      end else if (round % 8 == 0) begin
+        $display("[%0d] partner of port %0d holds VC1 NP credits for 1,000 cycles", env.cycle, dst);
+        env.tx[dst].set_mode(1, CLS_NP, PC_HOLD);
+        env.wait_cycles(1000);
+        env.tx[dst].set_mode(1, CLS_NP, PC_FINITE);
+      end else begin
+        env.wait_cycles(400);
+      end
+      $display("[%0d] round %0d: %0d TLPs sent to port %0d, %0d delivered there, %0d outstanding",
+               env.cycle, round + 1, sent, dst, env.sb.delivered_port[dst],
+               env.sb.outstanding_at(dst));
+    end
+    env.drain(80000, "converging TLPs with small partner windows");
+    return_jitter_stop = 1;
+    check_hazard(HZ_POOL_CONTENDED, 1000);
+  endtask
 endclass

@@ -55,6 +55,13 @@ module bpsw_top_probe
   logic [NUM_PORTS-1:0] leave_tap;
   logic [NUM_PORTS-1:0][IVC_W-1:0] leave_ivc;
 
+  // Hazard taps: full read-port queues, link beats, the stream of each remote grant, and the
+  // lender's count of each internal VC
+  logic [NUM_PORTS-1:0] rdp_full_tap;
+  logic [NUM_PORTS-1:0] beat_tap;
+  int grant_vc_tap[NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_IVCS-1:0][SUM_W-1:0] held_tap;
+
   // Start cells that the leaf took from each read port, seen one cycle later with the answer
   logic [NUM_PORTS-1:0] rp_start_r;
   logic [NUM_PORTS-1:0][PORT_W-1:0] rp_dst_r;
@@ -129,6 +136,22 @@ module bpsw_top_probe
   longint unsigned plane_grants[NUM_PORTS][NUM_PLANES];
   longint unsigned last_grant[NUM_PORTS];
   int last_plane[NUM_PORTS];
+
+  // Tap the read-port queues, links and lenders for the hazard counts
+  for (genvar l = 0; l < NUM_LEAVES; l++) begin : g_hazard_leaf
+    for (genvar i = 0; i < PPL; i++) begin : g_hazard_port
+      localparam int P = l * PPL + i;
+      always_comb begin
+        rdp_full_tap[P] = 1'b0;
+        for (int c = 0; c < NUM_IVCS; c++)
+          if (bpsw_top.g_leaf[l].g_port[i].u_ordq.u_rdp.o_ivc_room[c] == '0) rdp_full_tap[P] = 1'b1;
+        for (int c = 0; c < NUM_IVCS; c++)
+          held_tap[P][c] = SUM_W'(bpsw_top.g_leaf[l].g_port[i].u_tx.u_ecr.held_r[c]);
+      end
+      assign beat_tap[P] = bpsw_top.o_tx_valid[P] && bpsw_top.i_tx_ready[P];
+      assign grant_vc_tap[P] = int'(bpsw_top.g_leaf[l].u_plsel.s2_req_r[i].dst_vc);
+    end
+  end
 
   // Tap the read ports, leaf inputs and tx lanes
   for (genvar l = 0; l < NUM_LEAVES; l++) begin : g_leaf_tap
@@ -319,9 +342,158 @@ module bpsw_top_probe
                window_start);
   end
 
+  // Hazard state: spends of the last cycle, cycles since the last spend, grant and link beat,
+  // and the last remote grant of each port
+  bit spent_before[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  int unsigned since_spend[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  int unsigned since_grant[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  int unsigned since_release[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  int unsigned since_request[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+  int unsigned since_beat[NUM_PORTS];
+  bit remote_before[NUM_PORTS];
+  int remote_dst[NUM_PORTS];
+  int remote_vc[NUM_PORTS];
+  int remote_plane[NUM_PORTS];
+  longint unsigned lend_violations;
+
+  initial begin
+    foreach (spent_before[l, e, c]) begin
+      spent_before[l][e][c] = 0;
+      since_spend[l][e][c] = 1000;
+      since_grant[l][e][c] = 1000;
+      since_release[l][e][c] = 1000;
+      since_request[l][e][c] = 1000;
+    end
+    foreach (since_beat[e]) begin
+      since_beat[e] = 1000;
+      remote_before[e] = 0;
+    end
+    lend_violations = 0;
+  end
+
+  // Count this cycle's hazards: spends of one egress credit entry in consecutive cycles or in
+  // the cycles of a grant to it, a balance given back within three cycles of a spend, a release
+  // of an entry and a request for it (spent or short) within three cycles of each other, a link
+  // beat at a grant of its lender, remote grants of one stream in consecutive cycles, buffer
+  // reads and refusals while a read-port queue is full, and lenders nearly lent out with asks
+  // of two or more leaves waiting
+  function automatic void count_hazards();
+    bit spent_now[NUM_LEAVES][NUM_PORTS][NUM_IVCS];
+    foreach (spent_now[l, e, c]) begin
+      spent_now[l][e][c] = 0;
+      if (since_spend[l][e][c] < 1000) since_spend[l][e][c]++;
+      if (since_grant[l][e][c] < 1000) since_grant[l][e][c]++;
+      if (since_release[l][e][c] < 1000) since_release[l][e][c]++;
+      if (since_request[l][e][c] < 1000) since_request[l][e][c]++;
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      if (since_beat[e] < 1000) since_beat[e]++;
+      if (beat_tap[e]) since_beat[e] = 0;
+      if (bpsw_top.ecg_valid[e]) begin
+        since_grant[bpsw_top.ecg[e].leaf][e][bpsw_top.ecg[e].ivc] = 0;
+        if (since_beat[e] <= 1) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_RETURN_AT_GRANT]++;
+      end
+      if (lent_tap[e] >= SUM_W'(48) && wait_ask_tap[e] >= SUM_W'(2))
+        bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_POOL_CONTENDED]++;
+    end
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      for (int i = 0; i < PPL; i++) begin
+        if (spend_tap[l][i]) begin
+          int e;
+          int c;
+          e = int'(ecr_short_port[l][i]);
+          c = int'(spend_ivc[l][i]);
+          if (spent_now[l][e][c]) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_SPEND_SAME_CYCLE]++;
+          if (spent_before[l][e][c]) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_SPEND_BACK_TO_BACK]++;
+          if (since_grant[l][e][c] <= 2) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_SPEND_AT_GRANT]++;
+          spent_now[l][e][c] = 1;
+          since_spend[l][e][c] = 0;
+        end
+        if (spend_tap[l][i] || ecr_short_tap[l][i]) begin
+          int e;
+          int c;
+          e = int'(ecr_short_port[l][i]);
+          c = int'(spend_ivc[l][i]);
+          if (since_release[l][e][c] <= 3)
+            bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_RELEASE_AT_REQUEST]++;
+          since_request[l][e][c] = 0;
+        end
+      end
+      for (int d = 0; d < NUM_LEAVES; d++) begin
+        if (bpsw_top.ecr_valid[l][d] && bpsw_top.ecr[l][d].give != '0) begin
+          int e;
+          e = d * PPL + int'(bpsw_top.ecr[l][d].dst_local);
+          if (since_spend[l][e][bpsw_top.ecr[l][d].ivc] <= 3)
+            bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_GIVE_AFTER_SPEND]++;
+          if (!bpsw_top.ecr[l][d].ask) begin
+            if (since_request[l][e][bpsw_top.ecr[l][d].ivc] <= 3)
+              bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_RELEASE_AT_REQUEST]++;
+            since_release[l][e][bpsw_top.ecr[l][d].ivc] = 0;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (bind_tap[p]) begin
+        int dst;
+        int vc;
+        dst = int'(ecr_short_port[p/PPL][p%PPL]);
+        vc = int'(grant_vc_tap[p]);
+        if (remote_before[p] && remote_dst[p] == dst && remote_vc[p] == vc) begin
+          bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_STREAM_BACK_TO_BACK]++;
+          if (remote_plane[p] != int'(bind_plane[p])) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_STREAM_PLANE_SWITCH]++;
+        end
+        remote_before[p] = 1;
+        remote_dst[p] = dst;
+        remote_vc[p] = vc;
+        remote_plane[p] = int'(bind_plane[p]);
+      end else begin
+        remote_before[p] = 0;
+      end
+      if (rdp_full_tap[p] && issue_tap[p]) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_READ_AT_FULL]++;
+      if (rdp_full_tap[p] && refuse_tap[p]) bpsw_tb_pkg::hazard_hits[bpsw_tb_pkg::HZ_REFUSE_AT_FULL]++;
+    end
+    spent_before = spent_now;
+  endfunction
+
+  // Check the lending limits of the Architecture document (Egress): 64 staging cells, an
+  // allotment of 8 per NP class, a reserve of 4 per P and Cpl class and a shared remainder of 32
+  function automatic void check_lending();
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      int total;
+      int shared;
+      string what;
+      total = 0;
+      shared = 0;
+      what = "";
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        int held;
+        held = int'(held_tap[e][c]);
+        total += held;
+        if (c % 3 == 1) begin
+          if (held > 8) what = $sformatf("NP class of internal VC %0d holds %0d cells, allotment 8", c, held);
+        end else begin
+          shared += held > 4 ? held - 4 : 0;
+          if (held > 36) what = $sformatf("internal VC %0d holds %0d cells, reserve and remainder 36", c, held);
+        end
+      end
+      if (shared > 32) what = $sformatf("P and Cpl classes hold %0d cells of the 32-cell remainder", shared);
+      if (total > 64) what = $sformatf("%0d cells lent out of 64", total);
+      if (what != "") begin
+        if (lend_violations == 0 && tb_bpsw_top.env != null)
+          tb_bpsw_top.env.fail($sformatf("egress credit over-lent at cycle %0d port %0d: %s", cycle, e, what));
+        lend_violations++;
+      end
+    end
+  endfunction
+
   // Count events inside the window, and print the rates where it ends
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
+    if (enabled && bpsw_top.i_rst_n) begin
+      count_hazards();
+      check_lending();
+    end
     if (enabled && cycle >= window_start && cycle < window_stop) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         issued[p] += longint'(issue_tap[p]);
