@@ -634,7 +634,10 @@ The probe also counts, from reset, the pipeline hazards in the table below.
 Every test run with ``+perf_probe`` prints the counts at its end, and a test
 that aims at a hazard fails unless it meets it a set number of times, so
 that a change of the design that moves its stimulus away from the hazard is
-seen.
+seen. The random and stress tests, ``top_ord_multi_cpl``,
+``top_ido_two_req`` and ``top_ord_ro_burst`` also run with ``+perf_probe``,
+because they meet several of these hazards, so that the egress credit checks
+apply to them too.
 
 .. list-table:: Hazard counts of the probe
    :header-rows: 1
