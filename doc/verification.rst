@@ -1774,12 +1774,12 @@ Results
      - The known-issues list names every unit test that fails.
      - ``make test``
    * - Top-level tests at two ports per leaf
-     - The 101 lines of the ``top_small`` build, among them the 20
-       ``top_stress`` seeds. The known-issues list names every one that
+     - The 112 lines of the ``top_small`` build, among them the 22
+       ``top_stress`` lines. The known-issues list names every one that
        fails, with its first failing check.
      - ``make test``
    * - Top-level tests at full size
-     - The 40 lines of the ``top_full`` build, among them the performance
+     - The 51 lines of the ``top_full`` build, among them the performance
        tests. The known-issues list names every one that fails or misses
        its target.
      - ``make test``
