@@ -1148,10 +1148,15 @@ cover is zero while the VC is down. Every TLP takes one header credit and
 has at least one cell, so the first ``H`` TLPs leave whatever their size. A
 cell carries at most two data credits and no TLP more than 34, so the TLPs
 ahead of the first whose data does not fit come to at least ``D / 2 - 16``
-cells. The cover is registered from the available counts. It falls three
-cycles after a TLP is chosen for the link, which is the earliest cycle in
-which a cell of that TLP comes back to the lender, so it is never ahead of
-the cells that it counts.
+cells. The cover is registered from the available counts of the next
+cycle, and the lender registers each class's uncovered part, its rise at a
+grant and the use of the remainder from the lent counts of the next cycle,
+so that its choice starts from flops. The lender therefore judges the cells
+that leave by a cover three cycles after a TLP is chosen for the link, which
+is the earliest cycle in which a cell of that TLP comes back to the lender,
+so the cover is never ahead of the cells that it counts. The staged
+completions that count as covered (below) are those of the cycle before, so
+a completion that has left is counted until its cell comes back.
 
 A completion also waits behind every P of its VC that was staged ahead of
 it. While the P class of a VC holds more cells than its own cover, the Cpl

@@ -53,10 +53,10 @@ target and feature that does not work yet, with its reason.
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | missed, at least 5,325,594 bits with bpsw_spine and bpsw_tx counted by the earlier rules and the buffer's macros, though not yet counted from every unit's netlist (bpsw_buf is not counted) | `make synth` |
-| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passed by bpsw_route at the reduced size, not yet by any other unit, as the layout table below gives | `make pnr` |
+| Total storage | at most 5,242,880 bits | missed, 5,394,883 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, no unit has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps) and bpsw_ordq (-173.1 ps), met by bpsw_tx (+38.7 ps), bpsw_leaf (+5.6 ps), bpsw_spine (+5.7 ps) and the other units measured, as the synthesis table below gives for every unit | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps), bpsw_tx (-85.8 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.4% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -158,6 +158,7 @@ builds gain, and so do `ordq_port0_p2` and `formal_sva`, whose `-O0` builds save
 
 Both flows take `FLOW_HOME`, the flow directory of OpenROAD-flow-scripts, and use one config
 (`syn/common.mk` with `syn/synth.mk` or `syn/pnr.mk`) and one SDC (`syn/bpsw.sdc`) for every unit.
+Without `FLOW_HOME`, or with a folder that holds no flow Makefile, both fail at once.
 `make synth` builds each unit with 8 ports per leaf and 8 planes and times its ports against the budgets of
 the Architecture document (Unit boundaries). Its summary prints each unit's storage
 beside its row of the storage table (Architecture document, Storage) and fails on a unit without a count,
@@ -165,7 +166,14 @@ negative slack or a total over 5,242,880 bits. `make pnr` lays out the units bel
 at a reduced size, and `syn/signoff.tcl` fails a unit on a missing report, an unrouted net, a router DRC
 violation or negative setup or hold slack at the slow (WC) or fast (BC) corner.
 
-The last synthesis figures are below, from `make synth` run one unit at a time (`syn/run.sh synth OUT UNIT`)
+Both targets run units side by side, the largest first. A unit starts when a job slot is free and its
+memory figure in `syn/run.sh` fits in the memory that was free at the start. `JOBS` sets the number of
+slots (by default the cores, or half of them for layout, where each unit takes `NUM_CORES`, 2 by default),
+`MEMORY_GB` the memory, and `RUN_LIMIT` the seconds one flow run of a unit may take (3,600 for synthesis and
+14,400 for layout). A unit that fails, crashes or runs past its limit counts as failed, and each target ends
+with `N passed, N failed`. Neither target has been run whole on the current RTL, so no time is given for it.
+
+The synthesis figures below come from `make synth` run one unit at a time (`syn/run.sh synth OUT UNIT`)
 with `NUM_CORES=2` on a shared machine. Slack is the worst setup slack at the slow corner with the budgets of
 the Architecture document (Unit boundaries), and storage is the unit's count times its instances. Rows marked
 as an earlier run were not synthesized again on the current RTL. The leaf, the buffer and plane selection
@@ -174,39 +182,39 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 
 | Unit | Instances | Cells | Worst setup slack (ps) | Worst path | Storage (bits) |
 |---|---|---|---|---|---|
-| bpsw_leaf | 4 | 372,616 | +5.6 | read-port cell input (`i_rp_cell`) through the allocator to a lane register (`lane_r`) | 103,904 |
-| bpsw_tx | 32 | 49,010 | +38.7 | VC of the cell on lane 0 (`i_cell`) to a class count (`count_r`) | 567,552 |
-| bpsw_plsel | 4 | 244,044 | -589.3 | destination leaf of a port's request in the decision stage (`s2_leaf`) through the rank of the choosers of its row, the free-plane pick, the dispatch rule and another port's stream table update (`u_stream`, `tbl_r`) | 54,160 |
-| bpsw_spine | 8 | 79,385 | +5.7 | a register that synthesis left unnamed to the downlink cell output (`o_cell` bit 362) against the fabric link budget, and +81.7 from the uplink cell input (`i_cell`) to an input buffer's head registers | 85,952 |
-| bpsw_ordq | 32 | 129,733 | -173.1 | leaf answer input (`i_cell_rsp_grant`, 1,020 ps budget) to the cell valid output (`o_cell_valid`, 500 ps budget), and -73.7 to a read-port queue register (`q_slot_r`) | 276,224 |
-| bpsw_route | 4 | 98,605 | +271.1 | request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
-| bpsw_rx | 32 | 22,966 | +370.8 | configuration input (`i_cfg`) to a data credit register (`u_credit`, `open_data_r`) | 26,048 |
-| bpsw_buf | 4 | not run | not measured (+170.9 with 500 ps on every port in an earlier run) | not synthesized on the current RTL | not counted |
-| bpsw_cfg | 1 | 48,223 | +554.6 | configuration output register (`o_cfg`) to the register read valid (`o_reg_valid`) | 6,410 |
-| bpsw_err | 4 | 35,390 | +101.8 | configuration input (`i_cfg`) to the injection output (`o_inj`) | 11,040 |
+| bpsw_leaf | 4 | 373,840 | -1.8 | read-port cell input (`i_rp_cell`) to a lane code register (`code_lane`) | 101,984 |
+| bpsw_tx | 32 | 53,389 | -85.8 | a lender state register through the held count and the uncovered part of each class to the least uncovered part of the other guarded classes (`u_ecr`, `spared_r`) | 567,552 |
+| bpsw_plsel | 4 | 244,044 | -589.3 | destination leaf of a port's request in the decision stage (`s2_leaf`) through the rank of the choosers of its row and the free-plane pick to another port's stream table (`u_stream`, `tbl_r`) | 54,160 |
+| bpsw_spine | 8 | 79,385 | +5.7 | earlier run: a register that synthesis left unnamed to the downlink cell output (`o_cell`) against the fabric link budget | 86,720 (derived, see `storage_total`) |
+| bpsw_ordq | 32 | 143,785 | -122.1 | leaf start status input (`i_start_stat`) to a read-port slot register (`u_rdp.slot_ready_r`) | 282,752 |
+| bpsw_route | 4 | 98,605 | +271.1 | earlier run: request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
+| bpsw_rx | 32 | 22,434 | +367.9 | credit release input (`i_rel`) to a credit register (`u_credit`, `stored_extra_r`) | 17,088 |
+| bpsw_buf | 4 | 226,791 | -224.1 | read pointer input (`i_rd_ptr`) to the read ready output (`o_rd_ready`), see `buf_rd_handshake` | 4,267,744 |
+| bpsw_cfg | 1 | 49,830 | +587.6 | configuration output register (`o_cfg`) to a register request output (`o_reg_req`) | 6,419 |
+| bpsw_err | 4 | 34,384 | +120.5 | injection valid input (`i_cfg_inj_valid`) to the injection output (`o_inj`) | 10,464 |
 
 The summary of `make synth` sorts the counted arrays into the rows of the storage table (Architecture
-document, Storage). The figures below are those of the units counted so far, so a row whose units were not
-all counted is incomplete.
+document, Storage). The figures below are the sums of the unit runs above.
 
 | Row of the storage table | Line (bits) | Counted (bits) | Units counted |
 |---|---|---|---|
-| Leaf buffer SRAM | 4,194,304 | not counted | none (bpsw_buf, whose 256 macros hold the line by construction) |
+| Leaf buffer SRAM | 4,194,304 | 4,194,304 | bpsw_buf (256 macros) |
 | Tx staging SRAM, with the flops beside the register files | 524,288 | 524,288 | bpsw_tx |
-| Buffer unit links, nullify marks and free lists | 73,728 | not counted | none (bpsw_buf) |
-| Fabric input buffers | 176,000 | 171,904 | bpsw_leaf 85,952, bpsw_spine 85,952 |
+| Buffer unit links, nullify marks and free lists | 73,728 | 73,440 | bpsw_buf |
+| Fabric input buffers | 176,000 | 173,440 | bpsw_leaf 86,720, bpsw_spine 86,720 |
 | Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
 | Egress credit | 12,000 | 13,328, over | bpsw_plsel 9,488, bpsw_tx 3,840 |
-| Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 276,224, over | bpsw_ordq |
+| Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 282,752, over | bpsw_ordq |
 | Plsel stream and flow tables | 40,960 | 44,672, over | bpsw_plsel |
-| Error logs and queues, configuration arrays | 12,000 | 17,450, over | bpsw_err 11,040, bpsw_cfg 6,410 |
-| Other leaf and spine arrays | 16,000 | 17,952, over | bpsw_leaf, bpsw_spine none |
-| Arrays outside the storage table | 0 | 26,048, over | bpsw_rx (context pipeline 646 and two credit arrays of 84 a port) |
+| Error logs and queues, configuration arrays | 12,000 | 16,883, over | bpsw_err 10,464, bpsw_cfg 6,419 |
+| Other leaf and spine arrays | 16,000 | 15,264 | bpsw_leaf |
+| Arrays outside the storage table | 0 | 17,088, over | bpsw_rx (context and header pipelines) |
+| Total | 5,242,880 | 5,394,883, over | |
 
 A vector of one range counts as an array when it is written one entry at a time (Architecture document,
 Storage). A flop that synthesis names after a process's local, where the local only copies a register,
 counts with that register. The summary also prints the registers over 64 bits that are written whole and
-so stay outside the count, 47,873 bits over the units counted on the current RTL.
+so stay outside the count.
 
 | Unit | Layout size |
 |---|---|
@@ -215,19 +223,26 @@ so stay outside the count, 47,873 bits over the units counted on the current RTL
 
 A plane is always a 4 x 4 switch of 256-bit cells, and `PORTS_PER_LEAF` sets only a few routing bits in it,
 so bpsw_spine synthesizes to 80,427 cells at the reduced size and no size brings it under 40,000 cells.
+bpsw_cfg (49,830 cells) and bpsw_ordq (143,785 cells) are past 40,000 cells at full size and are still laid
+out at full size. Hold repair may add buffers up to 60 percent of a unit's instances (`syn/repair.tcl`),
+because bpsw_cfg drives about 6,200 output bits straight from its registers and each needs hold buffers
+at the fast corner to meet the 2 percent output hold.
 
-The last layout figures are below, from `make pnr` run one unit at a time (`syn/run.sh pnr OUT UNIT`) with
-`NUM_CORES=2` on a shared machine at a load of 40 to 70. The slack columns are the sign-off figures of
-`syn/signoff.tcl` after routing, and `dv/known_issues.txt` (`pnr_not_run`) gives the figures of the steps reached.
+The layout figures below come from `make pnr` run one unit at a time (`syn/run.sh pnr OUT UNIT`) with
+`NUM_CORES=2` on a shared machine. The slack columns are the sign-off figures of `syn/signoff.tcl` after
+routing, and `dv/known_issues.txt` (`pnr_not_run`) gives the figures of the steps reached. Rows marked as an
+earlier run were not laid out again on the current RTL.
 
 | Unit | Size | Cells after synthesis | Furthest step | Routed nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| bpsw_rx | full | 22,966 | detailed routing, stopped in its first iteration (after global routing the flow reports worst setup slack +116.4 ps and no hold violation) | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_err | full | 34,016 | detailed placement, not finished | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_cfg | full | not run | not run | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_route | reduced | 6,869 | sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
-| bpsw_plsel | reduced | 34,431 | detailed routing, stopped at 80% of its first iteration with 5,606 violations (after global routing the flow reports worst setup slack -526.4 ps and worst hold slack +10.0 ps) | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_rx | full | 23,374 | sign-off, failed (RTL before the storage cut) | 29,659 of 29,659 | 0 | +134.4 ps | +35.3 ps | +492.8 ps | -41.0 ps |
+| bpsw_cfg | full | 49,830 | detailed routing, stopped by the run limit in its first iteration | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_err | full | 35,808 | detailed routing, ended for lack of memory | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_route | reduced | 6,869 | earlier run: sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
+| bpsw_tx | full | 50,018 | earlier run: detailed routing, stopped for lack of memory | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_plsel | reduced | 34,431 | earlier run: detailed routing, stopped in its first iteration | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
+| bpsw_ordq, bpsw_buf, bpsw_leaf | | | not run | not reached | not reached | not reached | not reached | not reached | not reached |
 
 ## Documents
 
