@@ -178,7 +178,6 @@ module bpsw_tx
   tx_ack_t [TX_LANES-1:0] ack_entry;
   logic [ACKQ_CNT_W-1:0] ack_count;
   logic free_valid_r;
-  logic [IVC_W-1:0] free_ivc_r;
   logic free_bank_r;
 
   // Arbitration
@@ -501,14 +500,12 @@ module bpsw_tx
       used_r       <= '0;
       last_bank_r  <= '0;
       free_valid_r <= 1'b0;
-      free_ivc_r   <= '0;
       free_bank_r  <= 1'b0;
     end else begin
       free_r       <= free_nxt;
       alloc_r      <= alloc_nxt;
       used_r       <= used_nxt;
       free_valid_r <= free_valid;
-      free_ivc_r   <= free_ivc;
       free_bank_r  <= free_addr[ADDR_W-1];
       for (int l = 0; l < TX_LANES; l++) if (wr_valid[l]) last_bank_r[l] <= wr_bank[l];
     end

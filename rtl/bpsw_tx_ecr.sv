@@ -143,6 +143,7 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0][WAIT_W-1:0] short_wait_r;
   logic [NUM_IVCS-1:0] long_short;
   logic [NUM_IVCS-1:0] allowed;
+  logic [NUM_IVCS-1:0] crowds;
 
   // Claim on uncovered room, held by a class that only the joint bound holds back
   logic room_valid_r;
@@ -330,9 +331,7 @@ module bpsw_tx_ecr
 
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      int p;
       int cpl;
-      p = c - c % NUM_CLASSES + int'(CLS_P);
       cpl = c - c % NUM_CLASSES + int'(CLS_CPL);
       unc_nxt[c]  = '0;
       rise_nxt[c] = '0;
@@ -342,8 +341,8 @@ module bpsw_tx_ecr
         // A P grant beyond the cover of its class is charged with the completions it uncovers
         if (own_covered[c] && beyond_cover[c]) rise_nxt[c] = rise_full[c] + cpl_uncover[cpl];
       end else if (c % NUM_CLASSES == int'(CLS_CPL)) begin
-        unc_nxt[c]  = own_covered[p] ? unc_full[c] : unc_clear[c];
-        rise_nxt[c] = own_covered[p] ? rise_full[c] : rise_clear[c];
+        unc_nxt[c]  = own_covered[c-int'(CLS_CPL)+int'(CLS_P)] ? unc_full[c] : unc_clear[c];
+        rise_nxt[c] = own_covered[c-int'(CLS_CPL)+int'(CLS_P)] ? rise_full[c] : rise_clear[c];
       end
     end
   end
@@ -511,7 +510,6 @@ module bpsw_tx_ecr
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
-      logic crowds;
       p_or_cpl = c % NUM_CLASSES != int'(CLS_NP);
       short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c] && !capped[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
@@ -522,19 +520,25 @@ module bpsw_tx_ecr
       claim_holds[c] = p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && pair_over[c][claim_ivc_r];
       allowed[c] = fits[c] && !capped[c] && !room_holds[c] && !claim_holds[c];
-      crowds = hold_over[c];
+      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
+          && !(claim_valid_r && claim_ivc_r == IVC_W'(c)) && crowds[c])
+        allowed[c] = 1'b0;
+    end
+  end
+
+  // Find the classes whose grant would leave too little for every head of the VC with the turn
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      crowds[c] = hold_over[c];
       if (vc_asks[turn_vc_r]) begin
-        crowds = 1'b1;
+        crowds[c] = 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          int t;
-          t = int'(turn_vc_r) * NUM_CLASSES + k;
-          if (k != int'(CLS_NP) && queued_r[t] != '0 && !capped[t] && !pair_over[c][t])
-            crowds = 1'b0;
+          if (k != int'(CLS_NP) && queued_r[int'(turn_vc_r)*NUM_CLASSES+k] != '0
+              && !capped[int'(turn_vc_r)*NUM_CLASSES+k]
+              && !pair_over[c][int'(turn_vc_r)*NUM_CLASSES+k])
+            crowds[c] = 1'b0;
         end
       end
-      if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
-          && !(claim_valid_r && claim_ivc_r == IVC_W'(c)) && crowds)
-        allowed[c] = 1'b0;
     end
   end
 
