@@ -62,6 +62,11 @@ module bpsw_err_port
     cpl_info_t info;
   } drain_entry_t;
 
+  typedef struct packed {
+    logic [LINK_GEN_W-1:0] gen;
+    cpl_info_t info;
+  } ur_entry_t;
+
   // UR completion to a requester port, with the requester's link stamp
   function automatic inj_t stamped_ur(logic [PORT_W-1:0] dst_port, logic [LINK_GEN_W-1:0] gen,
                                       cpl_info_t info);
@@ -76,7 +81,7 @@ module bpsw_err_port
     return inj;
   endfunction
 
-  localparam int UR_W = $bits(cpl_info_t);
+  localparam int UR_W = $bits(ur_entry_t);
   localparam int DRAIN_W = $bits(drain_entry_t);
 
   logic alive_r;
@@ -113,8 +118,8 @@ module bpsw_err_port
   logic ur_queued;
   logic [UR_COUNT_W-1:0] ur_count;
   logic [UR_W-1:0] ur_head_bits;
-  cpl_info_t ur_new;
-  cpl_info_t ur_head;
+  ur_entry_t ur_new;
+  ur_entry_t ur_head;
 
   logic drain_push;
   logic drain_full;
@@ -272,7 +277,8 @@ module bpsw_err_port
       hdr_is_np(
       i_rx_ev.hdr[30], i_rx_ev.hdr[28:24]
   )));
-  assign ur_new = cpl_info(
+  assign ur_new.gen = i_rx_ev.link_gen;
+  assign ur_new.info = cpl_info(
       i_rx_ev.hdr[23:19], i_rx_ev.hdr[13:12], i_rx_ev.hdr[63:48], i_rx_ev.hdr[47:40]
   );
 
@@ -291,24 +297,29 @@ module bpsw_err_port
       .o_count(ur_count)
   );
 
+  // Build the completion with its link stamp. A completion offered when the link
+  // goes down is still injected, and its old stamp makes the port's tx drop it.
+  always_comb begin
+    ur_head  = ur_entry_t'(ur_head_bits);
+    o_ur_inj = stamped_ur(PORT_W'(PORT_ID), ur_head.gen, ur_head.info);
+  end
+
   // Drop UR completions whose requests came over a link that has since gone
   // down, one a cycle, so they never hold the port's NP credit past a
   // link-up. Every entry queued while the link is down counts as stale, and
   // stale entries leave ahead of later ones. An entry whose stamp is not the
-  // current count when it is queued is stale too, which catches a request
-  // that arrived just before a short link-down and whose event comes after
-  // the link-up. Events come in the order of their requests, so every entry
-  // ahead of such an entry is stale as well. The event comes at least five
-  // cycles after the stamp, so the count here, a cycle later than rx's, has
-  // always counted the link-downs before it. A completion already offered to
-  // the arbiter stays offered until it is taken, as the arbiter requires.
+  // current count is stale too, which catches a request that arrived just
+  // before a short link-down and whose event comes after the link-up. The
+  // event comes at least five cycles after the stamp, so the count here, a
+  // cycle later than rx's, has always counted the link-downs before it. A
+  // completion already offered to the arbiter stays offered until it is
+  // taken, as the arbiter requires.
   logic ur_drop;
-  logic ur_push_stale;
   logic ur_offered_r;
   logic [UR_COUNT_W-1:0] ur_stale_r;
 
-  assign ur_push_stale = ur_push && i_rx_ev.link_gen != link_gen_r;
-  assign ur_drop = ur_queued && (!i_link_up || ur_stale_r != '0) && !ur_offered_r;
+  assign ur_drop = ur_queued && (!i_link_up || ur_stale_r != '0 || ur_head.gen != link_gen_r) &&
+      !ur_offered_r;
   assign o_ur_valid = ur_queued && !ur_drop;
   assign ur_pop = ur_drop || (o_ur_valid && i_ur_ready);
   assign o_ur_done = ur_pop;
@@ -321,29 +332,10 @@ module bpsw_err_port
       ur_offered_r <= o_ur_valid && !i_ur_ready;
       if (!i_link_up) begin
         ur_stale_r <= ur_count + UR_COUNT_W'(ur_push) - UR_COUNT_W'(ur_pop);
-      end else begin
-        ur_stale_r <= ur_stale_r + UR_COUNT_W'(ur_push_stale) -
-            UR_COUNT_W'(ur_pop && ur_stale_r != '0);
+      end else if (ur_pop && ur_stale_r != '0) begin
+        ur_stale_r <= ur_stale_r - 1'b1;
       end
     end
-  end
-
-  // Stamp the completion with the current count, which is the request's own
-  // count for every entry that is not stale. A completion offered when the
-  // link goes down keeps its stamp and is still injected, and the old stamp
-  // makes the port's tx drop it.
-  logic [LINK_GEN_W-1:0] ur_gen;
-  logic [LINK_GEN_W-1:0] ur_gen_r;
-
-  assign ur_gen = ur_offered_r ? ur_gen_r : link_gen_r;
-
-  always_ff @(posedge i_clk) begin
-    ur_gen_r <= ur_gen;
-  end
-
-  always_comb begin
-    ur_head  = cpl_info_t'(ur_head_bits);
-    o_ur_inj = stamped_ur(PORT_W'(PORT_ID), ur_gen, ur_head);
   end
 
   // Queue UR completions for requests that reached this port while contained
@@ -514,16 +506,8 @@ module bpsw_err_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ur_valid && !i_ur_ready |=> o_ur_valid && $stable(
       ur_head
-  ) && $stable(
-      ur_gen
   ))
   else $error("bpsw_err_port %0d: UR completion changed while stalled", PORT_ID);
-
-  // Stale entries sit at the head, so a stale entry queued behind others finds them stale
-  a_ur_stale_behind_stale :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ur_push_stale && i_link_up |-> ur_stale_r == ur_count)
-  else $error("bpsw_err_port %0d: stale UR completion queued behind a live one", PORT_ID);
 
   if (UPSTREAM) begin : g_up_check
     a_upstream_never_contained :

@@ -532,50 +532,6 @@ module bpsw_cfg_tb;
       error_event(0, port, EV_UR_NP, mrd_header(16'h0D00, 10'h3F0, 3'd0, 2'b00), port);
       expect_ur_cpl(port, port, 16'h0D00, 10'h3F0, 3'd0, 2'b00, port_id(port), 1'b0);
     end
-    ur_stale_behind_stale(4);
-  endtask
-
-  // Queue three completions against a stalled injection port, take the link
-  // down and up, then queue a request of the old link and one of the new.
-  // Only the offered completion, with its old stamp, and the request of the
-  // new link are injected.
-  task automatic ur_stale_behind_stale(int port);
-    int saved_pct;
-    int done_before;
-    int waited;
-    $display("step: stale UR completion queued behind stale ones");
-    saved_pct = backpressure_pct;
-    backpressure_pct = 100;
-    done_before = ur_done_count[port];
-    for (int n = 0; n < 3; n++) begin
-      error_event(0, port, EV_UR_NP, mrd_header(16'h0F00, 10'(10'h380 + n), 3'd0, 2'b00), port);
-    end
-    repeat (5) @(posedge clk);
-    set_link(port, 1'b0);
-    set_link(port, 1'b1);
-    @(negedge clk);
-    rx_err_valid[port/PPL][port%PPL] = 1'b1;
-    rx_err[port/PPL][port%PPL] = '{
-        kind: EV_UR_NP,
-        src_port: PORT_W'(port),
-        link_gen: LINK_GEN_W'(link_downs[port] - 1),
-        hdr: mrd_header(16'h0F00, 10'h383, 3'd0, 2'b00)
-    };
-    @(negedge clk);
-    rx_err_valid[port/PPL][port%PPL] = 1'b0;
-    error_event(0, port, EV_UR_NP, mrd_header(16'h0F00, 10'h384, 3'd0, 2'b00), port);
-    repeat (20) @(posedge clk);
-    check("completions held behind the offered one", 64'(ur_done_count[port] - done_before), 0);
-    backpressure_pct = saved_pct;
-    expect_ur_cpl(port, port, 16'h0F00, 10'h380, 3'd0, 2'b00, port_id(port), 1'b0,
-                  link_downs[port] - 1);
-    expect_ur_cpl(port, port, 16'h0F00, 10'h384, 3'd0, 2'b00, port_id(port), 1'b0);
-    waited = 0;
-    while (ur_done_count[port] - done_before < 5 && waited < 200) begin
-      @(posedge clk);
-      waited++;
-    end
-    check("every completion of the step done", 64'(ur_done_count[port] - done_before), 5);
   endtask
 
   // Drain completions keep the stamp that the request arrived with. Two

@@ -47,13 +47,13 @@ target and feature that does not work yet, with its reason.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Zero-load cut-through latency across leaves | at most 36 cycles | 30 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.4%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.5%, missed | `make test` (`top_perf_uniform`) |
 | Egress utilization, next-leaf permutation | at least 85% | 85.9% | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | missed, 5,394,883 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
+| Total storage | at most 5,242,880 bits | missed, 5,395,651 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, no unit has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps), bpsw_tx (-85.8 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
@@ -191,7 +191,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 | bpsw_rx | 32 | 22,434 | +367.9 | credit release input (`i_rel`) to a credit register (`u_credit`, `stored_extra_r`) | 17,088 |
 | bpsw_buf | 4 | 226,791 | -224.1 | read pointer input (`i_rd_ptr`) to the read ready output (`o_rd_ready`), see `buf_rd_handshake` | 4,267,744 |
 | bpsw_cfg | 1 | 49,830 | +587.6 | configuration output register (`o_cfg`) to a register request output (`o_reg_req`) | 6,419 |
-| bpsw_err | 4 | 34,384 | +120.5 | injection valid input (`i_cfg_inj_valid`) to the injection output (`o_inj`) | 10,464 |
+| bpsw_err | 4 | 35,808 | +68.3 | configuration input (`i_cfg`) to the injection output (`o_inj`) | 11,232 |
 
 The summary of `make synth` sorts the counted arrays into the rows of the storage table (Architecture
 document, Storage). The figures below are the sums of the unit runs above.
@@ -206,10 +206,10 @@ document, Storage). The figures below are the sums of the unit runs above.
 | Egress credit | 12,000 | 13,328, over | bpsw_plsel 9,488, bpsw_tx 3,840 |
 | Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 282,752, over | bpsw_ordq |
 | Plsel stream and flow tables | 40,960 | 44,672, over | bpsw_plsel |
-| Error logs and queues, configuration arrays | 12,000 | 16,883, over | bpsw_err 10,464, bpsw_cfg 6,419 |
+| Error logs and queues, configuration arrays | 12,000 | 17,651, over | bpsw_err 11,232, bpsw_cfg 6,419 |
 | Other leaf and spine arrays | 16,000 | 15,264 | bpsw_leaf |
 | Arrays outside the storage table | 0 | 17,088, over | bpsw_rx (context and header pipelines) |
-| Total | 5,242,880 | 5,394,883, over | |
+| Total | 5,242,880 | 5,395,651, over | |
 
 A vector of one range counts as an array when it is written one entry at a time (Architecture document,
 Storage). A flop that synthesis names after a process's local, where the local only copies a register,
