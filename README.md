@@ -54,7 +54,7 @@ target and feature that does not work yet, with its reason.
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
 | Total storage | at most 5,242,880 bits | missed, 5,395,651 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
-| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, no unit has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
+| Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, only bpsw_route has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps), bpsw_tx (-85.8 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
@@ -239,7 +239,7 @@ earlier run were not laid out again on the current RTL.
 | bpsw_rx | full | 23,374 | sign-off, failed (RTL before the storage cut) | 29,659 of 29,659 | 0 | +134.4 ps | +35.3 ps | +492.8 ps | -41.0 ps |
 | bpsw_cfg | full | 49,830 | detailed routing, stopped by the run limit in its first iteration | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_err | full | 35,808 | detailed routing, ended for lack of memory | not reached | not reached | not reached | not reached | not reached | not reached |
-| bpsw_route | reduced | 6,869 | earlier run: sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
+| bpsw_route | reduced | 6,869 | sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
 | bpsw_tx | full | 50,018 | earlier run: detailed routing, stopped for lack of memory | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_plsel | reduced | 34,431 | earlier run: detailed routing, stopped in its first iteration | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_spine | reduced | 80,427 | synthesis | not reached | not reached | not reached | not reached | not reached | not reached |
