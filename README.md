@@ -87,10 +87,10 @@ first, and the totals.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
 two cores, and it aims at half an hour on 8 cores. No run on two cores has been made, so the 2-core figure is an
-estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores shared with two layouts
-(a load of 8 to 32), took 4,867 s and used 27,246 s of processor time (`make test` 22,520 s, `make mutants`
-2,882 s, `make elab` 823 s, `make formal` 518 s, `make lint` 450 s, `make coverage` 53 s), at least 13,623 s on
-two cores. Its `make test` and `make lint` failed on faults mended after it. Processor
+estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores shared with one layout,
+passed all six targets in 4,338 s and used 25,222 s of processor time (`make test` 21,021 s, `make mutants`
+2,329 s, `make elab` 903 s, `make formal` 476 s, `make lint` 467 s, `make coverage` 26 s), at least 12,611 s on
+two cores. Processor
 time grows with the load of the machine, because the jobs share caches and cores. The build of `top_small`, for
 example, took 1,335 s at a load of 30 to 44 and 779 s at a load of 15 to 22.
 
