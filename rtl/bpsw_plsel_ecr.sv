@@ -48,6 +48,8 @@ module bpsw_plsel_ecr
   localparam int TICK_W = $clog2(ECR_IDLE_CYCLES);
 
   ecr_entry_t tbl_r[ENTRIES];
+  // Entries with the pending changes applied
+  ecr_entry_t tbl_now[ENTRIES];
 
   // Spend, ask or end of a hold that each port made in the last cycle. It
   // reaches tbl_r a cycle late, to keep the decision stage apart from the
@@ -442,6 +444,23 @@ module bpsw_plsel_ecr
     end
   end
 
+  // Apply the change of the last cycle to every entry
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      tbl_now[e] = tbl_r[e];
+      for (int p = 0; p < PPL; p++) begin
+        if (pend_valid_r[p] && int'(pend_entry_r[p]) == e) begin
+          tbl_now[e].state = pend_state_r[p];
+          if (pend_fresh_r[p]) begin
+            tbl_now[e].bal   = pend_bal_r[p];
+            tbl_now[e].owner = pend_owner_r[p];
+            tbl_now[e].stale = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Update the balances
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     localparam int PORT = e / NUM_IVCS;
@@ -453,19 +472,7 @@ module bpsw_plsel_ecr
         tbl_r[e] <= '0;
       end else begin
         ecr_entry_t entry;
-        entry = tbl_r[e];
-
-        // Apply the change of the last cycle
-        for (int p = 0; p < PPL; p++) begin
-          if (pend_valid_r[p] && int'(pend_entry_r[p]) == e) begin
-            entry.state = pend_state_r[p];
-            if (pend_fresh_r[p]) begin
-              entry.bal   = pend_bal_r[p];
-              entry.owner = pend_owner_r[p];
-              entry.stale = 1'b0;
-            end
-          end
-        end
+        entry = tbl_now[e];
 
         // Mark the entry in use while an eligible TLP asks for it. A held grant
         // counts only its owner's TLPs, so it is released if the owner stops
@@ -501,24 +508,6 @@ module bpsw_plsel_ecr
   end
 
 `ifndef SYNTHESIS
-  // Entries with the pending changes applied, for the checks here and in the benches
-  ecr_entry_t tbl_now[ENTRIES];
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      tbl_now[e] = tbl_r[e];
-      for (int p = 0; p < PPL; p++) begin
-        if (pend_valid_r[p] && int'(pend_entry_r[p]) == e) begin
-          tbl_now[e].state = pend_state_r[p];
-          if (pend_fresh_r[p]) begin
-            tbl_now[e].bal   = pend_bal_r[p];
-            tbl_now[e].owner = pend_owner_r[p];
-            tbl_now[e].stale = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
   for (genvar d = 0; d < NUM_LEAVES; d++) begin : g_chan_check
     a_release_gives :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
