@@ -100,33 +100,40 @@ package bpsw_pkg;
   localparam int STG_BANKS = 2;
   localparam int STG_BANK_CELLS = STG_CELLS / STG_BANKS;
 
-  // Egress credit: staging cells that each tx lends to the leaves, per internal VC.
-  // A leaf that asks gives back its unspent balance and asks for at least
-  // ECR_ASK_MIN cells (ECR_ASK_MIN_NP for NP), or for two TLPs of up to
-  // ECR_ASK_MAX cells together; an unspent balance goes back after
-  // ECR_IDLE_CYCLES without an eligible TLP. NP lends only its own allotment.
+  // Egress credit: staging cells that each tx lends to the leaves, per internal VC, and the
+  // number of TLPs that the lent cells may start. A leaf that asks gives back its unspent
+  // balance and asks for at least ECR_ASK_MIN cells (ECR_ASK_MIN_NP for NP), or for two TLPs of
+  // up to ECR_ASK_MAX cells together, and for one TLP per cell beyond the TLPs it asks for. An
+  // unspent balance goes back after ECR_IDLE_CYCLES without an eligible TLP, or at once when the
+  // tx recalls it. NP lends only its own allotment.
   localparam int ECR_W = $clog2(STG_CELLS + 1);
   localparam int ECR_ASK_MIN = 9;
   localparam int ECR_ASK_MIN_NP = 2;
   localparam int ECR_ASK_MAX = 18;
   localparam int ECR_NP_CELLS = 8;
   localparam int ECR_IDLE_CYCLES = 256;
+  localparam int ECR_TLP_W = $clog2(ECR_ASK_MIN + 1);
 
-  // Egress credit request or release, from a leaf's plane selection to one tx
-  // port of one leaf. The request network has one channel a cycle per leaf pair.
+  // Egress credit request or release, from a leaf's plane selection to one tx port of one leaf.
+  // The request network has one channel a cycle per leaf pair.
   typedef struct packed {
     logic [LOCAL_W-1:0] dst_local;
     logic [IVC_W-1:0] ivc;
     logic ask;
     logic [ECR_W-1:0] give;
+    logic [ECR_TLP_W-1:0] give_tlps;
     logic [CELL_CNT_W-1:0] cells;
+    logic [ECR_TLP_W-1:0] tlps;
   } ecr_req_t;
 
-  // Egress credit grant, from a tx port to one leaf, beside the tx port's acks
+  // Egress credit grant, from a tx port to one leaf, beside the tx port's acks. A recall goes to
+  // every leaf and asks each to give back the unspent balances it holds for the tx port.
   typedef struct packed {
     logic [LEAF_W-1:0] leaf;
     logic [IVC_W-1:0] ivc;
+    logic recall;
     logic [CELL_CNT_W-1:0] cells;
+    logic [ECR_TLP_W-1:0] tlps;
   } ecr_grant_t;
 
   // Link flow control, PCIe units: one header, 16 data bytes
