@@ -474,17 +474,13 @@ started on the link. Within a VC the following apply.
   every NP and Cpl of the VC with ``p_ahead`` above zero decrements it.
 
 A P reaches staging past classes that stall at the link by the egress
-credit rules (Architecture, Egress credit). A P or Cpl class whose
-partner's credit has surely let 14 cells leave since its VC came up (for
-example with 14 header and 60 data credits available) gets its TLPs past
-any number of stalled classes. A class with a smaller credit window gets
-past one stalled class while no other class of the port is guarded, and
-beside a guarded class only if its credit surely lets 8 cells leave (for
-example 8 header and 48 data credits). It does get past another class with
-a small window that keeps sending, because a request that waits for
-uncovered room claims it. Completions staged behind a stalled P of their VC
-count as uncovered, so they do not keep the egress credit that a P of the
-other VC needs.
+credit rules (Architecture, Egress credit). Tx lends a P or Cpl class only
+cells and TLPs that the partner's credit already covers, so every cell lent
+to those classes can leave, and a completion staged behind a P of its VC
+waits only for a P that can leave. Unspent balances that the leaves keep are
+given back when another class waits for the credit. A P whose partner's
+credit covers it therefore gets its egress credit, whatever its window and
+whatever the other classes of the port do.
 
 Up to two TLPs of one class can arrive at once, one per lane. Staging
 keeps one cell per class that only the oldest incomplete TLP of that class
