@@ -1013,7 +1013,8 @@ than seven acks.
 Egress credit
 ~~~~~~~~~~~~~
 
-Tx lends its 64 staging cells to the four leaves in cells per internal VC.
+Tx lends its 64 staging cells to the four leaves in cells per internal VC,
+each grant with a count of the TLPs that its cells may start.
 Each leaf's ``bpsw_plsel`` asks on ``i_ecr`` (one request or release a
 cycle from each leaf), and tx registers what it takes. Tx answers on
 ``o_ecg``, from a register, with at most one grant every other cycle. The
@@ -1038,11 +1039,13 @@ pool is split as in the following table.
 
 A class holds what it was granted until the cells come back. A request
 gives back the leaf's whole unspent balance of its port and internal VC at
-once (``give``), and a release gives back the balance without asking. Tx
+once, its cells (``give``) and its TLP count (``give_tlps``), and a release
+gives back both without asking. Tx
 keeps the pending requests of each internal VC in arrival order, at most
 one per leaf, and requests of one internal VC that arrive in the same
 cycle are ordered by leaf number. Only the oldest pending request of an
-internal VC can be granted, whole, and only when its class can take all the
+internal VC can be granted, whole, only when the partner's credit covers it
+(below) for P and Cpl, and only when its class can take all the
 cells: an NP class within its allotment, a P or Cpl class from its reserve
 and then the shared remainder. A smaller later request never passes it.
 Among the internal VCs whose oldest request fits, the one whose class holds
@@ -1062,8 +1065,9 @@ following holds:
 
 * The VC with the turn has been granted weight + 1 TLPs of its P and Cpl
   classes (the VC Weight fields of the port), in the cycle of the last
-  grant or later. A grant of more than 17 cells (``MAX_TLP_CELLS``) counts
-  as two TLPs, because only an ask for two TLPs is that large.
+  grant or later. A grant of more than 17 cells (``MAX_TLP_CELLS``) with a
+  count of two or more counts as two TLPs, because only an ask for two TLPs
+  is that large.
 * The VC with the turn has had no request pending and no grant for 48
   cycles (``TURN_IDLE``), so it is idle.
 * The VC with the turn has asked for 128 cycles (``TURN_WAIT``) without a
@@ -1091,8 +1095,8 @@ next turns, and a turn that starts with weight + 1 TLPs or more owed ends
 at once. A grant to the VC without the turn that fits beside the needs of
 the turn would otherwise come on top of its weighted share.
 
-A class held back by the stall bounds below does not count as pending, and
-NP classes take no part in the turn. Without the turn, credit is split
+A P or Cpl class whose oldest request is not covered (below) does not
+count as pending, and NP classes take no part in the turn. Without the turn, credit is split
 evenly whatever the weights. The VC with the smaller weight then keeps
 TLPs staged that leave only one turn in several, while the other VC has
 too little credit in flight to keep a TLP staged at each of its turns, and
@@ -1128,125 +1132,66 @@ claimant needs at most 14 cells of the remainder, so it waits at most until that
 classes have left (``tx_ecr_shared_wait``). The wait before a claim keeps a
 request that would fit a few cycles later, as credit comes back, from
 holding off the other classes while their staged TLPs drain. A class that
-holds part of the remainder never claims, so a class that stalls at its link
-never claims the cells that it holds itself.
+holds part of the remainder never claims, and a claimant whose request is no
+longer covered drops the claim.
 Whether a request fits is registered, and a grant is never made in the
 cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles
 after the request was on ``i_ecr``.
 
-The partner can stop returning the credits of a class at any time, and the
-cells lent to that class then stay in staging or in the fabric until it
-returns them. Tx therefore reckons, for every P and Cpl class, the part of
-the remainder that it holds beyond the cells that the partner's credit surely
-lets leave (its uncovered part). The TLPs of a class leave in order until a
-header or data credit runs out. With ``H`` header and ``D`` data credits
-available, ``bpsw_tx_fc`` counts ``min(H, D / 2 - 16)`` cells as sure to
-leave (the cover). A negative count is taken as zero, the data term is zero
-below 34 credits, a term whose infinite flag is set counts as 64, and the
-cover is zero while the VC is down. Every TLP takes one header credit and
-has at least one cell, so the first ``H`` TLPs leave whatever their size. A
-cell carries at most two data credits and no TLP more than 34, so the TLPs
-ahead of the first whose data does not fit come to at least ``D / 2 - 16``
-cells. The cover is registered from the available counts of the next
-cycle, and the lender registers each class's uncovered part, its rise at a
-grant and the use of the remainder from the lent counts of the next cycle,
-so that its choice starts from flops. The lender therefore judges the cells
-that leave by a cover three cycles after a TLP is chosen for the link, which
-is the earliest cycle in which a cell of that TLP comes back to the lender,
-so the cover is never ahead of the cells that it counts. The staged
-completions that count as covered (below) are those of the cycle before, so
-a completion that has left is counted until its cell comes back.
+Tx lends a P or Cpl class only what the partner's credit already covers.
+The partner can stop returning the credits of a class at any time, and a
+cell lent beyond its credit would then stay in staging or in the fabric
+for as long as the partner waits. Because every lent P and Cpl cell can
+leave on credit the partner has already given, a stall of one class never
+keeps credit that another class needs. This holds for any window down to
+one header and 32 data credits, for header and for data stalls, and with
+or without VC1.
 
-A completion also waits behind every P of its VC that was staged ahead of
-it. While the P class of a VC holds more cells than its own cover, the Cpl
-class of that VC therefore counts as covered only its staged cells, and only
-while no P of the VC waits in staging, up to its own cover. A P grant that
-takes its class beyond its cover is charged with the completion cells that
-it uncovers. Completions staged behind a stalled P then never keep the
-credit that a P of the other VC needs (``tx_ecr_cpl_behind_p_stall``). While
-its P class holds more than its cover, a Cpl class is protected only as a
-class with a small window (below).
+To judge the cover, tx counts for every P and Cpl class the TLPs that the
+cells it has lent may still start (``T``) beside the lent cells (``L``).
+Every request asks for a TLP count as well as cells, one for each TLP it is
+for and one for each cell beyond theirs, and every grant gives a count,
+which the leaf spends one TLP at a time (Egress credit at plane
+selection). ``T`` rises by the count of each grant, falls by the count that
+each request or release gives back, and falls by one when a TLP of the class
+leaves staging, sent or dropped. That departure reaches ``T`` in the cycle in
+which its consumption reaches the partner's available counts, never before.
 
-``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
-``tx_ecr_cover_data`` and ``tx_ecr_cover_mixed`` stop the returns of one
-class at random points, and ``tx_ecr_cover_cpl_behind_p`` stops a Cpl class
-together with the P class of its VC. After each stop they check that the
-cells of that class that stay in staging, in the fabric or as the leaves'
-balance are at most the cells lent at the stop, plus later grants and less
-later gives, less the lender's cover at the stop. With single-cell TLPs the
-bound is met exactly.
+With ``H`` header and ``D`` data credits available from ``bpsw_tx_fc``, a
+request for ``a`` cells and ``k`` TLPs is covered when both of the following
+hold (a count whose infinite flag is set always passes):
 
-A grant that raises the uncovered part of its class is made only if two
-bounds still hold after it, each 18 cells (``ECR_SHARED`` less
-``ECR_ASK_MAX`` plus ``ECR_RESERVE``). The uncovered part of the class
-itself stays within the bound. For every other guarded P or Cpl class, the
-uncovered parts of all classes but that one together stay within the bound.
-A class is guarded once its cover has reached 14 cells since its VC came up
-(for example with 14 header and 60 data credits available), and until its
-VC goes down. Whatever classes stall at their link for lack of header or
-data credit, whether VC1 is enabled or not, they then hold at most 18 cells
-of the remainder between them beyond their reserves, as long as a guarded
-class waits. A guarded class can reach an 18-cell ask once the cells that
-can leave have left, because its own part is covered and the remainder
-keeps 14 cells for it (``tx_ecr_two_stall``, ``tx_ecr_two_stall_data``,
-``tx_ecr_two_stall_p``, ``tx_ecr_two_stall_p_data``,
-``tx_ecr_two_stall_p2``, and with 16 header and 256 data credits
-``tx_ecr_two_stall_w16``, ``tx_ecr_two_stall_w16_data``,
-``tx_ecr_two_stall_p_w16``, ``tx_ecr_two_stall_p_w16_data``). While no
-other class is guarded, only the first bound applies, so any class can
-still reach an 18-cell ask while one class stalls (``tx_ecr_cpl_stall``,
-``tx_ecr_cpl_stall_data``, ``tx_ecr_cpl_stall_vc1``, ``tx_ecr_p_stall_vc1``,
-``tx_ecr_vc_stall``, ``tx_ecr_vc_stall_data``). The bounds are a choice of
-what to lend and not part of the fit above. A class that a bound holds back
-does not take the claim, and a claimant that a bound holds back drops it,
-so it cannot hold off the other classes while it waits.
+* ``T + k <= H``
+* ``min(2 (L + a), 32 (T + k)) <= D``
 
-A class whose cover stays below 14 cells is not guarded, and it is not
-protected in the same way. Plane selection may spend a 17-cell grant on up
-to 17 single-cell TLPs, of which only the cover ``c`` surely leave, so a
-17-cell TLP of such a class that holds only its reserve adds ``13 - c``
-uncovered cells. While no class
-is guarded, two stalled classes that each keep a 17-cell TLP beyond their
-reserves hold 26 cells of the remainder, and such a class waits until a
-stall ends. While another class is guarded, it gets past one stalled class
-that keeps 13 uncovered cells only if ``c`` is at least 8, for example with
-8 header and 48 data credits (``tx_ecr_guard_p_stall_w8``). Lending such a
-class more would let the classes that stall keep the credit that another
-class needs for a whole TLP. Only a grant that plane selection spends on the
-TLPs it was asked for would let the cover count whole TLPs.
+A cell carries at most two data credits (``CELL_DATA_MAX``), and no TLP
+that takes credit carries more than 32 (``TLP_DATA_MAX``), because the
+largest Max Payload Size is 512 bytes and tx drops a larger TLP without
+sending it. The cells are always granted whole. The count is the one asked
+for if it is covered, and otherwise the largest smaller count that is
+covered, so a leaf that asks nine TLPs for a single-cell TLP still gets one
+from a one-header window. A request that not even one TLP covers waits for
+its own partner, and it counts as neither pending for the turn nor as a
+claimant. While the port is contained or its link is down, tx drops every
+staged TLP without taking credit, so it lends as if every count were
+infinite. NP needs no cover, because it is lent only its own allotment.
 
-A class whose partner gives a small window keeps most of what it holds
-uncovered even while its TLPs leave, and it asks again for a few cells as
-each TLP leaves. Beside a guarded class, a 17-cell request of another such
-class needs up to 13 uncovered cells and would then wait for as long as the
-first class stays busy. Tx therefore keeps a second claim, on the uncovered
-room.
-When the joint bound alone has held back the oldest request of a P or Cpl
-class for 32 cycles (``CLAIM_WAIT``), that class takes this claim if it is
-free, the classes taking it in turn. While it stands, no other class is
-granted a request that raises its uncovered part, so the room grows as the
-cells of the busy class leave (``tx_ecr_room``). A request that adds
-nothing uncovered, for example one of a guarded class within its cover, is
-not held back. The claim is dropped at the claimant's grant, or when the
-claimant's own bound holds it back. A claimant whose room is held by a class
-that stalls waits as before, and the other classes then get no more
-uncovered cells until the claimant's grant.
+The data bound counts two credits a cell, so a class whose partner holds
+its data credits low is lent less than those credits would carry. A TLP
+without data, such as a message or a UR completion, is not lent while the
+data credits available are below two a cell (``tx_ecr_dataless_wait``).
 
-A class that one claim holds back does not take the other, because it
-cannot be granted while that claim stands anyway. When both claims are
-wanted in the same cycle, only the claim on the remainder is taken. The
-two claimants can still come to hold each other back later, the room
-claimant needing more of the remainder than the other claimant leaves and
-the remainder claimant raising its uncovered part. The room claim is then
-dropped, and it is not taken again while the claim on the remainder holds
-its class back. Both claimants would otherwise wait for as long as a
-stalled class keeps part of the remainder (``tx_ecr_claim_room``).
-
-Once staged cells drain and idle leaves release their balances, a P or Cpl
-class whose partner's credit surely lets 14 cells leave can reach 36 cells,
-two 17-cell TLPs, and every other P and Cpl class 22 cells. An NP class
-that stalls at its link never holds any of the remainder.
+The leaves may keep what they were lent without spending it. When the
+oldest request of a P or Cpl class has waited 32 cycles (``RECALL_WAIT``)
+and is covered but does not fit, or would be covered if ``T`` and ``L``
+counted only what is staged, tx sends a recall on ``o_ecg`` in a cycle
+without a grant, at most once every 32 cycles while the request waits.
+Every leaf then releases each balance of that port that it has not used
+since the last recall or idle tick (Egress credit at plane selection). A
+balance that a class keeps for one small TLP every few hundred cycles
+therefore goes back while another class waits, and a balance in use keeps
+serving its TLPs.
 
 Credit comes back to the pool when a staged cell leaves staging (sent,
 dropped or nullified), a cycle after it is freed. For every TLP tx counts
@@ -1627,8 +1572,8 @@ units that ``bpsw_top`` makes. Every unit runs on ``i_clk`` and takes
        leaf pair
    * - ``bpsw_tx``
      - every ``bpsw_plsel``
-     - Egress credit grants (``ecr_grant_t``), at most one a cycle per tx,
-       beside the acks
+     - Egress credit grants and recalls (``ecr_grant_t``), at most one a
+       cycle per tx, beside the acks
    * - ``bpsw_rx``, ``bpsw_tx``
      - ``bpsw_err``
      - Error and message events (``err_ev_t``)
