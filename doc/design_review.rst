@@ -13,7 +13,9 @@ cycle with no front buffer, read-port lookahead and one buffer bank per
 macro, found rows E1 to E5. A fifth review, of the hold of NP and Cpl by
 the P window, the plane occupancy of plane selection and the egress credit
 ask that covers two TLPs, found rows O1 and O2 and no fault in the plane
-occupancy.
+occupancy. A sixth review, of egress credit counted in whole TLPs and lent
+only within the partner's credit, with the recall of unspent balances,
+found rows W1 to W5.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
 hangs the switch or misses a stated target, and major for one that would
@@ -343,3 +345,56 @@ passing entries go.
        times in 8,000 cycles). The
        top-level test with 256-byte writes and completions above the link
        rate to one egress port has not been written.
+   * - W1
+     - Port 9's link goes down while the host writes to it. Its available
+       credit is zero while the link is down, so no P ask for port 9 is
+       covered, none is staged and dropped, and once eight such writes head
+       port 0's P queue the host's writes to every other port stop for as
+       long as the link stays down. A contained port whose partner holds its
+       credits does the same.
+     - critical
+     - While the port is contained or its link is down, tx lends as if every
+       credit count were infinite, because it drops every staged TLP without
+       taking credit.
+     - ``top_link_down_mid_tlp``, ``top_contain_*`` (see the last run)
+   * - W2
+     - Four leaves each hold an unspent 9-cell Cpl balance of port 9 when its
+       link goes down for four cycles and comes back with a Cpl window of one
+       header and 32 data credits. The four completions are staged and one
+       leaves, and the partner then holds its Cpl credit, so 27 cells stay
+       staged and a covered 17-cell write no longer fits.
+     - critical
+     - Not fixed. Credit lent before a link-down is carried onto the new
+       link, and the recall brings back only what the leaves have not spent
+       (known issues, ``tx_ecr_link_restart_carry``).
+     - Not yet tested
+   * - W3
+     - The partner of a port offers VC0 P four headers and 64 data credits
+       and leaves one header and 16 data credits after three 256-byte writes
+       have started. The next 9-cell write needs at most 16 data credits,
+       but the lender's bound counts 18, so the write waits for as long as
+       the partner holds its credits.
+     - critical
+     - Not fixed. The request carries cells, not data credits, so the bound
+       counts two a cell. Carrying exact data would add a field to every
+       ordering queue descriptor, the plane selection request and the
+       balance (known issues, ``tx_ecr_dataless_wait``).
+     - ``tx_ecr_trim_w1`` (passes) covers the single-TLP case only
+   * - W4
+     - Under the uniform target a third leaf's ask waits more than 32 cycles
+       for room, so recalls go out every 32 cycles and release balances that
+       their leaves are about to spend, including the second half of a
+       two-TLP grant.
+     - minor
+     - A leaf releases on a recall only a balance it has not used since the
+       last recall or idle tick, and clears the use marks of that port.
+     - ``top_perf_uniform``, ``top_perf_perm``, ``tx_vc_weights_*`` (see
+       the last run)
+   * - W5
+     - Every two-TLP grant to a class with a one-header window is trimmed to
+       one TLP, but the lending turn counted it as two, so the VC got about
+       two thirds of its weighted share.
+     - minor
+     - A grant counts as two TLPs of the turn only when it has a count of two
+       or more.
+     - ``tx_vc_weights_*`` (see the last run)
