@@ -191,8 +191,12 @@ module bpsw_tx
   logic [NEED_W-1:0] next_need_r;
   logic [NUM_IVCS-1:0] head_bad;
   logic [NUM_IVCS-1:0] fc_ok;
-  logic [NUM_IVCS-1:0][ECR_W-1:0] fc_cover;
-  logic [NUM_IVCS-1:0][ECR_W-1:0] clear_cells;
+  logic [NUM_IVCS-1:0][FC_HDR_W-1:0] fc_avail_hdr;
+  logic [NUM_IVCS-1:0][FC_DATA_W-1:0] fc_avail_data;
+  logic [NUM_IVCS-1:0] fc_hdr_inf;
+  logic [NUM_IVCS-1:0] fc_data_inf;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] staged_tlps;
+  logic [NUM_IVCS-1:0][CNT_W-1:0] staged_cells;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
   logic [NUM_IVCS-1:0] drop_ok;
   logic [NUM_IVCS-1:0] drop_whole;
@@ -845,13 +849,11 @@ module bpsw_tx
     cut_cells_r <= cut_cells;
   end
 
-  // Count the staged completions of each VC that no P waits ahead of. Those can leave on their
-  // own credits, so the lender may count them as covered while the P of their VC is not.
+  // Pass the staged TLPs and cells of each class
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      clear_cells[c] = '0;
-      if (c % NUM_CLASSES == int'(CLS_CPL) && count_r[c-int'(CLS_CPL)+int'(CLS_P)] == '0)
-        clear_cells[c] = ECR_W'(cells_r[c]);
+      staged_tlps[c]  = count_r[c];
+      staged_cells[c] = cells_r[c];
     end
   end
 
@@ -860,22 +862,27 @@ module bpsw_tx
       .PORT_ID       (PORT_ID),
       .PORTS_PER_LEAF(PORTS_PER_LEAF)
   ) u_ecr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ecr_valid (i_ecr_valid),
-      .i_ecr       (i_ecr),
-      .i_free_valid(free_valid),
-      .i_free_ivc  (free_ivc),
-      .i_cut_valid (cut_valid_r),
-      .i_cut_ivc   (cut_ivc_r),
-      .i_cut_cells (cut_cells_r),
-      .i_bank_used (used_r),
-      .i_cover     (fc_cover),
-      .i_clear     (clear_cells),
-      .i_weight    ({weight_r[1], weight_r[0]}),
-      .i_vc_up     ({link_up_r && vc1_en_r, link_up_r}),
-      .o_ecg_valid (o_ecg_valid),
-      .o_ecg       (o_ecg)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ecr_valid   (i_ecr_valid),
+      .i_ecr         (i_ecr),
+      .i_free_valid  (free_valid),
+      .i_free_ivc    (free_ivc),
+      .i_cut_valid   (cut_valid_r),
+      .i_cut_ivc     (cut_ivc_r),
+      .i_cut_cells   (cut_cells_r),
+      .i_depart_valid(sel_valid),
+      .i_depart_ivc  (sel_ivc),
+      .i_staged_tlps (staged_tlps),
+      .i_staged_cells(staged_cells),
+      .i_bank_used   (used_r),
+      .i_avail_hdr   (fc_avail_hdr),
+      .i_avail_data  (fc_avail_data),
+      .i_hdr_inf     (fc_hdr_inf),
+      .i_data_inf    (fc_data_inf),
+      .i_weight      ({weight_r[1], weight_r[0]}),
+      .o_ecg_valid   (o_ecg_valid),
+      .o_ecg         (o_ecg)
   );
 
   // Queue acks of start cells, lane 0 first
@@ -944,7 +951,10 @@ module bpsw_tx
       .i_refund_data  (FC_DATA_W'(out_credit)),
       .i_need_data    (need_data),
       .o_ok           (fc_ok),
-      .o_cover        (fc_cover)
+      .o_avail_hdr    (fc_avail_hdr),
+      .o_avail_data   (fc_avail_data),
+      .o_hdr_inf      (fc_hdr_inf),
+      .o_data_inf     (fc_data_inf)
   );
 
   // Find heads that may leave. NP and Cpl never pass an older P here, even with RO, because the

@@ -16,11 +16,16 @@ module bpsw_tx_ecr
     input  logic       [  TX_LANES-1:0]                  i_cut_valid,
     input  logic       [  TX_LANES-1:0][      IVC_W-1:0] i_cut_ivc,
     input  logic       [  TX_LANES-1:0][ CELL_CNT_W-1:0] i_cut_cells,
+    input  logic                                         i_depart_valid,
+    input  logic       [     IVC_W-1:0]                  i_depart_ivc,
+    input  logic       [  NUM_IVCS-1:0][   TX_CNT_W-1:0] i_staged_tlps,
+    input  logic       [  NUM_IVCS-1:0][   TX_CNT_W-1:0] i_staged_cells,
     input  logic       [ STG_BANKS-1:0][ BANK_CNT_W-1:0] i_bank_used,
-    input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_cover,
-    input  logic       [  NUM_IVCS-1:0][      ECR_W-1:0] i_clear,
+    input  logic       [  NUM_IVCS-1:0][   FC_HDR_W-1:0] i_avail_hdr,
+    input  logic       [  NUM_IVCS-1:0][  FC_DATA_W-1:0] i_avail_data,
+    input  logic       [  NUM_IVCS-1:0]                  i_hdr_inf,
+    input  logic       [  NUM_IVCS-1:0]                  i_data_inf,
     input  logic       [   NUM_VCS-1:0][VC_WEIGHT_W-1:0] i_weight,
-    input  logic       [   NUM_VCS-1:0]                  i_vc_up,
     output logic                                         o_ecg_valid,
     output ecr_grant_t                                   o_ecg
 );
@@ -33,7 +38,8 @@ module bpsw_tx_ecr
   localparam int QCNT_W = $clog2(NUM_LEAVES + 1);
   localparam int CLAIM_WAIT = 32;
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
-  localparam int STALL_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
+  localparam int RECALL_WAIT = 32;
+  localparam int RECALL_W = $clog2(RECALL_WAIT + 1);
   localparam int TURN_IDLE = 48;
   localparam int TURN_HOLD = 16;
   localparam int TURN_WAIT = 128;
@@ -41,6 +47,14 @@ module bpsw_tx_ecr
   localparam int TURN_CNT_W = VC_WEIGHT_W + 1;
   localparam int DEBT_MAX = 3;
   localparam int DEBT_W = $clog2(DEBT_MAX + 1);
+
+  // Link data credits that bound a lent TLP: two a cell, and at most those of a 512-byte payload,
+  // because a TLP over the port's Max Payload Size is dropped without taking credit
+  localparam int CELL_DATA_MAX = 2;
+  localparam int TLP_DATA_MAX = 32;
+  localparam int TLP_DATA_SHIFT = $clog2(TLP_DATA_MAX);
+  localparam int SLACK_W = FC_DATA_W + 2;
+  localparam logic [ECR_TLP_W-1:0] TLPS_ANY = '1;
 
   // Part of a count past a threshold, at most a limit: max(0, min(span, limit))
   function automatic logic [HELD_W-1:0] clip(logic signed [SPAN_W-1:0] span,
@@ -50,23 +64,23 @@ module bpsw_tx_ecr
     return HELD_W'(span);
   endfunction
 
-  // TLPs that a grant counts for in the lending turn
-  // Least of the class values, compared in pairs so that the depth grows with the log of the
-  // class count. Unused leaves of the tree hold the largest value.
-  localparam int LEAST_LEAVES = 1 << $clog2(NUM_IVCS);
-
-  function automatic logic [HELD_W-1:0] least_of(logic [NUM_IVCS-1:0][HELD_W-1:0] value);
-    logic [HELD_W-1:0] level[LEAST_LEAVES];
-    for (int i = 0; i < LEAST_LEAVES; i++) level[i] = i < NUM_IVCS ? value[i] : '1;
-    for (int width = LEAST_LEAVES / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        level[i] = level[2*i+1] < level[2*i] ? level[2*i+1] : level[2*i];
-      end
-    end
-    return level[0];
+  // Credit left over a lent TLP count, as a TLP count: max(0, min(credit - lent, TLPS_ANY))
+  function automatic logic [ECR_TLP_W-1:0] tlp_room(logic [SLACK_W-1:0] credit,
+                                                    logic [HELD_W-1:0] lent);
+    logic signed [SLACK_W:0] span;
+    span = $signed({1'b0, credit}) - $signed((SLACK_W + 1)'(lent));
+    if (span < 0) return '0;
+    if (span > $signed((SLACK_W + 1)'(TLPS_ANY))) return TLPS_ANY;
+    return ECR_TLP_W'(span);
   endfunction
 
-  function automatic logic [1:0] ask_tlps(logic [CELL_CNT_W-1:0] cells);
+  function automatic logic [ECR_TLP_W-1:0] tlp_min(logic [ECR_TLP_W-1:0] a,
+                                                   logic [ECR_TLP_W-1:0] b);
+    return a < b ? a : b;
+  endfunction
+
+  // TLPs that a grant counts for in the lending turn
+  function automatic logic [1:0] turn_share(logic [CELL_CNT_W-1:0] cells);
     return cells > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
   endfunction
 
@@ -75,60 +89,61 @@ module bpsw_tx_ecr
     return tlps > TURN_CNT_W'(DEBT_MAX) ? DEBT_W'(DEBT_MAX) : DEBT_W'(tlps);
   endfunction
 
-  // Requests of this cycle, registered, and the cells they and the reader gave back
+  // Requests of this cycle, registered, and the cells and TLPs that they and the reader gave back
   logic [NUM_LEAVES-1:0] req_valid_r;
   ecr_req_t [NUM_LEAVES-1:0] req_r;
   logic [NUM_IVCS-1:0][SUM_W-1:0] returned;
   logic [NUM_IVCS-1:0][SUM_W-1:0] returned_r;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] returned_tlps;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] returned_tlps_r;
 
   // Cells of each internal VC lent and not yet back: held by a leaf, in flight or staged
   logic [NUM_IVCS-1:0][HELD_W-1:0] held_r;
   logic [NUM_IVCS-1:0][HELD_W-1:0] held_nxt;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
-  // Pending requests per internal VC: source leaves in arrival order and the cells each asks
+  // TLPs that the lent P and Cpl cells may still start, and departures from staging, delayed to
+  // the cycle in which the link credit counts take them
+  logic [NUM_IVCS-1:0][HELD_W-1:0] lent_tlps_r;
+  logic [NUM_IVCS-1:0][HELD_W-1:0] lent_tlps_nxt;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] back_tlps;
+  logic depart_valid_r;
+  logic [IVC_W-1:0] depart_ivc_r;
+  logic depart_late_r;
+  logic [IVC_W-1:0] depart_late_ivc_r;
+
+  // Pending requests per internal VC: source leaves in arrival order, and the cells and TLPs each
+  // asks
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] order_r;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] order_nxt;
   logic [NUM_IVCS-1:0][QCNT_W-1:0] queued_r;
   logic [NUM_IVCS-1:0][QCNT_W-1:0] queued_nxt;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][CELL_CNT_W-1:0] ask_r;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][CELL_CNT_W-1:0] ask_nxt;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][ECR_TLP_W-1:0] ask_tlps_r;
+  logic [NUM_IVCS-1:0][NUM_LEAVES-1:0][ECR_TLP_W-1:0] ask_tlps_nxt;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] head_ask_r;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] head_ask_nxt;
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] head_tlps_r;
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] head_tlps_nxt;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_r;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_nxt;
 
-  // Class state of the next cycle, from the next lent counts, heads and covers
-  logic [NUM_IVCS-1:0][ECR_W-1:0] cover_r;
-  logic [NUM_IVCS-1:0] guarded_r;
-  logic [NUM_IVCS-1:0] guarded_nxt;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] clear_cover;
-  logic [NUM_IVCS-1:0] own_covered;
-  logic [NUM_IVCS-1:0] beyond_cover;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] unc_full;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] unc_clear;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] rise_full;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] rise_clear;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] cpl_uncover;
+  // Registered class state: TLPs the head may be granted on the partner's credit, whether it
+  // would be covered by the staged TLPs alone, the head's use of the shared remainder, and what
+  // the pool holds with the head granted
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] cover_tlps_r;
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] cover_tlps_nxt;
+  logic [NUM_IVCS-1:0] covered_r;
+  logic [NUM_IVCS-1:0] staged_ok_r;
+  logic [NUM_IVCS-1:0] staged_ok_nxt;
   logic [NUM_IVCS-1:0][HELD_W-1:0] over_nxt;
-
-  // Registered class state: uncovered part, its rise at a grant of the head, the head's use of
-  // the shared remainder, and what the pool holds with the head granted
-  logic [NUM_IVCS-1:0][HELD_W-1:0] unc_r;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] unc_nxt;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] rise_r;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] rise_nxt;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] extra_r;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] extra_nxt;
   logic [NUM_IVCS-1:0][HELD_W-1:0] pool_r;
   logic [NUM_IVCS-1:0][HELD_W-1:0] pool_nxt;
   logic [NUM_IVCS-1:0] np_fit_r;
   logic [NUM_IVCS-1:0] np_fit_nxt;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] spared_r;
-  logic [NUM_IVCS-1:0][HELD_W-1:0] spared_nxt;
-  logic [NUM_IVCS-1:0] shielded_r;
-  logic [NUM_IVCS-1:0] shielded_nxt;
-  logic [SUM_W-1:0] unc_total_r;
-  logic [SUM_W-1:0] unc_total_nxt;
   logic [ROOM_W-1:0] room_r;
   logic [ROOM_W-1:0] room_nxt;
 
@@ -144,22 +159,13 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0] long_short;
   logic [NUM_IVCS-1:0] allowed;
   logic [NUM_IVCS-1:0] crowds;
-
-  // Claim on uncovered room, held by a class that only the joint bound holds back
-  logic room_valid_r;
-  logic room_valid_nxt;
-  logic [IVC_W-1:0] room_ivc_r;
-  logic [IVC_W-1:0] room_ivc_nxt;
-  logic [IVC_W-1:0] room_rr_r;
-  logic [IVC_W-1:0] room_rr_nxt;
-  logic [NUM_IVCS-1:0] joint_held;
-  logic [NUM_IVCS-1:0][WAIT_W-1:0] joint_wait_r;
-  logic [NUM_IVCS-1:0] long_joint;
-
-  // Classes that one claim holds back, and a claim taken in this cycle
-  logic [NUM_IVCS-1:0] room_holds;
   logic [NUM_IVCS-1:0] claim_holds;
-  logic claim_take;
+
+  // Recall of the balances that the leaves keep for this port
+  logic [NUM_IVCS-1:0][RECALL_W-1:0] head_wait_r;
+  logic [NUM_IVCS-1:0] recall_due;
+  logic [RECALL_W-1:0] recall_gap_r;
+  logic recall;
 
   // Lending turn between the VCs
   logic turn_vc_r;
@@ -190,21 +196,17 @@ module bpsw_tx_ecr
 
   // Grant choice
   logic [NUM_IVCS-1:0] fits;
-  logic [NUM_IVCS-1:0] raises;
-  logic [NUM_IVCS-1:0] own_over;
-  logic [NUM_IVCS-1:0] joint_over;
-  logic [NUM_IVCS-1:0] capped;
   logic [NUM_IVCS-1:0][NUM_IVCS-1:0] pair_over;
   logic [NUM_IVCS-1:0] hold_over;
   logic [NUM_IVCS-1:0] least_r;
   logic [NUM_IVCS-1:0] least;
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] grant_tlps_r;
   logic granted_r;
   logic [NUM_IVCS-1:0][LEAF_W-1:0] head_leaf;
   logic [NUM_IVCS-1:0] grant;
   logic [IVC_W-1:0] rr_r;
   logic [IVC_W-1:0] rr_nxt;
   logic [SUM_W-1:0] bank_gap;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] back;
 
   // Take the requests addressed to this port
   always_ff @(posedge i_clk) begin
@@ -221,24 +223,50 @@ module bpsw_tx_ecr
     req_r <= i_ecr;
   end
 
-  // Add up the cells given back by the leaves and freed from staging, a cycle ahead of the lent
-  // count that takes them
+  // Add up the cells and TLPs given back by the leaves and the cells freed from staging, a cycle
+  // ahead of the lent counts that take them
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       returned[c] = SUM_W'(i_free_valid && i_free_ivc == IVC_W'(c));
+      returned_tlps[c] = '0;
       for (int s = 0; s < NUM_LEAVES; s++) begin
         if (i_ecr_valid[s] && i_ecr[s].dst_local == LOCAL_W'(LOCAL) && i_ecr[s].ivc == IVC_W'(c))
+        begin
           returned[c] = returned[c] + SUM_W'(i_ecr[s].give);
+          returned_tlps[c] = returned_tlps[c] + SUM_W'(i_ecr[s].give_tlps);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) returned_r <= '0;
-    else returned_r <= returned;
+    if (!i_rst_n) begin
+      returned_r <= '0;
+      returned_tlps_r <= '0;
+    end else begin
+      returned_r <= returned;
+      returned_tlps_r <= returned_tlps;
+    end
   end
 
-  // Update the credit held
+  // Delay each departure by the two cycles that the link credit counts take for its TLP, so the
+  // lent TLP count never drops ahead of the partner's available headers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      depart_valid_r <= 1'b0;
+      depart_late_r  <= 1'b0;
+    end else begin
+      depart_valid_r <= i_depart_valid;
+      depart_late_r  <= depart_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    depart_ivc_r <= i_depart_ivc;
+    depart_late_ivc_r <= depart_ivc_r;
+  end
+
+  // Update the cells and TLPs lent. NP lends only its allotment and keeps no TLP count.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       back[c] = returned_r[c];
@@ -246,15 +274,21 @@ module bpsw_tx_ecr
         if (i_cut_valid[l] && i_cut_ivc[l] == IVC_W'(c)) back[c] = back[c] + SUM_W'(i_cut_cells[l]);
       end
       held_nxt[c] = HELD_W'(SUM_W'(held_r[c]) + (grant[c] ? SUM_W'(head_ask_r[c]) : '0) - back[c]);
+
+      back_tlps[c] = returned_tlps_r[c] + SUM_W'(depart_late_r && depart_late_ivc_r == IVC_W'(c));
+      lent_tlps_nxt[c] = HELD_W'(SUM_W'(lent_tlps_r[c]) +
+          (grant[c] ? SUM_W'(grant_tlps_r[c]) : '0) - back_tlps[c]);
+      if (c % NUM_CLASSES == int'(CLS_NP)) lent_tlps_nxt[c] = '0;
     end
   end
 
   // Queue new requests in leaf order behind those pending, and remove a granted head
   always_comb begin
-    order_nxt   = order_r;
-    queued_nxt  = queued_r;
-    pending_nxt = pending_r;
-    ask_nxt     = ask_r;
+    order_nxt    = order_r;
+    queued_nxt   = queued_r;
+    pending_nxt  = pending_r;
+    ask_nxt      = ask_r;
+    ask_tlps_nxt = ask_tlps_r;
     for (int c = 0; c < NUM_IVCS; c++) begin
       head_leaf[c] = order_r[c][0];
       if (grant[c]) begin
@@ -268,114 +302,82 @@ module bpsw_tx_ecr
           queued_nxt[c] = queued_nxt[c] + QCNT_W'(1);
           pending_nxt[c][s] = 1'b1;
           ask_nxt[c][s] = req_r[s].cells;
+          ask_tlps_nxt[c][s] = req_r[s].tlps;
         end
       end
-      head_ask_nxt[c] = ask_nxt[c][order_nxt[c][0]];
+      head_ask_nxt[c]  = ask_nxt[c][order_nxt[c][0]];
+      head_tlps_nxt[c] = ask_tlps_nxt[c][order_nxt[c][0]];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ask_r      <= ask_nxt;
-    head_ask_r <= head_ask_nxt;
+    ask_r       <= ask_nxt;
+    ask_tlps_r  <= ask_tlps_nxt;
+    head_ask_r  <= head_ask_nxt;
+    head_tlps_r <= head_tlps_nxt;
   end
 
-  // Guard a P or Cpl class once its partner's credit has covered the remainder that an
-  // ECR_ASK_MAX ask needs, until its VC goes down. Only such a class can count on its own grant
-  // adding nothing uncovered, so guarding a class with less credit would hold back the others
-  // without letting that class through.
-  always_comb begin
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      guarded_nxt[c] = guarded_r[c];
-      if (!i_vc_up[c/NUM_CLASSES]) guarded_nxt[c] = 1'b0;
-      else if (c % NUM_CLASSES != int'(CLS_NP) && cover_r[c] >= ECR_W'(ECR_ASK_MAX - ECR_RESERVE))
-        guarded_nxt[c] = 1'b1;
-    end
-  end
-
-  // Work out the class state of the next cycle. The flow-control gate gives the cover a cycle
-  // ahead, so the state is registered with the lent count it describes and the choice below
-  // starts from flops. The staged completions of i_clear are those of this cycle, so the next
-  // cycle counts them a cycle late: a completion that has left since is counted until its cell
-  // comes back to the lent count, and one that was staged ahead of a newly arrived P still leaves
-  // ahead of it.
+  // Work out the class state of the next cycle from the next lent counts and heads and the
+  // partner's credit of this cycle, so that the choice below starts from flops. A TLP's
+  // departure reaches the lent TLP count in the cycle in which its consumption reaches the
+  // available counts, and its cells come back no earlier, so the state never overstates the
+  // credit left.
   //
-  // The uncovered part of a class is its count beyond the reserve, less the cells that the
-  // partner's credit surely lets leave, and its rise is what a grant of the head adds to it. The
-  // completions of a VC wait behind its P, so while that P class holds cells its credit may not
-  // let leave, only staged completions with no P ahead count as covered.
+  // A P or Cpl head of a cells and k TLPs is covered when the lent TLPs and k more fit in the
+  // available headers, and the data of the lent cells and a more, or of the lent TLPs and k more
+  // at TLP_DATA_MAX each, fits in the available data. The head is offered the most TLPs, up to
+  // its ask, that are covered. A head covered by the staged TLPs alone would gain from a recall.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic signed [SPAN_W-1:0] held;
       logic signed [SPAN_W-1:0] ask;
+      logic [SLACK_W-1:0] data_cells;
+      logic [SLACK_W-1:0] staged_data;
+      logic [SLACK_W-1:0] staged_tlp_data;
+      logic [ECR_TLP_W-1:0] hdr_room;
+      logic [ECR_TLP_W-1:0] data_room;
+      logic staged_hdr;
+      logic staged_data_ok;
       held = $signed(SPAN_W'(held_nxt[c]));
       ask = $signed(SPAN_W'(head_ask_nxt[c]));
-      clear_cover[c] = i_clear[c] < i_cover[c] ? i_clear[c] : i_cover[c];
-      own_covered[c] = held_nxt[c] <= i_cover[c];
-      beyond_cover[c] = held + ask > $signed(SPAN_W'(i_cover[c]));
+
+      // Shared remainder, pool and NP allotment
       over_nxt[c] = clip(held - SPAN_W'(ECR_RESERVE), '1);
-      unc_full[c] = clip(held - SPAN_W'(ECR_RESERVE) - $signed(SPAN_W'(i_cover[c])), '1);
-      unc_clear[c] = clip(held - SPAN_W'(ECR_RESERVE) - $signed(SPAN_W'(clear_cover[c])), '1);
-      rise_full[c] = clip(held + ask - SPAN_W'(ECR_RESERVE) - $signed(SPAN_W'(i_cover[c])),
-                          HELD_W'(head_ask_nxt[c]));
-      rise_clear[c] = clip(held + ask - SPAN_W'(ECR_RESERVE) - $signed(SPAN_W'(clear_cover[c])),
-                           HELD_W'(head_ask_nxt[c]));
       extra_nxt[c] = CELL_CNT_W'(clip(held + ask - SPAN_W'(ECR_RESERVE), HELD_W'(head_ask_nxt[c])));
       np_fit_nxt[c] = held + ask <= SPAN_W'(ECR_NP_CELLS);
 
-      // Completion cells that a P grant beyond its cover uncovers: those counted as covered by
-      // the completion class's own cover and not by its staged cells alone
-      cpl_uncover[c] = clip(held - SPAN_W'(ECR_RESERVE) - $signed(SPAN_W'(clear_cover[c])),
-                            HELD_W'(i_cover[c] - clear_cover[c]));
+      // Partner's credit for the lent TLPs and the head
+      data_cells = SLACK_W'(CELL_DATA_MAX) * (SLACK_W'(held_nxt[c]) + SLACK_W'(head_ask_nxt[c]));
+      hdr_room = i_hdr_inf[c] ? TLPS_ANY : tlp_room(SLACK_W'(i_avail_hdr[c]), lent_tlps_nxt[c]);
+      data_room = TLPS_ANY;
+      if (!i_data_inf[c] && data_cells > SLACK_W'(i_avail_data[c]))
+        data_room = tlp_room(SLACK_W'(i_avail_data[c] >> TLP_DATA_SHIFT), lent_tlps_nxt[c]);
+      cover_tlps_nxt[c] = tlp_min(head_tlps_nxt[c], tlp_min(hdr_room, data_room));
+      if (c % NUM_CLASSES == int'(CLS_NP)) cover_tlps_nxt[c] = head_tlps_nxt[c];
+
+      // Partner's credit for the staged TLPs and one TLP of the head
+      staged_data = SLACK_W'(CELL_DATA_MAX) *
+          (SLACK_W'(i_staged_cells[c]) + SLACK_W'(head_ask_nxt[c]));
+      staged_tlp_data = SLACK_W'(TLP_DATA_MAX) * (SLACK_W'(i_staged_tlps[c]) + SLACK_W'(1));
+      staged_hdr = i_hdr_inf[c] || SLACK_W'(i_staged_tlps[c]) < SLACK_W'(i_avail_hdr[c]);
+      staged_data_ok = i_data_inf[c] || staged_data <= SLACK_W'(i_avail_data[c]) ||
+          staged_tlp_data <= SLACK_W'(i_avail_data[c]);
+      staged_ok_nxt[c] = c % NUM_CLASSES != int'(CLS_NP) && staged_hdr && staged_data_ok;
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      int cpl;
-      cpl = c - c % NUM_CLASSES + int'(CLS_CPL);
-      unc_nxt[c]  = '0;
-      rise_nxt[c] = '0;
-      if (c % NUM_CLASSES == int'(CLS_P)) begin
-        unc_nxt[c]  = unc_full[c];
-        rise_nxt[c] = rise_full[c];
-        // A P grant beyond the cover of its class is charged with the completions it uncovers
-        if (own_covered[c] && beyond_cover[c]) rise_nxt[c] = rise_full[c] + cpl_uncover[cpl];
-      end else if (c % NUM_CLASSES == int'(CLS_CPL)) begin
-        unc_nxt[c]  = own_covered[c-int'(CLS_CPL)+int'(CLS_P)] ? unc_full[c] : unc_clear[c];
-        rise_nxt[c] = own_covered[c-int'(CLS_CPL)+int'(CLS_P)] ? rise_full[c] : rise_clear[c];
-      end
-    end
-  end
-
-  // Sum the uncovered parts and the use of the shared remainder, find for every class the least
-  // uncovered part among the other guarded classes, and the pool with each head granted
+  // Sum the use of the shared remainder, and the pool with each head granted
   always_comb begin
     logic [SUM_W-1:0] shared;
     logic [SUM_W-1:0] held_total;
-    unc_total_nxt = '0;
     shared = '0;
     held_total = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
       held_total = held_total + SUM_W'(held_nxt[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP)) begin
-        unc_total_nxt = unc_total_nxt + SUM_W'(unc_nxt[c]);
-        shared = shared + SUM_W'(over_nxt[c]);
-      end
+      if (c % NUM_CLASSES != int'(CLS_NP)) shared = shared + SUM_W'(over_nxt[c]);
     end
     room_nxt = ROOM_W'(SUM_W'(ECR_SHARED) - shared);
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      logic [NUM_IVCS-1:0][HELD_W-1:0] others;
-      pool_nxt[c] = HELD_W'(held_total + SUM_W'(head_ask_nxt[c]));
-      shielded_nxt[c] = 1'b0;
-      for (int d = 0; d < NUM_IVCS; d++) begin
-        others[d] = '1;
-        if (d != c && guarded_nxt[d]) begin
-          shielded_nxt[c] = 1'b1;
-          others[d] = unc_nxt[d];
-        end
-      end
-      spared_nxt[c] = least_of(others);
-    end
+    for (int c = 0; c < NUM_IVCS; c++) pool_nxt[c] = HELD_W'(held_total + SUM_W'(head_ask_nxt[c]));
   end
 
   // Record the last P or Cpl grant of each VC and the part of the remainder it would need again
@@ -390,38 +392,35 @@ module bpsw_tx_ecr
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       hold_need_nxt[v] = CELL_CNT_W'(clip(
-          $signed(SPAN_W'(held_nxt[last_ivc_nxt[v]])) + $signed(SPAN_W'(last_cells_nxt[v])) -
-          SPAN_W'(ECR_RESERVE), HELD_W'(last_cells_nxt[v])));
+        $signed(
+            SPAN_W'(held_nxt[last_ivc_nxt[v]])
+        ) + $signed(
+            SPAN_W'(last_cells_nxt[v])
+        ) - SPAN_W'(ECR_RESERVE),
+        HELD_W'(last_cells_nxt[v])
+      ));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cover_r      <= '0;
-      guarded_r    <= '0;
-      unc_r        <= '0;
-      rise_r       <= '0;
+      cover_tlps_r <= '0;
+      covered_r    <= '0;
+      staged_ok_r  <= '0;
       extra_r      <= '0;
       pool_r       <= '0;
       np_fit_r     <= '0;
-      spared_r     <= '0;
-      shielded_r   <= '0;
-      unc_total_r  <= '0;
       room_r       <= ROOM_W'(ECR_SHARED);
       last_cells_r <= '0;
       last_ivc_r   <= '0;
       hold_need_r  <= '0;
     end else begin
-      cover_r      <= i_cover;
-      guarded_r    <= guarded_nxt;
-      unc_r        <= unc_nxt;
-      rise_r       <= rise_nxt;
+      cover_tlps_r <= cover_tlps_nxt;
+      for (int c = 0; c < NUM_IVCS; c++) covered_r[c] <= cover_tlps_nxt[c] != '0;
+      staged_ok_r  <= staged_ok_nxt;
       extra_r      <= extra_nxt;
       pool_r       <= pool_nxt;
       np_fit_r     <= np_fit_nxt;
-      spared_r     <= spared_nxt;
-      shielded_r   <= shielded_nxt;
-      unc_total_r  <= unc_total_nxt;
       room_r       <= room_nxt;
       last_cells_r <= last_cells_nxt;
       last_ivc_r   <= last_ivc_nxt;
@@ -439,26 +438,12 @@ module bpsw_tx_ecr
     bank_gap = diff > BANK_CNT_W'(1) ? SUM_W'(diff - BANK_CNT_W'(1)) : '0;
   end
 
-  // Find the heads that the free credit covers, and those that the stall bounds hold back.
-  //
-  // Keep the uncovered part of a class within what the largest ask leaves over, and the uncovered
-  // parts of all other classes within the same bound for every guarded class. The partner can
-  // stop returning credit at any time, and lent credit never comes back early, so classes that
-  // stall would otherwise keep the cells that another class needs for a whole TLP. The bound for
-  // a guarded class leaves out its own part, because that class sends what it holds while it
-  // waits. A grant that adds nothing uncovered is never held back. This stays out of the fit,
-  // because the partner's credit can fall between a registered fit and its grant.
+  // Find the heads that fit the pool, and the pairs of heads that do not fit together
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       if (c % NUM_CLASSES == int'(CLS_NP)) fits[c] = np_fit_r[c];
       else fits[c] = ROOM_W'(extra_r[c]) <= room_r;
-      fits[c] = fits[c] && queued_r[c] != '0 &&
-          SUM_W'(pool_r[c]) + bank_gap <= SUM_W'(STG_CELLS);
-      raises[c] = rise_r[c] != '0;
-      own_over[c] = SUM_W'(unc_r[c]) + SUM_W'(rise_r[c]) > SUM_W'(STALL_SHARED);
-      joint_over[c] = shielded_r[c] &&
-          unc_total_r - SUM_W'(spared_r[c]) + SUM_W'(rise_r[c]) > SUM_W'(STALL_SHARED);
-      capped[c] = raises[c] && (own_over[c] || joint_over[c]);
+      fits[c] = fits[c] && queued_r[c] != '0 && SUM_W'(pool_r[c]) + bank_gap <= SUM_W'(STG_CELLS);
       hold_over[c] = ROOM_W'(extra_r[c]) + ROOM_W'(hold_need_r[turn_vc_r]) > room_r;
       for (int d = 0; d < NUM_IVCS; d++) begin
         pair_over[c][d] = ROOM_W'(extra_r[c]) + ROOM_W'(extra_r[d]) > room_r;
@@ -466,14 +451,15 @@ module bpsw_tx_ecr
     end
   end
 
-  // Find the VCs with a P or Cpl head waiting
+  // Find the VCs with a covered P or Cpl head waiting. A head that its partner's credit does not
+  // cover waits for that partner alone, so it takes no turn and no claim.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       vc_asks[v] = 1'b0;
       for (int k = 0; k < NUM_CLASSES; k++) begin
         int c;
         c = v * NUM_CLASSES + k;
-        if (k != int'(CLS_NP) && queued_r[c] != '0 && !capped[c]) vc_asks[v] = 1'b1;
+        if (k != int'(CLS_NP) && queued_r[c] != '0 && covered_r[c]) vc_asks[v] = 1'b1;
       end
     end
   end
@@ -498,8 +484,7 @@ module bpsw_tx_ecr
 
   // While a claim stands, lend of the shared remainder only what the claimant does not need. A
   // large head would otherwise wait for good while smaller heads of other classes take the cells
-  // as they come back. Only a class that holds nothing beyond its reserve claims, so a class that
-  // stalls at its link never claims cells that it holds itself.
+  // as they come back. Only a class that holds nothing beyond its reserve claims.
   //
   // Likewise lend the VC without the turn only what the VC with the turn needs for its pending
   // ask, or keeps by the hold. Credit then follows the VC weights, as the link does, and the VC
@@ -511,15 +496,12 @@ module bpsw_tx_ecr
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic p_or_cpl;
       p_or_cpl = c % NUM_CLASSES != int'(CLS_NP);
-      short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c] && !capped[c]
+      short_head[c] = p_or_cpl && queued_r[c] != '0 && !fits[c] && covered_r[c]
           && held_r[c] <= HELD_W'(ECR_RESERVE);
       long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
-      joint_held[c] = p_or_cpl && queued_r[c] != '0 && capped[c] && !own_over[c];
-      long_joint[c] = joint_held[c] && joint_wait_r[c] == WAIT_W'(CLAIM_WAIT);
-      room_holds[c] = room_valid_r && room_ivc_r != IVC_W'(c) && raises[c];
       claim_holds[c] = p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && pair_over[c][claim_ivc_r];
-      allowed[c] = fits[c] && !capped[c] && !room_holds[c] && !claim_holds[c];
+      allowed[c] = fits[c] && covered_r[c] && !claim_holds[c];
       if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c)) && crowds[c])
         allowed[c] = 1'b0;
@@ -534,7 +516,7 @@ module bpsw_tx_ecr
         crowds[c] = 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           if (k != int'(CLS_NP) && queued_r[int'(turn_vc_r)*NUM_CLASSES+k] != '0
-              && !capped[int'(turn_vc_r)*NUM_CLASSES+k]
+              && covered_r[int'(turn_vc_r)*NUM_CLASSES+k]
               && !pair_over[c][int'(turn_vc_r)*NUM_CLASSES+k])
             crowds[c] = 1'b0;
         end
@@ -544,8 +526,7 @@ module bpsw_tx_ecr
 
   // Pass the turn to the other VC when it asks and the VC with the turn has had weight + 1 TLPs,
   // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its TLPs
-  // passes as soon as the other VC asks. The longer wait bounds the hold on the other VC when the
-  // cells that the turn needs are stuck at the link.
+  // passes as soon as the other VC asks.
   //
   // Count an ask of more than MAX_TLP_CELLS as two TLPs. A leaf asks for two TLPs only when a
   // second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
@@ -563,9 +544,9 @@ module bpsw_tx_ecr
       if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
         if (1'(c / NUM_CLASSES) == turn_vc_r) begin
           turn_grant = 1'b1;
-          turn_tlps  = ask_tlps(head_ask_r[c]);
+          turn_tlps  = turn_share(head_ask_r[c]);
         end else begin
-          other_tlps = ask_tlps(head_ask_r[c]);
+          other_tlps = turn_share(head_ask_r[c]);
         end
       end
     end
@@ -633,66 +614,20 @@ module bpsw_tx_ecr
     end
   end
 
-  // Time how long each head has been held back by the joint bound alone
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      joint_wait_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_IVCS; c++) begin
-        if (!joint_held[c]) joint_wait_r[c] <= '0;
-        else if (joint_wait_r[c] != WAIT_W'(CLAIM_WAIT))
-          joint_wait_r[c] <= joint_wait_r[c] + WAIT_W'(1);
-      end
-    end
-  end
-
-  // Let a head that the joint bound has held back for CLAIM_WAIT cycles claim the uncovered room,
-  // rotating over the classes, and drop the claim at its grant or when its own bound holds it
-  // back. While the claim stands, no other class is granted more uncovered cells. A class whose
-  // partner's window is small would otherwise refill the room with small asks as its cells leave,
-  // and a large ask of another class would wait for good.
-  //
-  // A class that the claim on the remainder holds back does not take the room, and the room is
-  // not taken in a cycle in which that claim is taken. When the two claimants come to hold each
-  // other back, the room is dropped. They could otherwise both wait for as long as a stalled class
-  // keeps part of the remainder.
-  always_comb begin
-    room_valid_nxt = room_valid_r;
-    room_ivc_nxt = room_ivc_r;
-    room_rr_nxt = room_rr_r;
-    if (room_valid_r && (grant[room_ivc_r] || queued_r[room_ivc_r] == '0
-        || own_over[room_ivc_r]
-        || (claim_holds[room_ivc_r] && room_holds[claim_ivc_r])))
-      room_valid_nxt = 1'b0;
-    for (int n = NUM_IVCS - 1; n >= 0; n--) begin
-      int c;
-      c = (int'(room_rr_r) + n) % NUM_IVCS;
-      if (!room_valid_r && !claim_take && long_joint[c] && !claim_holds[c] && !grant[c]) begin
-        room_valid_nxt = 1'b1;
-        room_ivc_nxt = IVC_W'(c);
-        room_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
-      end
-    end
-  end
-
   // Take the claim for the next long-waiting head, rotating over the classes, and drop it at its
-  // grant. While the turn is active, only a class of the VC with the turn claims, so the VC with
-  // the smaller weight cannot hold off the other between its turns.
-  //
-  // Likewise a class that the room claim holds back does not take this claim.
+  // grant or when its partner no longer covers it. While the turn is active, only a class of the
+  // VC with the turn claims, so the VC with the smaller weight cannot hold off the other between
+  // its turns.
   always_comb begin
     claim_valid_nxt = claim_valid_r;
     claim_ivc_nxt = claim_ivc_r;
     claim_rr_nxt = claim_rr_r;
-    claim_take = 1'b0;
-    if (claim_valid_r && (grant[claim_ivc_r] || capped[claim_ivc_r])) claim_valid_nxt = 1'b0;
+    if (claim_valid_r && (grant[claim_ivc_r] || !covered_r[claim_ivc_r])) claim_valid_nxt = 1'b0;
     for (int n = NUM_IVCS - 1; n >= 0; n--) begin
       int c;
       c = (int'(claim_rr_r) + n) % NUM_IVCS;
-      if (!claim_valid_r && long_short[c] && !room_holds[c]
-          && (1'(c / NUM_CLASSES) == turn_vc_r || !turn_active))
+      if (!claim_valid_r && long_short[c] && (1'(c / NUM_CLASSES) == turn_vc_r || !turn_active))
       begin
-        claim_take = 1'b1;
         claim_valid_nxt = 1'b1;
         claim_ivc_nxt = IVC_W'(c);
         claim_rr_nxt = c == NUM_IVCS - 1 ? '0 : IVC_W'(c + 1);
@@ -716,16 +651,19 @@ module bpsw_tx_ecr
     end
   end
 
-  // Register the fit of each head. A grant is made from the fits of the cycle before, and never
-  // in the cycle after another grant, so every fit it uses counts all earlier grants. Credit that
-  // came back meanwhile only makes the check stricter than needed.
+  // Register the fit and the covered TLPs of each head. A grant is made from the state of the
+  // cycle before, and never in the cycle after another grant, so every check it uses counts all
+  // earlier grants. Credit that came back meanwhile only makes the check stricter than needed,
+  // and the partner's credit falls only by the TLPs that leave the lent count with it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      least_r   <= '0;
-      granted_r <= 1'b0;
+      least_r      <= '0;
+      grant_tlps_r <= '0;
+      granted_r    <= 1'b0;
     end else begin
-      least_r   <= least;
-      granted_r <= |grant;
+      least_r      <= least;
+      grant_tlps_r <= cover_tlps_r;
+      granted_r    <= |grant;
     end
   end
 
@@ -742,9 +680,43 @@ module bpsw_tx_ecr
     end
   end
 
+  // Time how long each head has waited for its grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_IVCS; c++) begin
+        if (queued_r[c] == '0 || grant[c]) head_wait_r[c] <= '0;
+        else if (head_wait_r[c] != RECALL_W'(RECALL_WAIT))
+          head_wait_r[c] <= head_wait_r[c] + RECALL_W'(1);
+      end
+    end
+  end
+
+  // Recall the idle balances of this port when a P or Cpl head has waited RECALL_WAIT cycles and
+  // either is covered and does not fit, or would be covered by its staged TLPs alone. Balances
+  // that the leaves keep without spending them then never hold the cells or the partner's credit
+  // that the head needs. The recall goes out in a cycle without a grant, at most once every
+  // RECALL_WAIT cycles.
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      recall_due[c] = c % NUM_CLASSES != int'(CLS_NP) && queued_r[c] != '0 &&
+          head_wait_r[c] == RECALL_W'(RECALL_WAIT) &&
+          (covered_r[c] ? !fits[c] : staged_ok_r[c]);
+    end
+    recall = |recall_due && recall_gap_r == '0 && grant == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) recall_gap_r <= '0;
+    else if (recall) recall_gap_r <= RECALL_W'(RECALL_WAIT);
+    else if (recall_gap_r != '0) recall_gap_r <= recall_gap_r - RECALL_W'(1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r        <= '0;
+      lent_tlps_r   <= '0;
       order_r       <= '0;
       queued_r      <= '0;
       pending_r     <= '0;
@@ -752,11 +724,9 @@ module bpsw_tx_ecr
       claim_valid_r <= 1'b0;
       claim_ivc_r   <= '0;
       claim_rr_r    <= '0;
-      room_valid_r  <= 1'b0;
-      room_ivc_r    <= '0;
-      room_rr_r     <= '0;
     end else begin
       held_r        <= held_nxt;
+      lent_tlps_r   <= lent_tlps_nxt;
       order_r       <= order_nxt;
       queued_r      <= queued_nxt;
       pending_r     <= pending_nxt;
@@ -764,114 +734,102 @@ module bpsw_tx_ecr
       claim_valid_r <= claim_valid_nxt;
       claim_ivc_r   <= claim_ivc_nxt;
       claim_rr_r    <= claim_rr_nxt;
-      room_valid_r  <= room_valid_nxt;
-      room_ivc_r    <= room_ivc_nxt;
-      room_rr_r     <= room_rr_nxt;
     end
   end
 
-  // Send the grant
+  // Send the grant or the recall
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecg_valid <= 1'b0;
       o_ecg <= '0;
     end else begin
-      o_ecg_valid <= |grant;
+      o_ecg_valid  <= |grant || recall;
+      o_ecg.recall <= recall;
+      if (recall) begin
+        o_ecg.leaf  <= '0;
+        o_ecg.ivc   <= '0;
+        o_ecg.cells <= '0;
+        o_ecg.tlps  <= '0;
+      end
       for (int c = 0; c < NUM_IVCS; c++) begin
         if (grant[c]) begin
           o_ecg.leaf  <= head_leaf[c];
           o_ecg.ivc   <= IVC_W'(c);
           o_ecg.cells <= head_ask_r[c];
+          o_ecg.tlps  <= grant_tlps_r[c];
         end
       end
     end
   end
 
 `ifndef SYNTHESIS
-  // Recompute the class state from the lent counts, as the lender judged it before its state was
-  // registered a cycle ahead, with the staged completions of the cycle before
+  // Recompute the class state from the lent counts and the partner's credit of the cycle before,
+  // as the lender judged it before its state was registered a cycle ahead
+  logic [NUM_IVCS-1:0][FC_HDR_W-1:0] hdr_prev_r;
+  logic [NUM_IVCS-1:0][FC_DATA_W-1:0] data_prev_r;
+  logic [NUM_IVCS-1:0] hdr_inf_prev_r;
+  logic [NUM_IVCS-1:0] data_inf_prev_r;
+  logic [NUM_IVCS-1:0][31:0] ref_cover;
+  logic [NUM_IVCS-1:0][SUM_W-1:0] ref_extra;
+  logic [NUM_IVCS-1:0] ref_fits;
+  logic [SUM_W-1:0] held_total;
+  logic [SUM_W-1:0] shared_used;
+  logic [NUM_VCS-1:0][SUM_W-1:0] ref_hold_need;
+  logic [SUM_W-1:0] np_held;
+
   function automatic logic [SUM_W-1:0] over_reserve(logic [SUM_W-1:0] cells);
     return cells > SUM_W'(ECR_RESERVE) ? cells - SUM_W'(ECR_RESERVE) : '0;
   endfunction
 
-  logic [NUM_IVCS-1:0][ECR_W-1:0] clear_prev_r;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] cover_cells;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] ref_clear_cover;
-  logic [NUM_IVCS-1:0] ref_p_covered;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] ref_uncovered;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] ref_after_unc;
-  logic [NUM_IVCS-1:0][SUM_W-1:0] ref_extra;
-  logic [NUM_IVCS-1:0] ref_fits;
-  logic [NUM_IVCS-1:0] ref_capped;
-  logic [SUM_W-1:0] held_total;
-  logic [SUM_W-1:0] shared_used;
-  logic [SUM_W-1:0] ref_unc_total;
-  logic [NUM_VCS-1:0][SUM_W-1:0] ref_hold_need;
-  logic [SUM_W-1:0] np_held;
-
   always_ff @(posedge i_clk) begin
-    clear_prev_r <= i_clear;
+    hdr_prev_r <= i_avail_hdr;
+    data_prev_r <= i_avail_data;
+    hdr_inf_prev_r <= i_hdr_inf;
+    data_inf_prev_r <= i_data_inf;
+  end
+
+  // Largest k, up to the ask, with T + k <= H and min(2 (L + a), 32 (T + k)) <= D
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      int lent;
+      int tlps;
+      int cells;
+      ref_cover[c] = 0;
+      lent = int'(held_r[c]);
+      tlps = int'(lent_tlps_r[c]);
+      cells = int'(head_ask_r[c]);
+      for (int k = 1; k <= int'(head_tlps_r[c]); k++) begin
+        int cell_data;
+        int tlp_data;
+        cell_data = CELL_DATA_MAX * (lent + cells);
+        tlp_data  = TLP_DATA_MAX * (tlps + k);
+        if ((hdr_inf_prev_r[c] || tlps + k <= int'(hdr_prev_r[c])) &&
+            (data_inf_prev_r[c] || (cell_data < tlp_data ? cell_data : tlp_data) <=
+             int'(data_prev_r[c])))
+          ref_cover[c] = k;
+      end
+      if (c % NUM_CLASSES == int'(CLS_NP)) ref_cover[c] = int'(head_tlps_r[c]);
+    end
   end
 
   always_comb begin
-    for (int c = 0; c < NUM_IVCS; c++) begin
-      int p;
-      p = c - c % NUM_CLASSES + int'(CLS_P);
-      ref_p_covered[c] = held_r[p] <= cover_r[p];
-      ref_clear_cover[c] = clear_prev_r[c] < cover_r[c] ? SUM_W'(clear_prev_r[c]) :
-          SUM_W'(cover_r[c]);
-      cover_cells[c] = SUM_W'(cover_r[c]);
-      if (c % NUM_CLASSES == int'(CLS_CPL) && !ref_p_covered[c]) cover_cells[c] = ref_clear_cover[c];
-    end
     held_total = '0;
     shared_used = '0;
-    ref_unc_total = '0;
     np_held = '0;
     for (int c = 0; c < NUM_IVCS; c++) begin
-      logic [SUM_W-1:0] over;
-      over = over_reserve(SUM_W'(held_r[c]));
-      ref_uncovered[c] = '0;
       held_total = held_total + SUM_W'(held_r[c]);
-      if (c % NUM_CLASSES != int'(CLS_NP)) begin
-        shared_used = shared_used + over;
-        if (over > cover_cells[c]) ref_uncovered[c] = over - cover_cells[c];
-      end else begin
-        np_held = np_held + SUM_W'(held_r[c]);
-      end
-      ref_unc_total = ref_unc_total + ref_uncovered[c];
+      if (c % NUM_CLASSES != int'(CLS_NP))
+        shared_used = shared_used + over_reserve(SUM_W'(held_r[c]));
+      else np_held = np_held + SUM_W'(held_r[c]);
     end
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic [SUM_W-1:0] after;
-      logic [SUM_W-1:0] over_after;
-      logic [SUM_W-1:0] over_cpl;
-      logic [SUM_W-1:0] spared;
-      logic joint;
-      int cpl;
       after = SUM_W'(held_r[c]) + SUM_W'(head_ask_r[c]);
-      over_after = over_reserve(after);
-      ref_extra[c] = over_after - over_reserve(SUM_W'(held_r[c]));
+      ref_extra[c] = over_reserve(after) - over_reserve(SUM_W'(held_r[c]));
       if (c % NUM_CLASSES == int'(CLS_NP)) ref_fits[c] = after <= SUM_W'(ECR_NP_CELLS);
       else ref_fits[c] = shared_used + ref_extra[c] <= SUM_W'(ECR_SHARED);
       ref_fits[c] = ref_fits[c] && queued_r[c] != '0 &&
           held_total + SUM_W'(head_ask_r[c]) + bank_gap <= SUM_W'(STG_CELLS);
-      ref_after_unc[c] = '0;
-      if (c % NUM_CLASSES != int'(CLS_NP) && over_after > cover_cells[c])
-        ref_after_unc[c] = over_after - cover_cells[c];
-      cpl = c - c % NUM_CLASSES + int'(CLS_CPL);
-      over_cpl = over_reserve(SUM_W'(held_r[cpl]));
-      if (c % NUM_CLASSES == int'(CLS_P) && ref_p_covered[c] && after > SUM_W'(cover_r[c])
-          && over_cpl > ref_clear_cover[cpl])
-        ref_after_unc[c] = ref_after_unc[c] + over_cpl - ref_clear_cover[cpl] - ref_uncovered[cpl];
-      spared = '1;
-      joint = 1'b0;
-      for (int d = 0; d < NUM_IVCS; d++) begin
-        if (d != c && guarded_r[d] && ref_uncovered[d] < spared) spared = ref_uncovered[d];
-        if (d != c && guarded_r[d]) joint = 1'b1;
-      end
-      joint = joint && ref_unc_total - ref_uncovered[c] - spared + ref_after_unc[c] >
-          SUM_W'(STALL_SHARED);
-      ref_capped[c] = ref_after_unc[c] > ref_uncovered[c] &&
-          (ref_after_unc[c] > SUM_W'(STALL_SHARED) || joint);
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       ref_hold_need[v] = over_reserve(SUM_W'(held_r[last_ivc_r[v]]) + SUM_W'(last_cells_r[v])) -
@@ -879,22 +837,20 @@ module bpsw_tx_ecr
     end
   end
 
-  // The registered class state matches the lent counts it was computed for
+  // The registered class state matches the lent counts and credit it was computed for
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_state_chk
-    a_class_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) SUM_W'(unc_r[c]) == ref_uncovered[c]);
-    // The state of a head is known once it is queued
     a_head_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         queued_r[c] != '0 |-> head_ask_r[c] == ask_r[c][order_r[c][0]] &&
-        SUM_W'(rise_r[c]) == ref_after_unc[c] - ref_uncovered[c] &&
+        head_tlps_r[c] == ask_tlps_r[c][order_r[c][0]] &&
+        int'(cover_tlps_r[c]) == ref_cover[c] && covered_r[c] == (ref_cover[c] != 0) &&
         SUM_W'(extra_r[c]) == ref_extra[c] &&
         SUM_W'(pool_r[c]) == held_total + SUM_W'(head_ask_r[c]) &&
-        fits[c] == ref_fits[c] && capped[c] == ref_capped[c]);
+        fits[c] == ref_fits[c]);
   end
   a_pool_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      unc_total_r == ref_unc_total && SUM_W'(room_r) == SUM_W'(ECR_SHARED) - shared_used);
+      SUM_W'(room_r) == SUM_W'(ECR_SHARED) - shared_used);
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_hold_chk
     a_hold_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -913,7 +869,8 @@ module bpsw_tx_ecr
     a_ask_size :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_valid_r[s] && req_r[s].ask |-> req_r[s].cells != '0 &&
-        req_r[s].cells <= CELL_CNT_W'(ECR_ASK_MAX));
+        req_r[s].cells <= CELL_CNT_W'(ECR_ASK_MAX) && req_r[s].tlps != '0 &&
+        CELL_CNT_W'(req_r[s].tlps) <= req_r[s].cells);
   end
 
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_ivc_chk
@@ -925,6 +882,16 @@ module bpsw_tx_ecr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) QCNT_W'($countones(
         pending_r[c]
     )) == queued_r[c]);
+    // No TLP leaves or comes back that was not lent
+    if (c % NUM_CLASSES != int'(CLS_NP)) begin : g_tlp_chk
+      a_tlp_underflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          back_tlps[c] <= SUM_W'(lent_tlps_r[c]) + (grant[c] ? SUM_W'(grant_tlps_r[c]) : '0));
+      // A P or Cpl grant is covered, and for no more TLPs than asked
+      a_grant_covered :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          grant[c] |-> grant_tlps_r[c] != '0 && grant_tlps_r[c] <= head_tlps_r[c]);
+    end
   end
 
   // The pool is never overdrawn, and NP never takes from the shared remainder
@@ -945,16 +912,16 @@ module bpsw_tx_ecr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_valid_r |-> queued_r[claim_ivc_r] != '0
       && int'(claim_ivc_r) % NUM_CLASSES != int'(CLS_NP));
-  // The room claim belongs to a P or Cpl class with a request pending
-  a_room_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      room_valid_r |-> queued_r[room_ivc_r] != '0
-      && int'(room_ivc_r) % NUM_CLASSES != int'(CLS_NP));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   // A grant still fits when it is made
   a_grant_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |grant |-> |(grant & fits));
+  // A recall shares no cycle with a grant and comes at most once every RECALL_WAIT cycles
+  a_recall_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recall |-> grant == '0);
+  a_recall_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recall |=> !recall [* RECALL_WAIT]);
 `endif
 
 endmodule

@@ -20,7 +20,10 @@ module bpsw_tx_fc
     input  logic [FC_DATA_W-1:0]                                 i_refund_data,
     input  logic [ NUM_IVCS-1:0][  FC_DATA_W-1:0]                i_need_data,
     output logic [ NUM_IVCS-1:0]                                 o_ok,
-    output logic [ NUM_IVCS-1:0][      ECR_W-1:0]                o_cover
+    output logic [ NUM_IVCS-1:0][   FC_HDR_W-1:0]                o_avail_hdr,
+    output logic [ NUM_IVCS-1:0][  FC_DATA_W-1:0]                o_avail_data,
+    output logic [ NUM_IVCS-1:0]                                 o_hdr_inf,
+    output logic [ NUM_IVCS-1:0]                                 o_data_inf
 );
 
   logic [NUM_IVCS-1:0][FC_HDR_W-1:0] limit_hdr_r;
@@ -40,7 +43,6 @@ module bpsw_tx_fc
   logic cons_valid_r;
   logic [IVC_W-1:0] cons_ivc_r;
   logic [FC_DATA_W-1:0] cons_data_r;
-  logic [NUM_IVCS-1:0][ECR_W-1:0] leave_cells;
   logic refund_valid_r;
   logic [IVC_W-1:0] refund_ivc_r;
   logic [FC_DATA_W-1:0] refund_data_r;
@@ -115,38 +117,19 @@ module bpsw_tx_fc
     end
   end
 
-  // Count the cells of a class that the partner's credit surely lets leave. The TLPs of a class
-  // leave in order until a header or data credit runs out. Every TLP takes one header and has at
-  // least one cell, so H header credits let the first H TLPs leave, at least H cells, unless the
-  // data runs out first. A TLP of n cells takes at most 2n data credits and no TLP more than 34,
-  // so the TLPs before the first whose data does not fit in D credits come to at least D / 2 - 16
-  // cells. The count is the lesser of the two, taken from the counts of the next cycle.
+  // Give the lender the partner's available credits, none while the VC is down or a count is
+  // overdrawn. They count every TLP chosen two cycles ago or earlier.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
-      logic [ECR_W-1:0] hdr_cells;
-      logic [ECR_W-1:0] data_cells;
-      if (i_pc_hdr_inf[c/NUM_CLASSES][c%NUM_CLASSES]) hdr_cells = ECR_W'(STG_CELLS);
-      else if (avail_hdr_nxt[c] > FC_HDR_W'(1 << (FC_HDR_W - 1))) hdr_cells = '0;
-      else if (avail_hdr_nxt[c] >= FC_HDR_W'(STG_CELLS)) hdr_cells = ECR_W'(STG_CELLS);
-      else hdr_cells = ECR_W'(avail_hdr_nxt[c]);
-      if (i_pc_data_inf[c/NUM_CLASSES][c%NUM_CLASSES]) data_cells = ECR_W'(STG_CELLS);
-      else if (avail_data_nxt[c] > FC_DATA_W'(1 << (FC_DATA_W - 1))) data_cells = '0;
-      else if (avail_data_nxt[c] >= FC_DATA_W'(2 * (STG_CELLS + MAX_TLP_CELLS - 1)))
-        data_cells = ECR_W'(STG_CELLS);
-      else if (avail_data_nxt[c] >= FC_DATA_W'(2 * MAX_TLP_CELLS))
-        data_cells = ECR_W'((avail_data_nxt[c] >> 1) - FC_DATA_W'(MAX_TLP_CELLS - 1));
-      else data_cells = '0;
-      leave_cells[c] = '0;
-      if (vc_up[c/NUM_CLASSES]) leave_cells[c] = hdr_cells < data_cells ? hdr_cells : data_cells;
+      o_avail_hdr[c]  = avail_hdr_r[c];
+      o_avail_data[c] = avail_data_r[c];
+      if (!vc_up_r[c/NUM_CLASSES] || avail_hdr_r[c] > FC_HDR_W'(1 << (FC_HDR_W - 1)))
+        o_avail_hdr[c] = '0;
+      if (!vc_up_r[c/NUM_CLASSES] || avail_data_r[c] > FC_DATA_W'(1 << (FC_DATA_W - 1)))
+        o_avail_data[c] = '0;
+      o_hdr_inf[c]  = vc_up_r[c/NUM_CLASSES] && inf_hdr_r[c];
+      o_data_inf[c] = vc_up_r[c/NUM_CLASSES] && inf_data_r[c];
     end
-  end
-
-  // Register the cover of the next cycle. The lender judges the cells that leave by it a cycle
-  // later, three cycles after a TLP is chosen for the link, which is the earliest cycle in which
-  // one of its cells comes back to the lender, so it never counts cells already returned.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_cover <= '0;
-    else o_cover <= leave_cells;
   end
 
   // Gate on the modulo check of the flow-control rules. A class whose consumption is still on its
