@@ -183,7 +183,11 @@ rules. All unit tests run in ``make test``.
        short, a 17-cell ask granted within 400 cycles while 9-cell asks of
        three other classes arrive faster than the link drains them (also
        with two ports per leaf), and after every test the whole pool lent
-       and nothing beyond it
+       and nothing beyond it. The leaf model asks for one TLP per TLP plus
+       one per cell added to reach the least ask, spends one TLP of its
+       balance per TLP, gives back cells and TLPs together and gives back
+       its idle balances at a recall. Every grant must carry the cells
+       asked and from one TLP up to the TLPs asked
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
@@ -202,7 +206,7 @@ rules. All unit tests run in ``make test``.
        none, while three leaves queue 36 such TLPs. Eight 17-cell TLPs of
        another class must then leave within 4,000 cycles and start on both
        lanes, the stalled class must have sent exactly eight, and it may
-       hold no more than its reserve and 18 cells of the remainder. VC0 Cpl
+       hold no lent cell while the other class moves. VC0 Cpl
        stalls and VC0 P moves with VC1 disabled (also with data credits
        alone, and with two ports per leaf) and enabled, and VC0 P stalls
        while VC1 P moves.
@@ -212,11 +216,11 @@ rules. All unit tests run in ``make test``.
      - passes
    * - ``bpsw_tx``
      - Two classes take the shared remainder while they send and then stall
-       at their links, each as in the test above, while a third class with
-       a window of 32 header and 512 data credits is guarded. Eight 17-cell
-       TLPs of the third class must then leave within 4,000 cycles and start
-       on both lanes, and the stalled classes together may hold no more than
-       their reserves and 18 cells of the remainder. The Cpl classes of both
+       at their links, each as in the test above, while a third class has
+       a window of 32 header and 512 data credits. Eight 17-cell TLPs of
+       the third class must then leave within 4,000 cycles and start on
+       both lanes, each stalled class must have sent exactly eight, and
+       neither may hold a lent cell while the third class moves. The Cpl classes of both
        VCs stall while VC0 P moves (also with data credits alone, and with
        two ports per leaf), and VC0 P and VC1 Cpl stall while VC1 P moves
        (also with data credits alone).
@@ -236,37 +240,54 @@ rules. All unit tests run in ``make test``.
        ``tx_ecr_two_stall_w1``, ``tx_ecr_two_stall_d40``,
        ``tx_ecr_two_stall_p_w8_data``, ``tx_ecr_two_stall_p_w4_data``,
        ``tx_ecr_two_stall_p_w1_data``, ``tx_ecr_two_stall_p_d40_data``
-     - the four 16-header tests pass, the eight smaller windows fail
-       (known issues, ``tx_unguarded_class``)
+     - passes
    * - ``bpsw_tx``
-     - VC0 P stalls keeping a 17-cell TLP beyond its reserve while VC0 Cpl
-       idles guarded, and eight 17-cell TLPs of VC1 P, whose partner gives
-       the window named, must leave within 4,000 cycles. In the last test
-       VC0 Cpl, with a 32-header window, has completions staged behind the
-       stalled P instead, and VC1 P is guarded.
+     - VC0 P stalls after sending what its partner allowed while VC0 Cpl
+       idles with a window of 32 header and 512 data credits, and eight
+       17-cell TLPs of VC1 P, whose partner gives the window named, must
+       leave within 4,000 cycles. In the last test VC0 Cpl, with a
+       32-header window, has completions queued behind the stalled P
+       instead.
      - ``tx_ecr_guard_p_stall_vc1``, ``tx_ecr_guard_p_stall_w8``,
        ``tx_ecr_guard_p_stall_w4``, ``tx_ecr_guard_p_stall_w1``,
        ``tx_ecr_guard_p_stall_d40``, ``tx_ecr_cpl_behind_p_stall``
-     - passes, except ``tx_ecr_guard_p_stall_w4``, ``_w1`` and ``_d40``
-       (known issues)
+     - passes
    * - ``bpsw_tx``
      - The partner stops returning one class's credits at random points,
-       eight times a test. After each stop the cells of that class that stay
-       in staging, in the fabric or as a leaf's balance must be at most the
-       cells lent at the stop, plus later grants, less later gives and less
-       the lender's cover at the stop. Single-cell TLPs on VC0 and VC1, a
-       data-limited window, mixed sizes, and a Cpl class stopped together
-       with the P class of its VC.
+       eight times a test. 1,500 cycles after each stop no granted TLP of
+       that class may stay in staging or in the fabric, because everything
+       lent leaves on the credit left at the stop. The lender's lent cells
+       and lent TLP count must then equal the bench's count of balances and
+       granted TLPs not yet sent, and the TLP count must equal the bench's
+       at every point where grants, releases and link beats have been quiet
+       for eight cycles. Every P or Cpl grant must fit the partner's
+       available headers beside the TLPs still lent, by the bench's count.
+       Single-cell TLPs on VC0 and VC1, a data-limited window, mixed sizes,
+       and a Cpl class stopped together with the P class of its VC.
      - ``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
        ``tx_ecr_cover_data``, ``tx_ecr_cover_mixed``,
        ``tx_ecr_cover_cpl_behind_p``
      - passes
    * - ``bpsw_tx``
-     - A small-window class keeps taking the uncovered room while a
-       17-cell request of another class waits for it, and two claimants
-       that would hold each other back (one on the remainder, one on the
-       uncovered room). Every waiting TLP must be sent within the test's
-       bound.
+     - A class whose partner gives one header and 32 data credits sends
+       80 single-cell TLPs, each asked as 9 cells and 9 TLPs. Every grant
+       must be trimmed to one TLP and every TLP must be sent.
+     - ``tx_ecr_trim_w1``
+     - passes
+   * - ``bpsw_tx``
+     - VC1 P and VC1 Cpl send one single-cell TLP from each of the four
+       leaves every 180 to 220 cycles, so each leaf keeps a 9-cell balance
+       of each that the idle release never returns, while 17-cell VC0 P
+       writes covered by their partner arrive every 60 cycles. The lender
+       must recall the idle balances, and every VC0 P ask must be granted
+       within 400 cycles.
+     - ``tx_ecr_recall``
+     - passes
+   * - ``bpsw_tx``
+     - A small-window class keeps asking for a few cells at a time while a
+       17-cell request of another class waits, and two small-window classes
+       asking for 17 cells beside two stalled classes. Every waiting TLP
+       must be sent within the test's bound.
      - ``tx_ecr_room``, ``tx_ecr_claim_room``
      - passes
    * - ``bpsw_tx``
@@ -289,8 +310,8 @@ rules. All unit tests run in ``make test``.
      - passes, except ``tx_vc_weights_8to1_mixed`` and
        ``tx_vc_weights_3to1_long_loop`` (known issues)
    * - ``bpsw_tx``
-     - UR completions of the port's own requests held for lack of partner
-       Cpl credit across nine one-cycle link-downs. Those stamped before a
+     - UR completions of the port's own requests held in staging by a link
+       that takes no beat, across nine one-cycle link-downs. Those stamped before a
        link-down, whether staged at it or arriving after it, must be neither
        sent nor reported. Those stamped after it must be sent, with the
        stamp cleared, once the partner grants credit for exactly them.

@@ -50,6 +50,7 @@ module tb_tx #(
     bit reset_lost;
     int leaf;
     int granted;
+    bit left;
     longint in_first;
     longint in_last;
   endclass
@@ -148,7 +149,10 @@ module tb_tx #(
   // the TLPs that wait for credit
   int waiting[NUM_LEAVES][NUM_IVCS][$];
   int balance[NUM_LEAVES][NUM_IVCS];
+  int balance_tlps[NUM_LEAVES][NUM_IVCS];
   int asked[NUM_LEAVES][NUM_IVCS];
+  int asked_tlps[NUM_LEAVES][NUM_IVCS];
+  bit recalled[NUM_LEAVES][NUM_IVCS];
   int idle_for[NUM_LEAVES][NUM_IVCS];
   int grant_order[NUM_IVCS][$];
   longint asked_at[NUM_LEAVES][NUM_IVCS];
@@ -161,6 +165,14 @@ module tb_tx #(
   int leaf_mask;
   bit ecr_auto;
   longint grants_seen;
+  longint recalls_seen;
+  longint grant_wait_most[NUM_IVCS];
+  int grant_tlps_most[NUM_IVCS];
+  // TLPs spent from balances that have not yet left staging, and the check of the lender's count
+  int spent_tlps[NUM_IVCS];
+  bit budget_check;
+  longint budget_event;
+  longint budget_checks;
   longint requests_sent;
   longint releases_sent;
   longint credit_wait[NUM_IVCS];
@@ -210,7 +222,6 @@ module tb_tx #(
   longint stop_at;
   int give_log[NUM_IVCS][4];
   int stop_held;
-  int stop_cover;
   int stop_granted;
   int stop_given;
   int stop_left;
@@ -396,7 +407,7 @@ module tb_tx #(
   function automatic int header_cells(Tlp t);
     logic [31:0] dw0;
     int total;
-    dw0 = t.cells[0][31:0];
+    dw0   = t.cells[0][31:0];
     total = 4 + int'(dw0[15]);
     if (dw0[30]) total += dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
     return (total + CELL_DWS - 1) / CELL_DWS;
@@ -418,6 +429,91 @@ module tb_tx #(
     return n;
   endfunction
 
+  // TLPs of a class that the leaves may still start from their balances or have started and that
+  // have not left staging, by the bench's count
+  function automatic int budget_tlps(int c);
+    int n;
+    n = spent_tlps[c];
+    for (int s = 0; s < NUM_LEAVES; s++) n += balance_tlps[s][c];
+    return n;
+  endfunction
+
+  // Mark a spent TLP as gone from staging, once
+  function automatic void tlp_left(Tlp t);
+    if (t.granted == 0 || t.left) return;
+    t.left = 1'b1;
+    spent_tlps[ivc_of(t.vc, t.cls)]--;
+  endfunction
+
+  // Ask for one TLP, or two that fit one ask, and one TLP more for each cell added to reach the
+  // least ask, as plane selection does
+  function automatic void ask_size(int s, int c, output int cells, output int count);
+    cells = header_cells(tlps[waiting[s][c][0]]);
+    count = 1;
+    if (pair_ask && (pair_ask_vc < 0 || c / NUM_CLASSES == pair_ask_vc) &&
+        c % NUM_CLASSES != int'(CLS_NP) && waiting[s][c].size() > 1 &&
+        cells + header_cells(
+            tlps[waiting[s][c][1]]
+        ) <= ECR_ASK_MAX) begin
+      cells += header_cells(tlps[waiting[s][c][1]]);
+      count = 2;
+    end
+    if (cells < ask_min(c)) begin
+      count += ask_min(c) - cells;
+      cells = ask_min(c);
+    end
+  endfunction
+
+  // Take a grant or a recall
+  task automatic take_grant();
+    int s;
+    int c;
+    if (ecg.recall) begin
+      check(ecg.cells == '0 && ecg.tlps == '0, "a recall carries no cells and no TLPs");
+      recalls_seen++;
+      for (int l = 0; l < NUM_LEAVES; l++) begin
+        for (int k = 0; k < NUM_IVCS; k++) if (balance[l][k] != 0) recalled[l][k] = 1'b1;
+      end
+      return;
+    end
+    s = int'(ecg.leaf);
+    c = int'(ecg.ivc);
+    grants_seen++;
+    if (grant_order[c].size() == 0)
+      check(1'b0, $sformatf("grant to leaf %0d class %0d unasked", s, c));
+    else begin
+      int first;
+      first = grant_order[c].pop_front();
+      check(first == s, $sformatf("class %0d granted to leaf %0d before leaf %0d", c, s, first));
+    end
+    check(int'(ecg.cells) == asked[s][c], $sformatf(
+          "grant of %0d cells to leaf %0d class %0d, asked %0d", ecg.cells, s, c, asked[s][c]));
+    check(ecg.tlps != '0 && int'(ecg.tlps) <= asked_tlps[s][c], $sformatf(
+          "grant of %0d TLPs to leaf %0d class %0d, asked %0d", ecg.tlps, s, c, asked_tlps[s][c]));
+    // A P or Cpl grant fits the partner's headers beside every TLP still lent, by the bench's count
+    if (budget_check && c % NUM_CLASSES != int'(CLS_NP) && fc_mode[c] != FC_INF)
+      check(budget_tlps(c) + int'(ecg.tlps) <= limit_hdr[c] - used_hdr[c], $sformatf(
+            "grant of %0d TLPs to class %0d beside %0d lent, %0d headers available",
+            ecg.tlps,
+            c,
+            budget_tlps(
+                c
+            ),
+            limit_hdr[c] - used_hdr[c]
+            ));
+    balance[s][c] += int'(ecg.cells);
+    balance_tlps[s][c] += int'(ecg.tlps);
+    if (stop_done && c == stop_class && cycle > stop_at) stop_granted += int'(ecg.cells);
+    if (int'(ecg.tlps) > grant_tlps_most[c]) grant_tlps_most[c] = int'(ecg.tlps);
+    asked[s][c] = 0;
+    asked_tlps[s][c] = 0;
+    ask_from[s][c] = cycle + longint'(ask_gap);
+    // The grant was on o_ecg in the cycle before this one
+    if (cycle - 1 - asked_at[s][c] < fastest_grant) fastest_grant = cycle - 1 - asked_at[s][c];
+    if (cycle - 1 - asked_at[s][c] > grant_wait_most[c])
+      grant_wait_most[c] = cycle - 1 - asked_at[s][c];
+  endtask
+
   // Take grants, spend balances on waiting TLPs, and send one request or release a leaf a cycle
   task automatic ecr_model();
     for (int c = 0; c < NUM_IVCS; c++) give_log[c][cycle%4] = 0;
@@ -428,25 +524,8 @@ module tb_tx #(
       end
     end
     if (ecg_valid) begin
-      int s;
-      int c;
-      s = int'(ecg.leaf);
-      c = int'(ecg.ivc);
-      grants_seen++;
-      if (grant_order[c].size() == 0) check(1'b0, $sformatf("grant to leaf %0d class %0d unasked", s, c));
-      else begin
-        int first;
-        first = grant_order[c].pop_front();
-        check(first == s, $sformatf("class %0d granted to leaf %0d before leaf %0d", c, s, first));
-      end
-      check(int'(ecg.cells) == asked[s][c], $sformatf("grant of %0d cells to leaf %0d class %0d, asked %0d",
-            ecg.cells, s, c, asked[s][c]));
-      balance[s][c] += int'(ecg.cells);
-      if (stop_done && c == stop_class && cycle > stop_at) stop_granted += int'(ecg.cells);
-      asked[s][c] = 0;
-      ask_from[s][c] = cycle + longint'(ask_gap);
-      // The grant was on o_ecg in the cycle before this one
-      if (cycle - 1 - asked_at[s][c] < fastest_grant) fastest_grant = cycle - 1 - asked_at[s][c];
+      take_grant();
+      budget_event = cycle;
     end
     for (int s = 0; s < NUM_LEAVES; s++) begin
       for (int c = 0; c < NUM_IVCS; c++) begin
@@ -454,8 +533,12 @@ module tb_tx #(
           Tlp t;
           idle_for[s][c] = 0;
           t = tlps[waiting[s][c][0]];
-          if (balance[s][c] >= header_cells(t)) begin
+          // Spend one TLP of the balance's count and the cells of the TLP by its header
+          if (balance[s][c] >= header_cells(t) && balance_tlps[s][c] != 0) begin
             balance[s][c] -= header_cells(t);
+            balance_tlps[s][c]--;
+            spent_tlps[c]++;
+            if (balance[s][c] == 0) recalled[s][c] = 1'b0;
             t.granted = header_cells(t);
             if (fabric_delay == 0) begin
               pending[c].push_back(waiting[s][c].pop_front());
@@ -486,52 +569,84 @@ module tb_tx #(
           int c;
           c = (k + int'(cycle)) % NUM_IVCS;
           if (waiting[s][c].size() != 0 && asked[s][c] == 0 && cycle >= ask_from[s][c] &&
-              balance[s][c] < header_cells(tlps[waiting[s][c][0]])) begin
+              (balance[s][c] < header_cells(
+                  tlps[waiting[s][c][0]]
+              ) || balance_tlps[s][c] == 0)) begin
             int want;
-            want = header_cells(tlps[waiting[s][c][0]]);
-            // Cover the next TLP as well while both fit in one ask
-            if (pair_ask && (pair_ask_vc < 0 || c / NUM_CLASSES == pair_ask_vc) &&
-                c % NUM_CLASSES != int'(CLS_NP) && waiting[s][c].size() > 1 &&
-                want + header_cells(tlps[waiting[s][c][1]]) <= ECR_ASK_MAX)
-              want += header_cells(tlps[waiting[s][c][1]]);
-            if (want < ask_min(c)) want = ask_min(c);
+            int count;
+            ask_size(s, c, want, count);
             r.ivc = IVC_W'(c);
             r.ask = 1'b1;
             r.give = ECR_W'(balance[s][c]);
             r.cells = CELL_CNT_W'(want);
+            r.tlps = ECR_TLP_W'(count);
             send = 1'b1;
           end else if (waiting[s][c].size() == 0 && balance[s][c] != 0 &&
-                       idle_for[s][c] >= ECR_IDLE_CYCLES) begin
-            r.ivc = IVC_W'(c);
-            r.ask = 1'b0;
+                       (idle_for[s][c] >= ECR_IDLE_CYCLES || recalled[s][c])) begin
+            r.ivc  = IVC_W'(c);
+            r.ask  = 1'b0;
             r.give = ECR_W'(balance[s][c]);
-            send = 1'b1;
+            send   = 1'b1;
           end
         end
       end
       if (send) begin
         int c;
         c = int'(r.ivc);
+        // A leaf gives back its whole balance, cells and TLPs together
+        check(int'(r.give) == balance[s][c], $sformatf(
+              "leaf %0d gives back %0d cells of class %0d, its balance is %0d",
+              s,
+              r.give,
+              c,
+              balance[s][c]
+              ));
+        r.give_tlps = ECR_TLP_W'(balance_tlps[s][c]);
         give_log[c][cycle%4] += int'(r.give);
         if (stop_done && c == stop_class && cycle >= stop_at) stop_given += int'(r.give);
         if (r.ask) begin
-          balance[s][c] = 0;
           asked[s][c] = int'(r.cells);
+          asked_tlps[s][c] = int'(r.tlps);
           asked_at[s][c] = cycle;
           grant_order[c].push_back(s);
           requests_sent++;
         end else begin
-          balance[s][c] -= int'(r.give);
           releases_sent++;
         end
+        balance[s][c] = 0;
+        balance_tlps[s][c] = 0;
+        recalled[s][c] = 1'b0;
         idle_for[s][c] = 0;
+        budget_event = cycle;
       end
       ecr_valid[s] <= send;
       ecr[s] <= r;
     end
   endtask
 
-  // Send a request or release from a leaf outside the automatic model
+  // Compare the lender's lent TLP count of every P and Cpl class with the bench's, once the
+  // grants, releases and link beats have been quiet for eight cycles. A TLP leaves staging up to
+  // a whole TLP ahead of its first beat, and once the link has had no beat to offer for eight
+  // cycles every TLP that has left staging has started on the link.
+  task automatic budget_compare();
+    if (tx_valid) budget_event = cycle;
+    if (!budget_check || cycle - budget_event != 8) return;
+    budget_checks++;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (c % NUM_CLASSES == int'(CLS_NP)) continue;
+      check(int'(u_dut.u_ecr.lent_tlps_r[c]) == budget_tlps(c), $sformatf(
+            "lender counts %0d TLPs lent to class %0d, the bench %0d",
+            u_dut.u_ecr.lent_tlps_r[c],
+            c,
+            budget_tlps(
+                c
+            )
+            ));
+    end
+  endtask
+
+  // Send a request or release from a leaf outside the automatic model. A request is for one TLP,
+  // and a release gives back the whole balance.
   task automatic probe(int s, int c, bit ask_it, int give, int cells);
     ecr_req_t r;
     r = '0;
@@ -540,6 +655,7 @@ module tb_tx #(
     r.ask = ask_it;
     r.give = ECR_W'(give);
     r.cells = CELL_CNT_W'(cells);
+    r.tlps = ECR_TLP_W'(ask_it);
     probe_req.push_back(r);
     probe_leaf.push_back(s);
   endtask
@@ -586,9 +702,9 @@ module tb_tx #(
           lane_word.sb.inj = t.inj;
           lane_word.sb.link_gen = t.link_gen;
         end
-        f.due = cycle + LEAF_DELAY;
+        f.due  = cycle + LEAF_DELAY;
         f.word = lane_word;
-        f.id = t.id;
+        f.id   = t.id;
         flight[l].push_back(f);
         staged[c]++;
         lane_crd[l]--;
@@ -619,7 +735,7 @@ module tb_tx #(
           if (draining) t.maybe_dropped = 1'b1;
         end
         lane_valid[l] <= 1'b1;
-        lane_cell[l] <= f.word;
+        lane_cell[l]  <= f.word;
         driven_now++;
       end
     end
@@ -664,6 +780,8 @@ module tb_tx #(
       end
       rx_tlp = tlps[id];
       rx_tlp.sent = cycle;
+      tlp_left(rx_tlp);
+      budget_event = cycle;
       rx_pos = 0;
       check(rx_tlp.arrived && !rx_tlp.delivered && !rx_tlp.reset_lost, $sformatf(
             "TLP %0d sent once, after arrival and not before a reset", id));
@@ -781,6 +899,8 @@ module tb_tx #(
         // An NP cut off by link-down is answered like any other
         if (rx_tlp == t) rx_tlp = null;
         t.dropped = 1'b1;
+        tlp_left(t);
+        budget_event = cycle;
         dropped_count++;
         last_progress = cycle;
       end
@@ -828,7 +948,7 @@ module tb_tx #(
 
   // Run every model once a clock while the scenario steps. Scenarios wait on the event, so the
   // models are built once however many places step.
-  bit models_on;
+  bit   models_on;
   event stepped;
 
   always @(posedge clk) begin
@@ -843,8 +963,8 @@ module tb_tx #(
   endtask
 
   // Stop returning the credits of the armed class once none has come back for six cycles, and
-  // take the design's lent count and cover at that cycle. Both are the values of the cycle before,
-  // so the gives of the two cycles before that are not yet in the lent count.
+  // take the design's lent count at that cycle. It is the value of the cycle before, so the gives
+  // of the two cycles before that are not yet in it.
   task automatic stop_credits();
     int c;
     c = stop_class;
@@ -855,7 +975,6 @@ module tb_tx #(
     stop_done = 1'b1;
     stop_at = cycle;
     stop_held = int'(u_dut.u_ecr.held_r[c]);
-    stop_cover = int'(u_dut.u_ecr.cover_cells[c]);
     stop_granted = 0;
     stop_left = 0;
     stop_given = give_log[c][(cycle-1)%4] + give_log[c][(cycle-2)%4];
@@ -870,6 +989,7 @@ module tb_tx #(
     check_side();
     drain_model();
     ecr_model();
+    budget_compare();
     drive_out();
     drive_lanes();
     return_credits();
@@ -896,7 +1016,9 @@ module tb_tx #(
       $display(
           "  class %0d: queued %0d ready %0d lent %0d lane TLPs %0d %0d limit %0d/%0d used %0d/%0d",
           c,
-          queued_count(c),
+          queued_count(
+              c
+          ),
           pending[c].size(),
           u_dut.u_ecr.held_r[c],
           lane_tlp[0][c],
@@ -907,13 +1029,21 @@ module tb_tx #(
           used_data[c]
       );
       $display("  reader busy %0d class %0d known %0d at %0d drop %0d, pick %0d class %0d",
-               u_dut.rd_busy_r, u_dut.rd_ivc_r, u_dut.rd_known_r, u_dut.rd_addr_r,
-               u_dut.rd_drop_r, u_dut.pick_valid_r, u_dut.pick_ivc_r);
+               u_dut.rd_busy_r, u_dut.rd_ivc_r, u_dut.rd_known_r, u_dut.rd_addr_r, u_dut.rd_drop_r,
+               u_dut.pick_valid_r, u_dut.pick_ivc_r);
       for (int c = 0; c < NUM_IVCS; c++)
-      $display("  class %0d: staged TLPs %0d head known %0d at %0d need %0d blocked %0d link ok %0d, lane open %0d %0d",
-               c, u_dut.count_r[c], u_dut.head_known_r[c], u_dut.head_addr_r[c],
-               u_dut.head_need_r[c], u_dut.blocked[c], u_dut.fc_ok[c], u_dut.open_r[0][c],
-               u_dut.open_r[1][c]);
+      $display(
+          "  class %0d: staged TLPs %0d head known %0d at %0d need %0d blocked %0d link ok %0d, lane open %0d %0d",
+          c,
+          u_dut.count_r[c],
+          u_dut.head_known_r[c],
+          u_dut.head_addr_r[c],
+          u_dut.head_need_r[c],
+          u_dut.blocked[c],
+          u_dut.fc_ok[c],
+          u_dut.open_r[0][c],
+          u_dut.open_r[1][c]
+      );
       $fatal(1, "watchdog: no progress for %0d cycles", STALL_LIMIT);
     end
   endtask
@@ -976,8 +1106,9 @@ module tb_tx #(
       end
     end
     check(ack_expect.size() == 0, "every ack returned");
-    $display("%0d credit requests, %0d releases, %0d grants; both banks written in %0d cycles, lane credits withheld in %0d",
-             requests_sent, releases_sent, grants_seen, both_banks, crd_withheld);
+    $display(
+        "%0d credit requests, %0d releases, %0d grants; both banks written in %0d cycles, lane credits withheld in %0d",
+        requests_sent, releases_sent, grants_seen, both_banks, crd_withheld);
     $display("two start cells in %0d cycles, of one class in %0d; ack queue peak %0d", two_starts,
              two_starts_one_class, ackq_peak);
     check(ackq_peak <= 7, "ack queue within seven entries");
@@ -1153,7 +1284,7 @@ module tb_tx #(
       end
       for (int n = 0; n < 2; n++) queue_tlp(pair[n]);
       pair_class = c;
-      pair_hold = 0;
+      pair_hold  = 0;
       while (!(pair[0].delivered && pair[1].delivered)) step();
       pair_class = -1;
       $display("[%0d] round %0d: class %0d pair sent past stalled classes", cycle, round, c);
@@ -1179,8 +1310,8 @@ module tb_tx #(
       make_random(num_tlps, 128);
       wait_done(MAX_CYCLES);
       for (int n = 0; n < 100; n++) step();
-      $display("[%0d] phase %0d: %0d delivered, VC1 P used %0d data credits, VC1 disabled",
-               cycle, phase, delivered_count, used_data[ivc_of(1, CLS_P)]);
+      $display("[%0d] phase %0d: %0d delivered, VC1 P used %0d data credits, VC1 disabled", cycle,
+               phase, delivered_count, used_data[ivc_of(1, CLS_P)]);
       cfg.vc1_en <= 1'b0;
       for (int n = 0; n < 20; n++) step();
       for (int c = NUM_CLASSES; c < NUM_IVCS; c++) begin
@@ -1242,7 +1373,8 @@ module tb_tx #(
       for (int n = 0; n < 4; n++) step();
       draining = 1'b0;
       wait_done(MAX_CYCLES);
-      if (cut != null) check(cut.dropped && !cut.delivered, $sformatf("cut NP %0d answered", cut.id));
+      if (cut != null)
+        check(cut.dropped && !cut.delivered, $sformatf("cut NP %0d answered", cut.id));
     end
     $display("%0d NPs cut after their start beat", cut_nps);
     check(cut_nps > 0, "NP cut after its start beat");
@@ -1268,12 +1400,12 @@ module tb_tx #(
     drain_pop_pct = 100;
     np_total = 0;
     for (int k = 0; k < num_tlps; k++) begin
-      Tlp t;
-      int vc;
+      Tlp   t;
+      int   vc;
       cls_e cls;
-      vc  = int'($urandom % NUM_VCS);
+      vc = int'($urandom % NUM_VCS);
       cls = k % 2 == 0 ? CLS_NP : cls_e'(k % 4 == 1 ? CLS_P : CLS_CPL);
-      t   = make_tlp(vc, cls, 128);
+      t = make_tlp(vc, cls, 128);
       t.maybe_dropped = 1'b1;
       if (cls == CLS_NP) np_total++;
       queue_tlp(t);
@@ -1459,12 +1591,16 @@ module tb_tx #(
       fabric_due[c].delete();
       grant_order[c].delete();
       staged[c] = 0;
+      spent_tlps[c] = 0;
       lane_tlp[0][c] = -1;
       lane_tlp[1][c] = -1;
       for (int s = 0; s < NUM_LEAVES; s++) begin
         waiting[s][c].delete();
         balance[s][c] = 0;
+        balance_tlps[s][c] = 0;
         asked[s][c] = 0;
+        asked_tlps[s][c] = 0;
+        recalled[s][c] = 1'b0;
         idle_for[s][c] = 0;
       end
     end
@@ -1498,7 +1634,8 @@ module tb_tx #(
       end
       check(requests_open() && ecg_valid && flight[0].size() + flight[1].size() != 0,
             "reset with requests waiting, a grant and cells in flight");
-      $display("[%0d] reset with %0d delivered, %0d grants seen", cycle, delivered_count, grants_seen);
+      $display("[%0d] reset with %0d delivered, %0d grants seen", cycle, delivered_count,
+               grants_seen);
       rst_n <= 1'b0;
       lane_valid <= '0;
       ecr_valid <= '0;
@@ -1517,9 +1654,12 @@ module tb_tx #(
       ecr[s].ivc <= IVC_W'(c);
       ecr[s].ask <= 1'b1;
       ecr[s].give <= '0;
+      ecr[s].give_tlps <= '0;
       ecr[s].cells <= CELL_CNT_W'(ask_min(c));
+      ecr[s].tlps <= ECR_TLP_W'(1);
       ecr_valid[s] <= 1'b1;
       asked[s][c] = ask_min(c);
+      asked_tlps[s][c] = 1;
       asked_at[s][c] = cycle;
       grant_order[c].push_back(s);
       rst_n <= 1'b1;
@@ -1530,7 +1670,7 @@ module tb_tx #(
         step();
         wait_n++;
       end
-      check(asked[s][c] == 0 && balance[s][c] == ask_min(c), $sformatf(
+      check(asked[s][c] == 0 && balance[s][c] == ask_min(c) && balance_tlps[s][c] == 1, $sformatf(
             "request of leaf %0d class %0d in the first cycle out of reset granted", s, c));
       make_random(num_tlps, 128);
       idle_pct = 20;
@@ -1548,6 +1688,7 @@ module tb_tx #(
     int plan_leaf[$];
     int plan_ivc[$];
     int plan_cells[$];
+    int extra;
     longint start;
     bit idle;
     for (n = 0; n < 4000; n++) begin
@@ -1557,7 +1698,8 @@ module tb_tx #(
           if (balance[s][c] != 0 || asked[s][c] != 0 || waiting[s][c].size() != 0) idle = 1'b0;
         end
       end
-      for (int c = 0; c < NUM_IVCS; c++) if (pending[c].size() + fabric_id[c].size() != 0) idle = 1'b0;
+      for (int c = 0; c < NUM_IVCS; c++)
+      if (pending[c].size() + fabric_id[c].size() != 0) idle = 1'b0;
       for (int l = 0; l < TX_LANES; l++) if (flight[l].size() != 0) idle = 1'b0;
       if (idle && !tx_valid) break;
       step();
@@ -1565,42 +1707,73 @@ module tb_tx #(
     for (n = 0; n < 300; n++) step();
     check(idle, "leaves idle with no balance before the pool check");
 
-    // A class is lent beyond its reserve and 18 cells of the remainder only what its partner's
-    // credit lets leave, so raise the limits of VC0 P to cover its two 17-cell asks
-    begin
-      int p;
-      p = ivc_of(0, CLS_P);
-      if (fc_mode[p] != FC_INF) begin
-        fc_mode[p] = FC_NORMAL;
-        limit_hdr[p] = used_hdr[p] + 64;
-        limit_data[p] = used_data[p] + 256;
-      end
+    // A P or Cpl class is lent only what its partner's credit covers, so give every P and Cpl
+    // class credit for its asks
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (c % NUM_CLASSES == int'(CLS_NP) || fc_mode[c] == FC_INF) continue;
+      fc_mode[c] = FC_NORMAL;
+      limit_hdr[c] = used_hdr[c] + 64;
+      limit_data[c] = used_data[c] + 256;
     end
     for (n = 0; n < 10; n++) step();
     plan_leaf = '{0, 0, 0, 1, 2, 0, 0, 0};
-    plan_ivc = '{ivc_of(0, CLS_NP), ivc_of(1, CLS_NP), ivc_of(0, CLS_P), ivc_of(0, CLS_P),
-                 ivc_of(0, CLS_P), ivc_of(1, CLS_P), ivc_of(0, CLS_CPL), ivc_of(1, CLS_CPL)};
-    plan_cells = '{POOL_NP, POOL_NP, 17, 17, POOL_RESERVE + POOL_SHARED - 34, POOL_RESERVE,
-                   POOL_RESERVE, POOL_RESERVE};
+    plan_ivc = '{
+        ivc_of(0, CLS_NP),
+        ivc_of(1, CLS_NP),
+        ivc_of(0, CLS_P),
+        ivc_of(0, CLS_P),
+        ivc_of(0, CLS_P),
+        ivc_of(1, CLS_P),
+        ivc_of(0, CLS_CPL),
+        ivc_of(1, CLS_CPL)
+    };
+    plan_cells = '{
+        POOL_NP,
+        POOL_NP,
+        17,
+        17,
+        POOL_RESERVE + POOL_SHARED - 34,
+        POOL_RESERVE,
+        POOL_RESERVE,
+        POOL_RESERVE
+    };
+    // Nothing is lent to P or Cpl of a VC that is not enabled, so leave its reserves out
+    extra = ivc_of(1, CLS_CPL);
+    if (!cfg.vc1_en) begin
+      plan_leaf = '{0, 0, 0, 1, 2, 0};
+      plan_ivc = '{
+          ivc_of(0, CLS_NP),
+          ivc_of(1, CLS_NP),
+          ivc_of(0, CLS_P),
+          ivc_of(0, CLS_P),
+          ivc_of(0, CLS_P),
+          ivc_of(0, CLS_CPL)
+      };
+      plan_cells = '{POOL_NP, POOL_NP, 17, 17, POOL_RESERVE + POOL_SHARED - 34, POOL_RESERVE};
+      extra = ivc_of(0, CLS_CPL);
+    end
     ecr_auto = 1'b0;
     foreach (plan_leaf[i]) probe(plan_leaf[i], plan_ivc[i], 1'b1, 0, plan_cells[i]);
     start = cycle;
     while (cycle - start < 100) step();
     foreach (plan_leaf[i]) begin
       check(asked[plan_leaf[i]][plan_ivc[i]] == 0, $sformatf(
-            "pool full: leaf %0d class %0d granted %0d cells", plan_leaf[i], plan_ivc[i],
-            plan_cells[i]));
+            "pool full: leaf %0d class %0d granted %0d cells",
+            plan_leaf[i],
+            plan_ivc[i],
+            plan_cells[i]
+            ));
     end
-    probe(1, ivc_of(1, CLS_CPL), 1'b1, 0, ECR_ASK_MIN_NP);
+    probe(1, extra, 1'b1, 0, ECR_ASK_MIN_NP);
     start = cycle;
     while (cycle - start < 300) step();
-    check(asked[1][ivc_of(1, CLS_CPL)] != 0, "no grant beyond the pool");
+    check(asked[1][extra] != 0, "no grant beyond the pool");
     // Give everything back, which lets the last request through
     foreach (plan_leaf[i]) probe(plan_leaf[i], plan_ivc[i], 1'b0, plan_cells[i], 0);
     start = cycle;
-    while (asked[1][ivc_of(1, CLS_CPL)] != 0 && cycle - start < 100) step();
-    check(asked[1][ivc_of(1, CLS_CPL)] == 0, "request granted once the balances came back");
-    probe(1, ivc_of(1, CLS_CPL), 1'b0, ECR_ASK_MIN_NP, 0);
+    while (asked[1][extra] != 0 && cycle - start < 100) step();
+    check(asked[1][extra] == 0, "request granted once the balances came back");
+    probe(1, extra, 1'b0, ECR_ASK_MIN_NP, 0);
     for (n = 0; n < 20; n++) step();
     ecr_auto = 1'b1;
     $display("[%0d] pool of %0d cells lent in full and nothing beyond it", cycle,
@@ -1645,16 +1818,19 @@ module tb_tx #(
       for (int n = 0; n < 40; n++) step();
     end
     full_rate = 0;
-    measured = 0;
+    measured  = 0;
     foreach (tlps[i]) begin
       if (!tlps[i].delivered) continue;
       measured++;
       if (tlps[i].in_last - tlps[i].in_first == MAX_TLP_CELLS - 1) full_rate++;
     end
-    $display("%0d of %0d 17-cell writes arrived at one cell a cycle; both lanes carried a cell in %0d of %0d cycles (%0.3f), for 16 or more cycles in %0d of 40 rounds",
-             full_rate, measured, both, window, real'(both) / real'(window), rounds_overlapped);
-    check(measured == 160 && full_rate == measured, "every 17-cell write arrives at one cell a cycle");
-    check(rounds_overlapped == 40, "two writes overlap on both lanes for 16 cycles or more in every round");
+    $display(
+        "%0d of %0d 17-cell writes arrived at one cell a cycle; both lanes carried a cell in %0d of %0d cycles (%0.3f), for 16 or more cycles in %0d of 40 rounds",
+        full_rate, measured, both, window, real'(both) / real'(window), rounds_overlapped);
+    check(measured == 160 && full_rate == measured,
+          "every 17-cell write arrives at one cell a cycle");
+    check(rounds_overlapped == 40,
+          "two writes overlap on both lanes for 16 cycles or more in every round");
   endtask
 
   // Have a leaf ask for credit ahead of its TLP and wait for the grant
@@ -1673,7 +1849,8 @@ module tb_tx #(
       step();
       n++;
     end
-    check(balance[s][c] >= cells, $sformatf("leaf %0d granted %0d cells of class %0d ahead", s, cells, c));
+    check(balance[s][c] >= cells, $sformatf(
+          "leaf %0d granted %0d cells of class %0d ahead", s, cells, c));
   endtask
 
   // Whole grants in arrival order, a later small request waiting behind an earlier large one
@@ -1730,8 +1907,8 @@ module tb_tx #(
       end
       for (int n = 0; n < 60; n++) step();
       for (int s = 0; s < NUM_LEAVES; s++) begin
-        check(balance[s][p] == ECR_ASK_MIN - 1, $sformatf("leaf %0d keeps a balance of %0d", s,
-              balance[s][p]));
+        check(balance[s][p] == ECR_ASK_MIN - 1, $sformatf(
+              "leaf %0d keeps a balance of %0d", s, balance[s][p]));
       end
       for (int k = 0; k < 3; k++) begin
         for (int s = 0; s < NUM_LEAVES; s++) begin
@@ -1765,7 +1942,7 @@ module tb_tx #(
       probe(1, p, 1'b1, 0, 17);
       for (int n = 0; n < 10; n++) step();
       probe(2, p, 1'b1, 0, 17);
-      released = 0;
+      released   = 0;
       granted_at = 0;
       while (granted_at == 0 && cycle < MAX_CYCLES) begin
         step();
@@ -1813,15 +1990,18 @@ module tb_tx #(
         base_beats = beats;
         base_ready = ready_cycles;
       end
-      $display("[%0d] phase %0d: %0d beats in %0d cycles with ready", cycle, phase, beats, ready_cycles);
+      $display("[%0d] phase %0d: %0d beats in %0d cycles with ready", cycle, phase, beats,
+               ready_cycles);
     end
     base_share = real'(base_beats) / real'(base_ready);
     hold_share = real'(beats) / real'(ready_cycles);
-    $display("link use %0.3f before, %0.3f while NP held, NP waited for credit in %0d and %0d cycles",
-             base_share, hold_share, credit_wait[ivc_of(0, CLS_NP)], credit_wait[ivc_of(1, CLS_NP)]);
-    check(hold_share >= 0.95 && hold_share >= base_share - 0.02, "P and Cpl keep their rate while NP is held");
-    check(u_dut.u_ecr.held_r[ivc_of(0, CLS_NP)] <= POOL_NP && u_dut.u_ecr.held_r[ivc_of(1, CLS_NP)] <= POOL_NP,
-          "NP holds only its allotment");
+    $display(
+        "link use %0.3f before, %0.3f while NP held, NP waited for credit in %0d and %0d cycles",
+        base_share, hold_share, credit_wait[ivc_of(0, CLS_NP)], credit_wait[ivc_of(1, CLS_NP)]);
+    check(hold_share >= 0.95 && hold_share >= base_share - 0.02,
+          "P and Cpl keep their rate while NP is held");
+    check(u_dut.u_ecr.held_r[ivc_of(0, CLS_NP)] <= POOL_NP && u_dut.u_ecr.held_r[ivc_of(1, CLS_NP
+          )] <= POOL_NP, "NP holds only its allotment");
     fixed_len = 0;
     for (int v = 0; v < NUM_VCS; v++) fc_mode[ivc_of(v, CLS_NP)] = FC_NORMAL;
     wait_done(MAX_CYCLES);
@@ -1835,6 +2015,7 @@ module tb_tx #(
     bit data_only;
     p0 = ivc_of(0, CLS_P);
     data_only = $test$plusargs("data_only");
+    budget_check = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
 
     // Hold both credit types at zero, or only the data credits with headers to spare
@@ -1873,6 +2054,7 @@ module tb_tx #(
   int moved;
   longint move_start;
   int kept_most;
+  int lent_most;
   longint idle_most;
 
   // Queue TLPs of one size for a class at leaves 1 to 3 in turn
@@ -1906,6 +2088,7 @@ module tb_tx #(
     queue_sized(move, MAX_TLP_CELLS, 8, movers);
     moved = 0;
     kept_most = 0;
+    lent_most = 0;
     idle_from = cycle;
     idle_most = 0;
     beats_seen = beats;
@@ -1914,12 +2097,14 @@ module tb_tx #(
       moved = 0;
       foreach (movers[i]) if (movers[i].delivered) moved++;
 
-      // Track the stalled classes' part of the remainder by the bench's own count
+      // Track the stalled classes' lent cells and their part of the remainder by the bench's own
+      // count
       kept = 0;
       foreach (stalled[i]) begin
         int lent;
         lent = lent_cells(stalled[i]);
         if (lent > POOL_RESERVE) kept += lent - POOL_RESERVE;
+        if (lent > lent_most) lent_most = lent;
       end
       if (kept > kept_most) kept_most = kept;
 
@@ -1932,8 +2117,8 @@ module tb_tx #(
 
   // One or two classes take the shared remainder while they send and stall when their partner
   // credits run out. 17-cell TLPs of another class, on both lanes, must still be granted and sent
-  // with the link never idle for the posted bound, and the stalled classes together keep no more
-  // than their reserves and 18 cells of the remainder.
+  // with the link never idle for the posted bound. A stalled class is lent only what its partner's
+  // credit covers, so once that has left it holds no cells.
   task automatic run_class_stall();
     int stall;
     int stall2;
@@ -1957,12 +2142,13 @@ module tb_tx #(
     if ($test$plusargs("vc1_off")) cfg.vc1_en = 1'b0;
     stalled.push_back(stall);
     if (stall2 >= 0) stalled.push_back(stall2);
+    budget_check = 1'b1;
     // Leave each lane idle often, so the moving TLPs start on either lane
     idle_pct = 50;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     set_window(move, FC_NORMAL, move_hdr, move_data);
 
-    // Give an idle class a window that guards it
+    // Give an idle class a wide window
     if (guard >= 0) set_window(guard, FC_NORMAL, 32, 512);
     if (busy >= 0) set_window(busy, FC_NORMAL, 32, 512);
 
@@ -2001,30 +2187,39 @@ module tb_tx #(
     move_past(move, stalled);
     on_lane = '{default: 0};
     foreach (movers[i]) if (movers[i].arrived) on_lane[movers[i].arrival%2]++;
-    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1, link idle for at most %0d cycles",
-             cycle, moved, movers.size(), move, cycle - move_start, on_lane[0], on_lane[1],
-             idle_most);
+    $display(
+        "[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d and %0d started on lanes 0 and 1, link idle for at most %0d cycles",
+        cycle, moved, movers.size(), move, cycle - move_start, on_lane[0], on_lane[1], idle_most);
     foreach (stalled[i]) begin
       int held;
       held = int'(u_dut.u_ecr.held_r[stalled[i]]);
       $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent", cycle, stalled[i],
                used_hdr[stalled[i]], held);
-      // Two stalled classes with small windows may each wait for the other's uncovered cells
-      if (stalled.size() == 1)
-        check(used_hdr[stalled[i]] == 8, $sformatf("stalled class %0d sent what its partner allowed",
-                                                   stalled[i]));
+      check(used_hdr[stalled[i]] == 8, $sformatf(
+            "stalled class %0d sent what its partner allowed", stalled[i]));
       check(held == lent_cells(stalled[i]), $sformatf(
-            "design lends %0d cells to class %0d, the bench counts %0d", held, stalled[i],
-            lent_cells(stalled[i])));
+            "design lends %0d cells to class %0d, the bench counts %0d",
+            held,
+            stalled[i],
+            lent_cells(
+                stalled[i]
+            )
+            ));
     end
-    check(moved == movers.size(), $sformatf("class %0d sent while classes %p are stalled", move,
-                                            stalled));
+    check(moved == movers.size(), $sformatf(
+          "class %0d sent while classes %p are stalled", move, stalled));
     check(idle_most < 2000, $sformatf(
           "link idle for %0d cycles while TLPs of class %0d wait, within the posted bound of 2000",
-          idle_most, move));
+          idle_most,
+          move
+          ));
     check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
-    check(kept_most <= POOL_SHARED - 14, $sformatf(
-          "stalled classes keep up to %0d cells of the remainder, at most 18", kept_most));
+    $display("stalled classes held up to %0d cells each, %0d of the remainder together", lent_most,
+             kept_most);
+    check(
+        lent_most == 0, $sformatf(
+        "stalled classes hold no lent cells while class %0d moves (up to %0d held)", move, lent_most
+        ));
 
     // Release the stalled classes
     foreach (stalled[i]) begin
@@ -2036,40 +2231,42 @@ module tb_tx #(
   endtask
 
   // A class with a small window keeps asking for a few cells at a time while its partner returns
-  // credit slowly, beside an idle guarded class. 17-cell TLPs of another class with a small window
-  // must still be granted and sent while the busy class has TLPs waiting.
+  // credit slowly, beside an idle class with a wide window. 17-cell TLPs of another class with a
+  // small window must still be granted and sent while the busy class has TLPs waiting.
   task automatic run_room();
     int busy;
     int move;
-    int none[$];
+    int none [$];
     busy = ivc_of(0, CLS_P);
     move = ivc_of(1, CLS_P);
+    budget_check = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     set_window(ivc_of(0, CLS_CPL), FC_NORMAL, 32, 512);
     partner_restart();
-    $display("class %0d sends 5-cell TLPs from three leaves, class %0d must pass it, class %0d idles guarded",
-             busy, move, ivc_of(0, CLS_CPL));
+    $display(
+        "class %0d sends 5-cell TLPs from three leaves, class %0d must pass it, class %0d idles",
+        busy, move, ivc_of(0, CLS_CPL));
 
     // Keep the busy class loaded for the whole test
     load_busy(busy, 5, 1000);
 
     // Queue eight 17-cell TLPs of the moving class at the same leaves
     move_past(move, none);
-    $display("[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d TLPs of class %0d still queued",
-             cycle, moved, movers.size(), move, cycle - move_start, queued_count(busy), busy);
-    check(queued_count(busy) != 0, $sformatf("class %0d still loaded while class %0d sends", busy,
-                                             move));
-    check(moved == movers.size(), $sformatf("class %0d sent beside the busy class %0d", move,
-                                            busy));
+    $display(
+        "[%0d] %0d of %0d TLPs of class %0d sent %0d cycles after they were queued, %0d TLPs of class %0d still queued",
+        cycle, moved, movers.size(), move, cycle - move_start, queued_count(busy), busy);
+    check(queued_count(busy) != 0, $sformatf(
+          "class %0d still loaded while class %0d sends", busy, move));
+    check(moved == movers.size(), $sformatf("class %0d sent beside the busy class %0d", move, busy
+          ));
     wait_done(MAX_CYCLES);
   endtask
 
-  // A guarded class and a second class stall, each keeping a 17-cell TLP beyond its reserve. VC1 P
-  // (cover 4) is then held back by the joint bound and VC0 P (cover 8) does not fit the remainder,
-  // so both wait long enough to claim. Once the second stall ends, both must be granted and sent
-  // within the posted bound while the guarded class still stalls.
+  // Two classes stall, one with a window of 16 headers and one of 8, while VC1 P (4 headers and 64
+  // data credits) and VC0 P (8 headers) ask for 17-cell TLPs. Once the second stall ends, both
+  // must be granted and sent within the posted bound while the first class still stalls.
   task automatic run_claim_room();
-    int guarded;
+    int wide;
     int second;
     int room_class;
     int claim_class;
@@ -2077,21 +2274,21 @@ module tb_tx #(
     Tlp waiters[$];
     int sent;
     longint freed_at;
-    bit both_seen;
-    guarded = ivc_of(1, CLS_CPL);
+    wide = ivc_of(1, CLS_CPL);
     second = ivc_of(0, CLS_CPL);
     room_class = ivc_of(1, CLS_P);
     claim_class = ivc_of(0, CLS_P);
-    stalled = '{guarded, second};
+    stalled = '{wide, second};
     idle_pct = 50;
+    budget_check = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
-    set_window(guarded, FC_HOLD, 16, 256);
+    set_window(wide, FC_HOLD, 16, 256);
     set_window(second, FC_HOLD, 8, 256);
     set_window(room_class, FC_NORMAL, 4, 64);
     set_window(claim_class, FC_NORMAL, 8, 256);
     partner_restart();
-    $display("classes %0d (guarded) and %0d stall, classes %0d and %0d must be sent once class %0d resumes",
-             guarded, second, room_class, claim_class, second);
+    $display("classes %0d and %0d stall, classes %0d and %0d must be sent once class %0d resumes",
+             wide, second, room_class, claim_class, second);
 
     // Stall both classes
     for (int k = 0; k < 24; k++) begin
@@ -2105,9 +2302,13 @@ module tb_tx #(
     end
     for (int n = 0; n < 1200; n++) step();
     foreach (stalled[i])
-      $display("[%0d] class %0d: %0d TLPs sent, %0d cells lent, guarded %0d", cycle, stalled[i],
-               used_hdr[stalled[i]], u_dut.u_ecr.held_r[stalled[i]],
-               u_dut.u_ecr.guarded_r[stalled[i]]);
+      $display(
+          "[%0d] class %0d: %0d TLPs sent, %0d cells lent",
+          cycle,
+          stalled[i],
+          used_hdr[stalled[i]],
+          u_dut.u_ecr.held_r[stalled[i]]
+      );
 
     // Queue four 17-cell TLPs of each waiting class and let both claims come up
     for (int k = 0; k < 4; k++) begin
@@ -2121,17 +2322,13 @@ module tb_tx #(
         waiters.push_back(t);
       end
     end
-    both_seen = 1'b0;
-    for (int n = 0; n < 400; n++) begin
-      step();
-      if (u_dut.u_ecr.claim_valid_r && u_dut.u_ecr.room_valid_r) both_seen = 1'b1;
-    end
-    $display("[%0d] claim %0d on class %0d, room claim %0d on class %0d, both seen %0d", cycle,
-             u_dut.u_ecr.claim_valid_r, u_dut.u_ecr.claim_ivc_r, u_dut.u_ecr.room_valid_r,
-             u_dut.u_ecr.room_ivc_r, both_seen);
+    for (int n = 0; n < 400; n++) step();
+    sent = 0;
+    foreach (waiters[i]) if (waiters[i].delivered) sent++;
+    $display("[%0d] %0d of %0d waiting TLPs sent while both classes stall", cycle, sent,
+             waiters.size());
 
-    // Resume the second class by returning its held credit only, so that it stays unguarded, and
-    // time the waiting TLPs
+    // Resume the second class by returning its held credit, and time the waiting TLPs
     fc_mode[second] = FC_NORMAL;
     freed_at = cycle;
     sent = 0;
@@ -2140,19 +2337,21 @@ module tb_tx #(
       sent = 0;
       foreach (waiters[i]) if (waiters[i].delivered) sent++;
     end
-    $display("[%0d] %0d of %0d waiting TLPs sent %0d cycles after class %0d resumed, class %0d: %0d cells lent",
-             cycle, sent, waiters.size(), cycle - freed_at, second, guarded,
-             u_dut.u_ecr.held_r[guarded]);
-    check(used_hdr[guarded] == 8, $sformatf("guarded class %0d sent what its partner allowed",
-                                             guarded));
+    $display(
+        "[%0d] %0d of %0d waiting TLPs sent %0d cycles after class %0d resumed, class %0d: %0d cells lent",
+        cycle, sent, waiters.size(), cycle - freed_at, second, wide, u_dut.u_ecr.held_r[wide]);
+    check(used_hdr[wide] == 8, $sformatf("first class %0d sent what its partner allowed", wide));
     check(sent == waiters.size() && cycle - freed_at < 2000, $sformatf(
           "classes %0d and %0d sent within the posted bound of 2000 cycles beside stalled class %0d",
-          room_class, claim_class, guarded));
+          room_class,
+          claim_class,
+          wide
+          ));
 
-    // Release the guarded class
-    fc_mode[guarded] = FC_NORMAL;
-    limit_hdr[guarded] += 32;
-    limit_data[guarded] += 1024;
+    // Release the first class
+    fc_mode[wide] = FC_NORMAL;
+    limit_hdr[wide] += 32;
+    limit_data[wide] += 1024;
     wait_done(MAX_CYCLES);
   endtask
 
@@ -2180,18 +2379,24 @@ module tb_tx #(
 
   // Keep 24 TLPs of a class queued at leaves 1 to 3, of one size or of random sizes
   function automatic void top_up(int c, int size);
-    while (queued_count(c) < 24) begin
+    while (queued_count(
+        c
+    ) < 24) begin
       Tlp t;
-      t = make_sized(c / NUM_CLASSES, cls_e'(c % NUM_CLASSES),
-                     size != 0 ? size : 1 + int'($urandom % MAX_TLP_CELLS));
+      t = make_sized(
+          c / NUM_CLASSES,
+          cls_e'(c % NUM_CLASSES),
+          size != 0 ? size : 1 + int'($urandom % MAX_TLP_CELLS)
+      );
       t.leaf = 1 + int'($urandom % 3);
       queue_tlp(t);
     end
   endfunction
 
   // One class sends while its partner returns credit, and at random points the partner stops
-  // returning it. The cells of the class that then stay in staging, in the fabric or as the leaves'
-  // balance must not exceed what the design had lent at the stop, plus later grants, less its cover.
+  // returning it. Every TLP granted before or after the stop must then leave on the credit left at
+  // the stop, so none stays in staging or in the fabric, and the lender's lent cells and TLPs must
+  // match the bench's count of balances and TLPs not yet sent.
   task automatic run_cover();
     int c;
     int hdr;
@@ -2211,19 +2416,20 @@ module tb_tx #(
     set_window(c, FC_NORMAL, hdr, data);
     if (ahead >= 0) set_window(ahead, FC_NORMAL, 4, 64);
     stop_also = ahead;
+    budget_check = 1'b1;
     partner_restart();
-    $display("class %0d with a window of %0d headers and %0d data credits, TLPs of %0s cells",
-             c, hdr, data, size != 0 ? $sformatf("%0d", size) : "1 to 17");
+    $display("class %0d with a window of %0d headers and %0d data credits, TLPs of %0s cells", c,
+             hdr, data, size != 0 ? $sformatf("%0d", size) : "1 to 17");
     if (ahead >= 0)
-      $display("class %0d sends beside it with 4 headers and 64 data credits and stops with it",
-               ahead);
+      $display(
+          "class %0d sends beside it with 4 headers and 64 data credits and stops with it", ahead
+      );
     for (int round = 0; round < rounds; round++) begin
       int load;
       int avail_hdr;
       int avail_data;
       int stay;
       int kept;
-      int bound;
       load = 300 + int'($urandom % 700);
       for (int n = 0; n < load; n++) begin
         top_up(c, size);
@@ -2240,7 +2446,7 @@ module tb_tx #(
         if (ahead >= 0) top_up(ahead, 0);
         step();
       end
-      avail_hdr = limit_hdr[c] - used_hdr[c];
+      avail_hdr  = limit_hdr[c] - used_hdr[c];
       avail_data = limit_data[c] - used_data[c];
 
       // Let what the credit allows leave
@@ -2251,24 +2457,138 @@ module tb_tx #(
       end
       stay = stuck_cells(c);
       kept = lent_cells(c);
-      bound = stop_held + stop_granted - stop_given - stop_cover;
-      $display("[%0d] round %0d: stop at cycle %0d with %0d cells lent, cover %0d, %0d headers and %0d data credits left; %0d cells left, %0d granted and %0d given back since, %0d stay and %0d are balance, bound %0d",
-               cycle, round, stop_at, stop_held, stop_cover, avail_hdr, avail_data, stop_left,
-               stop_granted, stop_given, stay, kept - stay, bound);
-      check(stay != 0, $sformatf("round %0d: class %0d keeps cells after the stop", round, c));
-      check(kept <= bound, $sformatf(
-            "round %0d: %0d cells kept after the stop, at most %0d lent less %0d covered", round,
-            kept, stop_held + stop_granted - stop_given, stop_cover));
+      $display(
+          "[%0d] round %0d: stop at cycle %0d with %0d cells lent, %0d headers and %0d data credits left; %0d cells left, %0d granted and %0d given back since, %0d stay and %0d are balance, %0d TLPs lent",
+          cycle, round, stop_at, stop_held, avail_hdr, avail_data, stop_left, stop_granted,
+          stop_given, stay, kept - stay, budget_tlps(c));
+      check(stay == 0, $sformatf(
+            "round %0d: %0d cells of granted TLPs of class %0d stay after the stop", round, stay, c
+            ));
+      if (ahead >= 0)
+        check(stuck_cells(ahead) == 0, $sformatf(
+              "round %0d: %0d cells of granted TLPs of class %0d stay after the stop",
+              round,
+              stuck_cells(
+                  ahead
+              ),
+              ahead
+              ));
       check(int'(u_dut.u_ecr.held_r[c]) == kept, $sformatf(
-            "round %0d: design lends %0d cells to class %0d, the bench counts %0d", round,
-            u_dut.u_ecr.held_r[c], c, kept));
+            "round %0d: design lends %0d cells to class %0d, the bench counts %0d",
+            round,
+            u_dut.u_ecr.held_r[c],
+            c,
+            kept
+            ));
+      check(int'(u_dut.u_ecr.lent_tlps_r[c]) == budget_tlps(c), $sformatf(
+            "round %0d: design lends %0d TLPs to class %0d, the bench counts %0d",
+            round,
+            u_dut.u_ecr.lent_tlps_r[c],
+            c,
+            budget_tlps(
+                c
+            )
+            ));
 
       // Return the credits again
-      stop_done = 1'b0;
+      stop_done  = 1'b0;
       fc_mode[c] = FC_NORMAL;
       if (ahead >= 0) fc_mode[ahead] = FC_NORMAL;
     end
     wait_done(MAX_CYCLES);
+  endtask
+
+  // VC1 P and VC1 Cpl send one 1-cell TLP from each leaf every 180 to 220 cycles, so each leaf
+  // keeps a 9-cell balance of each that the idle release never returns. 17-cell writes of VC0 P,
+  // covered by their partner, must still be granted within a few hundred cycles of their asks.
+  task automatic run_recall();
+    int p;
+    int writes;
+    int sent;
+    longint next_at[NUM_LEAVES][2];
+    longint start;
+    Tlp movers_here[$];
+    p = ivc_of(0, CLS_P);
+    budget_check = 1'b1;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 32, 512);
+    partner_restart();
+    $display(
+        "VC1 P and Cpl trickle one 1-cell TLP per leaf every 180 to 220 cycles, VC0 P writes must pass");
+    for (int s = 0; s < NUM_LEAVES; s++) begin
+      next_at[s][0] = cycle + longint'($urandom % 200);
+      next_at[s][1] = cycle + longint'($urandom % 200);
+    end
+    writes = 0;
+    start  = cycle;
+    while (cycle - start < 6000) begin
+      // Keep the trickle going
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (cycle >= next_at[s][k]) begin
+            Tlp t;
+            t = make_sized(1, k == 0 ? CLS_P : CLS_CPL, 1);
+            t.leaf = s;
+            queue_tlp(t);
+            next_at[s][k] = cycle + 180 + longint'($urandom % 41);
+          end
+        end
+      end
+
+      // Queue a VC0 P write at leaves 1 to 3 every 60 cycles once the balances have built up
+      if (cycle - start >= 1000 && cycle - start < 5000 && (cycle - start) % 60 == 0) begin
+        Tlp t;
+        t = make_sized(0, CLS_P, MAX_TLP_CELLS);
+        t.leaf = 1 + writes % 3;
+        queue_tlp(t);
+        movers_here.push_back(t);
+        writes++;
+      end
+      step();
+    end
+    sent = 0;
+    foreach (movers_here[i]) if (movers_here[i].delivered) sent++;
+    $display(
+        "[%0d] %0d of %0d VC0 P writes sent, longest VC0 P wait for a grant %0d cycles, %0d recalls, VC1 P and Cpl lent %0d and %0d cells",
+        cycle, sent, writes, grant_wait_most[p], recalls_seen, u_dut.u_ecr.held_r[ivc_of(1, CLS_P
+        )], u_dut.u_ecr.held_r[ivc_of(1, CLS_CPL)]);
+    check(recalls_seen != 0, "the lender recalls the idle balances");
+    check(
+        grant_wait_most[p] <= 400, $sformatf(
+        "VC0 P asks granted within 400 cycles beside the trickle (longest %0d)", grant_wait_most[p]
+        ));
+    check(sent >= writes - 4, $sformatf(
+          "VC0 P writes sent beside the trickle (%0d of %0d)", sent, writes));
+    wait_done(MAX_CYCLES);
+  endtask
+
+  // A class with a window of one header and 32 data credits sends 1-cell TLPs, each of whose asks
+  // is for 9 cells and 9 TLPs. Every grant must be trimmed to one TLP, and every TLP must leave.
+  task automatic run_trim();
+    int p;
+    int count;
+    p = ivc_of(0, CLS_P);
+    budget_check = 1'b1;
+    for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
+    set_window(p, FC_NORMAL, 1, 32);
+    partner_restart();
+    $display("class %0d with a window of 1 header and 32 data credits sends 1-cell TLPs", p);
+    count = 0;
+    for (int round = 0; round < 20; round++) begin
+      for (int s = 0; s < NUM_LEAVES; s++) begin
+        Tlp t;
+        t = make_sized(0, CLS_P, 1);
+        t.leaf = s;
+        queue_tlp(t);
+        count++;
+      end
+      for (int n = 0; n < 100 + int'($urandom % 200); n++) step();
+    end
+    wait_done(MAX_CYCLES);
+    $display("[%0d] %0d TLPs of class %0d, %0d delivered, at most %0d TLPs a grant", cycle, count,
+             p, delivered_count, grant_tlps_most[p]);
+    check(grant_tlps_most[p] == 1, $sformatf(
+          "grants to class %0d trimmed to one TLP (up to %0d)", p, grant_tlps_most[p]));
+    check(undelivered(p) == 0, $sformatf("every TLP of class %0d sent", p));
   endtask
 
   function automatic bit vc1_p_done();
@@ -2306,7 +2626,8 @@ module tb_tx #(
       queue_tlp(t);
     end
     wait_done(MAX_CYCLES);
-    check(two_starts > 100 && two_starts_one_class > 10, "two start cells in one cycle, also of one class");
+    check(two_starts > 100 && two_starts_one_class > 10,
+          "two start cells in one cycle, also of one class");
   endtask
 
   // Share of the link each VC takes from a saturated egress, against the VC weights. Every TLP is
@@ -2337,7 +2658,7 @@ module tb_tx #(
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_INF, 0, 0);
     partner_restart();
     if (!$test$plusargs("ready=")) ready_force = 1;
-    idle_pct = 0;
+    idle_pct  = 0;
     fixed_len = 64;
     $display("VC weight fields %0d and %0d, VC1 %s, %s, leaves ask again %0d cycles after a grant",
              weight[0], weight[1], loaded[1] ? "loaded" : "idle",
@@ -2388,13 +2709,14 @@ module tb_tx #(
       check(undelivered(ivc_of(0, CLS_P)) <= 4, "VC0 keeps up with what it is offered");
       offered = (window + vc0_every - 1) / vc0_every;
       check(vc_tlps[0] >= offered - 5 && vc_tlps[0] <= offered + 5, $sformatf(
-            "VC0 sends the %0d TLPs offered in the window within 5, sent %0d", offered, vc_tlps[0]));
+            "VC0 sends the %0d TLPs offered in the window within 5, sent %0d", offered, vc_tlps[0]
+            ));
     end else if (loaded[1]) expect_share = real'(weight[0] + 1) / real'(weight[0] + weight[1] + 2);
     else expect_share = 1.0;
     share = real'(vc_dws[0]) / real'(vc_dws[0] + vc_dws[1]);
     link_share = real'(beats) / real'(ready_cycles);
-    $display("VC0 %0d DWs in %0d TLPs, VC1 %0d DWs in %0d TLPs: VC0 share %0.4f",
-             vc_dws[0], vc_tlps[0], vc_dws[1], vc_tlps[1], share);
+    $display("VC0 %0d DWs in %0d TLPs, VC1 %0d DWs in %0d TLPs: VC0 share %0.4f", vc_dws[0],
+             vc_tlps[0], vc_dws[1], vc_tlps[1], share);
     $display("%0d beats in %0d cycles, %0.4f of the link", beats, ready_cycles, link_share);
     if (vc0_every == 0)
       check(share >= expect_share - tolerance && share <= expect_share + tolerance, $sformatf(
@@ -2533,12 +2855,12 @@ module tb_tx #(
     bit remote;
     Tlp old_ones[$];
     Tlp new_ones[$];
-    cpl0 = int'(CLS_CPL);
-    downs = 0;
+    cpl0   = int'(CLS_CPL);
+    downs  = 0;
     remote = $test$plusargs("remote");
     $display("UR completions injected at %s", remote ? "other ports" : "this port");
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
-    set_window(cpl0, FC_HOLD, 0, 0);
+    set_window(cpl0, FC_HOLD, 0, 256);
     partner_restart();
     for (int round = 0; round < 9; round++) begin
       int staged_before;
@@ -2546,7 +2868,10 @@ module tb_tx #(
       Tlp held[$];
       Tlp fresh[$];
 
-      // Stage completions that the partner has no credit for
+      // Stage completions while the link takes no beat. The lender lends Cpl only what the
+      // partner's credit covers, so the partner has headers for them until the link-down.
+      limit_hdr[cpl0] = used_hdr[cpl0] + 8;
+      ready_force = 0;
       for (int k = 0; k < 8; k++) begin
         Tlp t;
         t = make_own_ur(downs, remote);
@@ -2560,8 +2885,8 @@ module tb_tx #(
         staged_before = 0;
         foreach (held[i]) if (held[i].arrived && !held[i].delivered) staged_before++;
       end
-      check(staged_before >= 8, $sformatf("round %0d: %0d old completions staged", round,
-                                          staged_before));
+      check(staged_before >= 8, $sformatf(
+            "round %0d: %0d old completions staged", round, staged_before));
 
       // Take the link down for one cycle
       foreach (old_ones[i]) old_ones[i].maybe_dropped = 1'b1;
@@ -2570,6 +2895,7 @@ module tb_tx #(
       partner_restart();
       return_credits();
       link_up <= 1'b1;
+      ready_force = -1;
       downs++;
 
       // Completions stamped before the link-down that arrive after it, mixed with new ones
@@ -2592,11 +2918,14 @@ module tb_tx #(
       limit_hdr[cpl0] += fresh.size();
       for (int n = 0; n < 400; n++) step();
       foreach (fresh[i])
-        check(fresh[i].delivered, $sformatf("round %0d: new completion %0d sent", round,
-                                            fresh[i].id));
+      check(fresh[i].delivered, $sformatf("round %0d: new completion %0d sent", round, fresh[i].id
+            ));
       check(delivered_count - sent_before == fresh.size(), $sformatf(
-            "round %0d: %0d completions sent for %0d new ones", round,
-            delivered_count - sent_before, fresh.size()));
+            "round %0d: %0d completions sent for %0d new ones",
+            round,
+            delivered_count - sent_before,
+            fresh.size()
+            ));
     end
 
     // A completion from before a link-down is never sent, nor reported
@@ -2681,6 +3010,8 @@ module tb_tx #(
     else if (test_name == "room") run_room();
     else if (test_name == "claim_room") run_claim_room();
     else if (test_name == "cover") run_cover();
+    else if (test_name == "recall") run_recall();
+    else if (test_name == "trim") run_trim();
     else if (test_name == "cut") run_cut();
     else if (test_name == "ack_burst") run_ack_burst();
     else if (test_name == "weights") run_weights();
