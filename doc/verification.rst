@@ -187,7 +187,12 @@ rules. All unit tests run in ``make test``.
        one per cell added to reach the least ask, spends one TLP of its
        balance per TLP, gives back cells and TLPs together and gives back
        its idle balances at a recall. Every grant must carry the cells
-       asked and from one TLP up to the TLPs asked
+       asked and from one TLP up to the TLPs asked. In the random, cut,
+       stall, room, cover, recall and trim tests every P or Cpl grant must
+       also fit the partner's available headers beside the TLPs still lent,
+       by the bench's count, and the lender's lent TLP count must equal the
+       bench's whenever grants, releases and link beats have been quiet for
+       eight cycles
      - ``tx_random_s1``, ``tx_random_s2``, ``tx_random_rr``, ``tx_case2``,
        ``tx_mps``, ``tx_drain``, ``tx_drain_slow``, ``tx_latency``,
        ``tx_rate``, ``tx_reset``, ``tx_partial``, ``tx_lanes17_rate``,
@@ -258,11 +263,7 @@ rules. All unit tests run in ``make test``.
        that class may stay in staging or in the fabric, because everything
        lent leaves on the credit left at the stop. The lender's lent cells
        and lent TLP count must then equal the bench's count of balances and
-       granted TLPs not yet sent, and the TLP count must equal the bench's
-       at every point where grants, releases and link beats have been quiet
-       for eight cycles. Every P or Cpl grant must fit the partner's
-       available headers beside the TLPs still lent, by the bench's count.
-       Single-cell TLPs on VC0 and VC1, a data-limited window, mixed sizes,
+       granted TLPs not yet sent. Single-cell TLPs on VC0 and VC1, a data-limited window, mixed sizes,
        and a Cpl class stopped together with the P class of its VC.
      - ``tx_ecr_cover_one_cell``, ``tx_ecr_cover_one_cell_vc1``,
        ``tx_ecr_cover_data``, ``tx_ecr_cover_mixed``,

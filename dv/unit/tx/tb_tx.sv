@@ -1126,6 +1126,7 @@ module tb_tx #(
 
   // Random classes with throttled, held and infinite partner credits
   task automatic run_random();
+    budget_check = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++)
       set_window(c, FC_NORMAL, 1 + int'($urandom % 24), 32 + int'($urandom % 200));
     set_window(int'($urandom % NUM_IVCS), FC_INF, 0, 0);
@@ -2598,6 +2599,7 @@ module tb_tx #(
 
   // TLPs cut short by a synthetic or early end cell, granted by their headers
   task automatic run_cut();
+    budget_check = 1'b1;
     for (int c = 0; c < NUM_IVCS; c++) set_window(c, FC_NORMAL, 8, 256);
     partner_restart();
     cut_pct = 50;
