@@ -195,6 +195,8 @@ module bpsw_tx
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] fc_avail_data;
   logic [NUM_IVCS-1:0] fc_hdr_inf;
   logic [NUM_IVCS-1:0] fc_data_inf;
+  logic [NUM_IVCS-1:0] lend_hdr_inf;
+  logic [NUM_IVCS-1:0] lend_data_inf;
   logic [NUM_IVCS-1:0][CNT_W-1:0] staged_tlps;
   logic [NUM_IVCS-1:0][CNT_W-1:0] staged_cells;
   logic [NUM_IVCS-1:0][FC_DATA_W-1:0] need_data;
@@ -351,6 +353,11 @@ module bpsw_tx
   end
 
   assign drain = contained_r || !link_up_r;
+
+  // Lend without the partner's credit while the port drains. Every staged TLP is then dropped
+  // without taking credit, and ingress queues behind the port would otherwise wait for good.
+  assign lend_hdr_inf  = fc_hdr_inf | {NUM_IVCS{drain}};
+  assign lend_data_inf = fc_data_inf | {NUM_IVCS{drain}};
 
   // Decode each lane's cell. Type 1 configuration requests become Type 0 on entry.
   always_comb begin
@@ -878,8 +885,8 @@ module bpsw_tx
       .i_bank_used   (used_r),
       .i_avail_hdr   (fc_avail_hdr),
       .i_avail_data  (fc_avail_data),
-      .i_hdr_inf     (fc_hdr_inf),
-      .i_data_inf    (fc_data_inf),
+      .i_hdr_inf     (lend_hdr_inf),
+      .i_data_inf    (lend_data_inf),
       .i_weight      ({weight_r[1], weight_r[0]}),
       .o_ecg_valid   (o_ecg_valid),
       .o_ecg         (o_ecg)

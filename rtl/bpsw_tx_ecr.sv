@@ -80,8 +80,9 @@ module bpsw_tx_ecr
   endfunction
 
   // TLPs that a grant counts for in the lending turn
-  function automatic logic [1:0] turn_share(logic [CELL_CNT_W-1:0] cells);
-    return cells > CELL_CNT_W'(MAX_TLP_CELLS) ? 2'd2 : 2'd1;
+  function automatic logic [1:0] turn_share(logic [CELL_CNT_W-1:0] cells,
+                                            logic [ECR_TLP_W-1:0] tlps);
+    return cells > CELL_CNT_W'(MAX_TLP_CELLS) && tlps > ECR_TLP_W'(1) ? 2'd2 : 2'd1;
   endfunction
 
   // Debt kept for a VC's next turns
@@ -528,8 +529,8 @@ module bpsw_tx_ecr
   // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its TLPs
   // passes as soon as the other VC asks.
   //
-  // Count an ask of more than MAX_TLP_CELLS as two TLPs. A leaf asks for two TLPs only when a
-  // second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
+  // Count a grant of more than MAX_TLP_CELLS for two TLPs as two. A leaf asks for two TLPs only
+  // when a second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
   // would then split the link by the ask sizes.
   //
   // Charge a VC, up to DEBT_MAX TLPs, for what it is granted beyond weight + 1 in its turn, after
@@ -544,9 +545,9 @@ module bpsw_tx_ecr
       if (grant[c] && c % NUM_CLASSES != int'(CLS_NP)) begin
         if (1'(c / NUM_CLASSES) == turn_vc_r) begin
           turn_grant = 1'b1;
-          turn_tlps  = turn_share(head_ask_r[c]);
+          turn_tlps  = turn_share(head_ask_r[c], grant_tlps_r[c]);
         end else begin
-          other_tlps = turn_share(head_ask_r[c]);
+          other_tlps = turn_share(head_ask_r[c], grant_tlps_r[c]);
         end
       end
     end
