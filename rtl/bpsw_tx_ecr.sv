@@ -529,9 +529,9 @@ module bpsw_tx_ecr
   // is idle, or has asked for TURN_WAIT cycles without a grant. A turn that has had its TLPs
   // passes as soon as the other VC asks.
   //
-  // Count a grant of more than MAX_TLP_CELLS for two TLPs as two. A leaf asks for two TLPs only
-  // when a second one waits, so one VC can get twice the TLPs a grant of the other, and counting grants
-  // would then split the link by the ask sizes.
+  // Count a grant of more than MAX_TLP_CELLS for two TLPs as two. A leaf asks for two TLPs
+  // only when a second one waits, so one VC can get twice the TLPs a grant of the other, and
+  // counting grants would then split the link by the ask sizes.
   //
   // Charge a VC, up to DEBT_MAX TLPs, for what it is granted beyond weight + 1 in its turn, after
   // its turn is done, or while the other VC holds an active turn, and count the charge into its
