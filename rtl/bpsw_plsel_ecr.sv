@@ -55,24 +55,33 @@ module bpsw_plsel_ecr
   // reaches tbl_r a cycle late, to keep the decision stage apart from the
   // table update, so every read of an entry in the decision stage takes the
   // pending change over tbl_r. A spend or ask holds the entry's new balance,
-  // state and owner, and the end of a hold only its state, because a release
-  // may take the balance in between. At most one port changes an entry in one cycle, because only
+  // count, state and owner, and the end of a hold only its state, because a
+  // release may take the balance in between. At most one port changes an entry in one cycle, because only
   // one request spends from an entry, only the holder ends a hold, and no
   // port asks for an entry that another port spends from or holds.
   logic [PPL-1:0] pend_valid_r;
   logic [PPL-1:0] pend_fresh_r;
   logic [PPL-1:0][ENTRY_W-1:0] pend_entry_r;
   logic [PPL-1:0][CELL_CNT_W-1:0] pend_bal_r;
+  logic [PPL-1:0][ECR_TLP_W-1:0] pend_tlps_r;
   ecr_state_e [PPL-1:0] pend_state_r;
   logic [PPL-1:0][LOCAL_W-1:0] pend_owner_r;
 
   // Entries as the decision stage sees them, with the pending changes
   logic [PPL-1:0][CELL_CNT_W-1:0] view_bal;
+  logic [PPL-1:0][ECR_TLP_W-1:0] view_tlps;
   ecr_state_e [PPL-1:0] view_state;
   logic [PPL-1:0][LOCAL_W-1:0] view_owner;
   logic [PPL-1:0][CELL_CNT_W-1:0] new_bal;
+  logic [PPL-1:0][ECR_TLP_W-1:0] new_tlps;
   ecr_state_e [PPL-1:0] new_state;
   logic [NUM_LEAVES-1:0] release_pending;
+
+  // Recalls of every tx port, and those of the last cycle. A spend made in the
+  // cycle of a recall reaches tbl_r a cycle later, and must not clear the stale
+  // flag that the recall set.
+  logic [NUM_PORTS-1:0] recall;
+  logic [NUM_PORTS-1:0] recall_r;
 
   // Release sweep and idle tick
   logic [NUM_LEAVES-1:0][CHAN_W-1:0] sweep_r;
@@ -111,6 +120,7 @@ module bpsw_plsel_ecr
   logic [PPL-1:0] more_take;
   logic [PPL-1:0] pair_ask;
   logic [PPL-1:0][CELL_CNT_W-1:0] ask_size;
+  logic [PPL-1:0][ECR_TLP_W-1:0] ask_tlps;
 
   // Ask of each port that covered a second TLP. Its grant stays held for the
   // port until the port has spent twice, so other ports of the leaf cannot take
@@ -128,6 +138,8 @@ module bpsw_plsel_ecr
   logic [PPL-1:0] ask_win;
   logic [NUM_LEAVES-1:0] ask_any;
   logic [NUM_LEAVES-1:0][ENTRY_W-1:0] sweep_idx;
+  logic [NUM_LEAVES-1:0] release_holds;
+  logic [NUM_LEAVES-1:0] release_odd;
   logic [NUM_LEAVES-1:0] release_ready;
   logic [NUM_LEAVES-1:0] release_fire;
   logic [NUM_LEAVES-1:0] release_touched;
@@ -137,6 +149,7 @@ module bpsw_plsel_ecr
     for (int p = 0; p < PPL; p++) begin
       chk_entry[p]  = ENTRY_W'(i_chk_idx[p]);
       view_bal[p]   = tbl_r[chk_entry[p]].bal;
+      view_tlps[p]  = tbl_r[chk_entry[p]].tlps;
       view_state[p] = tbl_r[chk_entry[p]].state;
       view_owner[p] = tbl_r[chk_entry[p]].owner;
       for (int q = 0; q < PPL; q++) begin
@@ -144,6 +157,7 @@ module bpsw_plsel_ecr
           view_state[p] = pend_state_r[q];
           if (pend_fresh_r[q]) begin
             view_bal[p]   = pend_bal_r[q];
+            view_tlps[p]  = pend_tlps_r[q];
             view_owner[p] = pend_owner_r[q];
           end
         end
@@ -154,11 +168,14 @@ module bpsw_plsel_ecr
   // Size every ask, at least the minimum grant of the class. A second TLP that
   // waits behind the asking one is covered too while both fit in ECR_ASK_MAX,
   // because one ask per TLP caps a flow of 9-cell TLPs at 9 cells per round trip.
+  // The count covers the asked TLPs and one TLP for each cell above theirs, so
+  // that every way of spending the cells stays within it.
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       logic [CELL_CNT_W-1:0] least;
       logic [CELL_CNT_W:0] both;
       logic [CELL_CNT_W-1:0] cells;
+      logic [ECR_TLP_W-1:0] spare;
       least = (i_chk_req[p].cls == CLS_NP) ? CELL_CNT_W'(ECR_ASK_MIN_NP)
           : CELL_CNT_W'(ECR_ASK_MIN);
       both = {1'b0, i_chk_req[p].cells} + {1'b0, more_cells_r[p]};
@@ -167,6 +184,8 @@ module bpsw_plsel_ecr
           && i_chk_req[p].cls != CLS_NP && both <= (CELL_CNT_W + 1)'(ECR_ASK_MAX) && pair_free[p];
       cells = pair_ask[p] ? CELL_CNT_W'(both) : i_chk_req[p].cells;
       ask_size[p] = (cells > least) ? cells : least;
+      spare = ECR_TLP_W'(least - cells);
+      ask_tlps[p] = (pair_ask[p] ? ECR_TLP_W'(2) : ECR_TLP_W'(1)) + ((cells > least) ? '0 : spare);
     end
   end
 
@@ -176,7 +195,8 @@ module bpsw_plsel_ecr
       logic mine;
       chk_leaf[p] = LEAF_W'(i_chk_req[p].dst_port >> LOCAL_BITS);
       mine = view_state[p] == ECR_IDLE || (view_state[p] == ECR_HELD && int'(view_owner[p]) == p);
-      o_crd_ok[p] = i_chk_valid[p] && mine && view_bal[p] >= i_chk_req[p].cells;
+      o_crd_ok[p] = i_chk_valid[p] && mine && view_bal[p] >= i_chk_req[p].cells
+          && view_tlps[p] != '0;
       rec_same[p] = rec_valid_r[p] && rec_entry_r[p] == chk_entry[p];
       rec_mine[p] = rec_same[p] && !rec_served_r[p];
       rec_others[p] = 1'b0;
@@ -199,7 +219,7 @@ module bpsw_plsel_ecr
       more_take[p] = i_chk_valid[p] && !i_spend[p] && own_pending[p] && rec_same[p]
           && i_chk_req[p].desc != ask_desc_r[p];
       keep_held[p] = pair_r[p] && pair_entry_r[p] == chk_entry[p]
-          && view_bal[p] != i_chk_req[p].cells;
+          && view_bal[p] != i_chk_req[p].cells && view_tlps[p] != ECR_TLP_W'(1);
     end
   end
 
@@ -221,10 +241,11 @@ module bpsw_plsel_ecr
     end
   end
 
-  // Release at the sweep position when the entry has gone stale. A release
-  // yields to an ask on its channel every other time, and skips an entry that a
-  // request may spend from or asks on in the same cycle. A spend or ask still
-  // pending clears the stale flag, so its entry is not ready.
+  // Release at the sweep position when the entry has gone stale, or when it
+  // holds cells without a count or a count without cells, which no TLP can
+  // spend. A release yields to an ask on its channel every other time, and
+  // skips an entry that a request may spend from or asks on in the same cycle.
+  // An entry with a spend or ask still pending is not ready.
   always_comb begin
     for (int d = 0; d < NUM_LEAVES; d++) begin
       sweep_idx[d] = ENTRY_W'(d * CHAN_ENTRIES + int'(sweep_r[d]));
@@ -233,7 +254,9 @@ module bpsw_plsel_ecr
         if (pend_valid_r[q] && pend_fresh_r[q] && pend_entry_r[q] == sweep_idx[d])
           release_pending[d] = 1'b1;
       end
-      release_ready[d] = tbl_r[sweep_idx[d]].stale && tbl_r[sweep_idx[d]].bal != '0
+      release_holds[d] = tbl_r[sweep_idx[d]].bal != '0 || tbl_r[sweep_idx[d]].tlps != '0;
+      release_odd[d] = (tbl_r[sweep_idx[d]].bal == '0) != (tbl_r[sweep_idx[d]].tlps == '0);
+      release_ready[d] = ((tbl_r[sweep_idx[d]].stale && release_holds[d]) || release_odd[d])
           && tbl_r[sweep_idx[d]].state != ECR_OUT && !release_pending[d];
       release_touched[d] = 1'b0;
       for (int p = 0; p < PPL; p++) begin
@@ -391,7 +414,9 @@ module bpsw_plsel_ecr
       o_ecr[d].ivc <= IVC_W'(sweep_r[d] % CHAN_W'(NUM_IVCS));
       o_ecr[d].ask <= 1'b0;
       o_ecr[d].give <= ECR_W'(tbl_r[sweep_idx[d]].bal);
+      o_ecr[d].give_tlps <= tbl_r[sweep_idx[d]].tlps;
       o_ecr[d].cells <= '0;
+      o_ecr[d].tlps <= '0;
       if (!release_fire[d]) begin
         for (int p = 0; p < PPL; p++) begin
           if (ask_win[p] && int'(chk_leaf[p]) == d) begin
@@ -402,7 +427,9 @@ module bpsw_plsel_ecr
             o_ecr[d].ivc <= ivc_index(ivc);
             o_ecr[d].ask <= 1'b1;
             o_ecr[d].give <= ECR_W'(view_bal[p]);
+            o_ecr[d].give_tlps <= view_tlps[p];
             o_ecr[d].cells <= ask_size[p];
+            o_ecr[d].tlps <= ask_tlps[p];
           end
         end
       end
@@ -413,14 +440,17 @@ module bpsw_plsel_ecr
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       new_bal[p]   = view_bal[p];
+      new_tlps[p]  = view_tlps[p];
       new_state[p] = view_state[p];
       if (hold_end[p]) new_state[p] = ECR_IDLE;
       if (i_spend[p]) begin
         new_bal[p]   = view_bal[p] - i_chk_req[p].cells;
+        new_tlps[p]  = view_tlps[p] - ECR_TLP_W'(1);
         new_state[p] = (view_state[p] == ECR_HELD && keep_held[p]) ? ECR_HELD : ECR_IDLE;
       end
       if (o_ask_sent[p]) begin
         new_bal[p]   = '0;
+        new_tlps[p]  = '0;
         new_state[p] = ECR_OUT;
       end
     end
@@ -439,12 +469,27 @@ module bpsw_plsel_ecr
       pend_fresh_r[p] <= i_spend[p] || o_ask_sent[p];
       pend_entry_r[p] <= chk_entry[p];
       pend_bal_r[p]   <= new_bal[p];
+      pend_tlps_r[p]  <= new_tlps[p];
       pend_state_r[p] <= new_state[p];
       pend_owner_r[p] <= o_ask_sent[p] ? LOCAL_W'(p) : view_owner[p];
     end
   end
 
-  // Apply the change of the last cycle to every entry
+  // Take the recalls of every tx port
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) recall[e] = i_ecg_valid[e] && i_ecg[e].recall;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recall_r <= '0;
+    end else begin
+      recall_r <= recall;
+    end
+  end
+
+  // Apply the change of the last cycle to every entry. A spend keeps the stale
+  // flag of a recall in its own cycle.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tbl_now[e] = tbl_r[e];
@@ -453,8 +498,9 @@ module bpsw_plsel_ecr
           tbl_now[e].state = pend_state_r[p];
           if (pend_fresh_r[p]) begin
             tbl_now[e].bal   = pend_bal_r[p];
+            tbl_now[e].tlps  = pend_tlps_r[p];
             tbl_now[e].owner = pend_owner_r[p];
-            tbl_now[e].stale = 1'b0;
+            tbl_now[e].stale = recall_r[e/NUM_IVCS] && pend_state_r[p] != ECR_OUT;
           end
         end
       end
@@ -484,22 +530,30 @@ module bpsw_plsel_ecr
         end
 
         // Apply the grants and releases
-        if (i_ecg_valid[PORT] && i_ecg[PORT].leaf == LEAF_W'(LEAF_ID)
+        if (i_ecg_valid[PORT] && !i_ecg[PORT].recall && i_ecg[PORT].leaf == LEAF_W'(LEAF_ID)
             && i_ecg[PORT].ivc == IVC_W'(IVC)) begin
           entry.bal   = entry.bal + i_ecg[PORT].cells;
+          entry.tlps  = entry.tlps + i_ecg[PORT].tlps;
           entry.state = ECR_HELD;
           entry.used  = 1'b1;
           entry.stale = 1'b0;
         end
         if (release_fire[CHAN] && int'(sweep_idx[CHAN]) == e) begin
           entry.bal   = '0;
+          entry.tlps  = '0;
           entry.state = ECR_IDLE;
           entry.stale = 1'b0;
         end
 
         // Mark an unspent balance stale after a whole tick period without use
         if (tick) begin
-          entry.stale = entry.bal != '0 && !entry.used;
+          entry.stale = (entry.bal != '0 || entry.tlps != '0) && !entry.used;
+          entry.used  = 1'b0;
+        end
+
+        // Mark what the tx port recalls stale at once, used or not, unless it is asked for
+        if (recall[PORT] && (entry.bal != '0 || entry.tlps != '0) && entry.state != ECR_OUT) begin
+          entry.stale = 1'b1;
           entry.used  = 1'b0;
         end
         tbl_r[e] <= entry;
@@ -511,18 +565,43 @@ module bpsw_plsel_ecr
   for (genvar d = 0; d < NUM_LEAVES; d++) begin : g_chan_check
     a_release_gives :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_ecr_valid[d] && !o_ecr[d].ask |-> o_ecr[d].give != '0);
+        o_ecr_valid[d] && !o_ecr[d].ask |-> o_ecr[d].give != '0 || o_ecr[d].give_tlps != '0);
     a_ask_cells :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_ecr_valid[d] && o_ecr[d].ask |-> o_ecr[d].cells >= CELL_CNT_W'(ECR_ASK_MIN_NP));
+    a_ask_tlps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ecr_valid[d] && o_ecr[d].ask
+        |-> o_ecr[d].tlps != '0 && o_ecr[d].tlps <= ECR_TLP_W'(ECR_ASK_MIN));
   end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_grant_check
     // A grant answers an outstanding ask
     a_grant_asked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_ecg_valid[e] && i_ecg[e].leaf == LEAF_W'(LEAF_ID)
+        i_ecg_valid[e] && !i_ecg[e].recall && i_ecg[e].leaf == LEAF_W'(LEAF_ID)
         |-> tbl_now[e*NUM_IVCS+int'(i_ecg[e].ivc)].state == ECR_OUT);
+    a_grant_tlps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ecg_valid[e] && !i_ecg[e].recall && i_ecg[e].leaf == LEAF_W'(LEAF_ID)
+        |-> i_ecg[e].tlps != '0 && int'(i_ecg[e].tlps)
+        + int'(tbl_now[e*NUM_IVCS+int'(i_ecg[e].ivc)].tlps) <= ECR_ASK_MIN);
+    // A recall carries no credit
+    a_recall_bare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        recall[e] |-> i_ecg[e].cells == '0 && i_ecg[e].tlps == '0);
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_check
+    a_tlps_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_r[e].tlps <= ECR_TLP_W'(ECR_ASK_MIN));
+    // A recall leaves every entry of its port that holds credit stale, with a
+    // spend of the same cycle applied
+    a_recall_stale :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        recall[e/NUM_IVCS]
+        |=> (tbl_now[e].bal == '0 && tbl_now[e].tlps == '0) || tbl_now[e].state == ECR_OUT
+        || tbl_now[e].stale);
   end
 
   // Only one port changes an entry in a cycle

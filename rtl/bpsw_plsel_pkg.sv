@@ -108,8 +108,8 @@ package bpsw_plsel_pkg;
   localparam int ACK_SLOTS = 2;
 
   // Egress credit entry per egress port and internal VC. A grant is at most
-  // ECR_ASK_MAX cells, and the balance is given back with every ask, so it
-  // never exceeds that.
+  // ECR_ASK_MAX cells and ECR_ASK_MIN TLPs, and the balance and its count are
+  // given back with every ask, so they never exceed that.
   localparam int ECR_IDX_W = $clog2(MAX_PORTS * NUM_IVCS);
 
   typedef enum logic [1:0] {
@@ -120,6 +120,7 @@ package bpsw_plsel_pkg;
 
   typedef struct packed {
     logic [CELL_CNT_W-1:0] bal;
+    logic [ECR_TLP_W-1:0] tlps;
     ecr_state_e state;
     logic [LOCAL_W-1:0] owner;
     logic used;

@@ -32,6 +32,9 @@ module tb_plsel;
   // A read that holds a wait slot needs at most ACK_DEPTH_MODEL acks, which
   // the bench returns within about 60 cycles, and one egress credit ask
   localparam int WAIT_SLOT_BOUND = 200;
+  // A recalled or unspendable balance goes back within one release sweep of
+  // its channel, which stops at most two cycles at each of its entries
+  localparam int SWEEP_BOUND = 2 * PPL * NUM_IVCS + 16;
 
   // One TLP offered by a port
   class Tlp;
@@ -175,6 +178,7 @@ module tb_plsel;
   typedef struct {
     int leaf;
     int cells;
+    int tlps;
     longint at;
   } ecr_pend_t;
   typedef struct {
@@ -188,7 +192,12 @@ module tb_plsel;
   ecr_pend_t txq[NUM_PORTS][NUM_IVCS][$];
   ecr_ret_t returns[$];
   int m_bal[NUM_PORTS][NUM_IVCS];
+  int m_tlps[NUM_PORTS][NUM_IVCS];
   bit m_out[NUM_PORTS][NUM_IVCS];
+  // Recall of a balance and whether its release is due, and when the balance became unspendable
+  longint m_recall_at[NUM_PORTS][NUM_IVCS];
+  bit m_recall_due[NUM_PORTS][NUM_IVCS];
+  longint m_odd_at[NUM_PORTS][NUM_IVCS];
   bit m_owner[NUM_PORTS][NUM_IVCS][PPL];
   bit m_held[NUM_PORTS][NUM_IVCS];
   bit m_hold_short[NUM_PORTS][NUM_IVCS];
@@ -200,6 +209,16 @@ module tb_plsel;
   bit other_out[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
   bit np_stall[NUM_PORTS];
   int other_pct = 0;
+  // Grants of fewer TLPs than asked, recalls, and a grant count or recall that a directed test sets
+  int trim_pct = 0;
+  int recall_pct = 0;
+  int trim_to = -1;
+  longint recall_cycle = -1;
+  int recall_port = -1;
+  int n_trims = 0;
+  int n_recalls = 0;
+  int n_recall_releases = 0;
+  int n_odd_releases = 0;
   bit ask_always = 1'b0;
   bit ask_all_next = 1'b0;
   Tlp refused_now[$];
@@ -535,6 +554,19 @@ module tb_plsel;
     return (t.cells > least) ? t.cells : least;
   endfunction
 
+  // TLP count of an ask of some cells for TLPs of some cells in all: one per
+  // TLP, and one per cell above theirs
+  function automatic int ask_tlps_of(int tlps, int tlp_cells, int ask_cells);
+    return tlps + ask_cells - tlp_cells;
+  endfunction
+
+  // Forget the recall and the unspendable mark of a balance
+  function automatic void clear_marks(int e, int v);
+    m_recall_at[e][v] = -1;
+    m_recall_due[e][v] = 1'b0;
+    m_odd_at[e][v] = -1;
+  endfunction
+
   // Fill the modelled tx pools and forget every balance and ask
   task automatic reset_credit();
     for (int e = 0; e < NUM_PORTS; e++)
@@ -542,7 +574,11 @@ module tb_plsel;
         pool[e][v] = pool_size[v];
         txq[e][v].delete();
         m_bal[e][v] = 0;
+        m_tlps[e][v] = 0;
         m_out[e][v] = 1'b0;
+        m_recall_at[e][v] = -1;
+        m_recall_due[e][v] = 1'b0;
+        m_odd_at[e][v] = -1;
         m_held[e][v] = 1'b0;
         m_hold_short[e][v] = 1'b0;
         m_pair[e][v] = 1'b0;
@@ -567,13 +603,24 @@ module tb_plsel;
     check(!m_out[t.dst][v], $sformatf("%s granted while an ask for its egress credit is outstanding", kind(t)));
     check(m_bal[t.dst][v] >= t.cells, $sformatf("%s granted %0d cells against a balance of %0d", kind(t), t.cells,
                                                 m_bal[t.dst][v]));
+    check(m_tlps[t.dst][v] >= 1, $sformatf("%s granted against a balance of %0d cells for no TLP", kind(t),
+                                           m_bal[t.dst][v]));
     if (m_held[t.dst][v] && !m_hold_short[t.dst][v]) begin
       check(m_owner[t.dst][v][t.port], $sformatf("%s spent a grant that another port asked for", kind(t)));
       n_held_spends++;
     end
     m_bal[t.dst][v] -= t.cells;
+    m_tlps[t.dst][v] -= 1;
     // A grant for two TLPs stays with the asking port for its second spend
-    m_held[t.dst][v] = m_held[t.dst][v] && !m_hold_short[t.dst][v] && m_pair[t.dst][v] && m_bal[t.dst][v] > 0;
+    m_held[t.dst][v] = m_held[t.dst][v] && !m_hold_short[t.dst][v] && m_pair[t.dst][v] && m_bal[t.dst][v] > 0
+        && m_tlps[t.dst][v] > 0;
+    // A spend decided after a recall puts the balance back in use, and an empty balance has nothing to release
+    if (m_recall_at[t.dst][v] >= 0 && t.req_at >= m_recall_at[t.dst][v]) begin
+      m_recall_at[t.dst][v] = -1;
+      m_recall_due[t.dst][v] = 1'b0;
+    end
+    if (m_bal[t.dst][v] == 0 && m_tlps[t.dst][v] == 0) clear_marks(t.dst, v);
+    if ((m_bal[t.dst][v] == 0) != (m_tlps[t.dst][v] == 0) && m_odd_at[t.dst][v] < 0) m_odd_at[t.dst][v] = now;
     m_hold_short[t.dst][v] = 1'b0;
     m_pair[t.dst][v] = 1'b0;
     m_touch[t.dst][v] = now;
@@ -606,10 +653,18 @@ module tb_plsel;
         if (np_stall[e] && v % NUM_CLASSES == int'(CLS_NP)) continue;
         void'(txq[e][v].pop_front());
         pool[e][v] -= h.cells;
+        // Grant fewer TLPs than asked now and then, never none
+        if (h.leaf == LEAF_ID && h.tlps > 1 && (trim_to > 0 || chance(trim_pct))) begin
+          h.tlps = (trim_to > 0) ? ((trim_to < h.tlps) ? trim_to : h.tlps) : urand(1, h.tlps - 1);
+          n_trims++;
+        end
         ecg_valid[e] = 1'b1;
-        ecg[e] = '{leaf: LEAF_W'(h.leaf), ivc: IVC_W'(v), cells: CELL_CNT_W'(h.cells)};
+        ecg[e] = '{leaf: LEAF_W'(h.leaf), ivc: IVC_W'(v), recall: 1'b0, cells: CELL_CNT_W'(h.cells),
+                   tlps: ECR_TLP_W'(h.tlps)};
         if (h.leaf == LEAF_ID) begin
           m_bal[e][v] += h.cells;
+          m_tlps[e][v] += h.tlps;
+          clear_marks(e, v);
           m_out[e][v] = 1'b0;
           m_held[e][v] = 1'b1;
           m_hold_short[e][v] = 1'b0;
@@ -625,6 +680,37 @@ module tb_plsel;
         break;
       end
     end
+
+    // Recall what this leaf holds of one tx port, on a cycle without its grant
+    if (recall_cycle == now || (recall_pct > 0 && chance(recall_pct))) begin
+      int e = (recall_cycle == now) ? recall_port : urand(0, NUM_PORTS - 1);
+      if (!ecg_valid[e]) begin
+        ecg_valid[e] = 1'b1;
+        ecg[e] = '{leaf: LEAF_W'(urand(0, NUM_LEAVES - 1)), ivc: IVC_W'(urand(0, NUM_IVCS - 1)), recall: 1'b1,
+                   cells: '0, tlps: '0};
+        n_recalls++;
+        for (int v = 0; v < NUM_IVCS; v++)
+          if ((m_bal[e][v] > 0 || m_tlps[e][v] > 0) && !m_out[e][v]) begin
+            m_recall_at[e][v] = now;
+            m_recall_due[e][v] = 1'b1;
+          end
+      end else check(recall_cycle != now, $sformatf("recall of egress %0d meets a grant in cycle %0d", e, now));
+    end
+  endtask
+
+  // Recalled balances not in use and unspendable ones go back within one sweep
+  task automatic check_sweep();
+    for (int e = 0; e < NUM_PORTS; e++)
+      for (int v = 0; v < NUM_IVCS; v++) begin
+        if (m_recall_due[e][v] && now - m_recall_at[e][v] > SWEEP_BOUND) begin
+          check(1'b0, $sformatf("egress %0d ivc %0d: recalled balance of %0d cells, %0d TLPs, kept %0d cycles", e, v,
+                                m_bal[e][v], m_tlps[e][v], now - m_recall_at[e][v]));
+          m_recall_due[e][v] = 1'b0;
+        end
+        if (m_odd_at[e][v] >= 0 && now - m_odd_at[e][v] == SWEEP_BOUND + 1)
+          check(1'b0, $sformatf("egress %0d ivc %0d: unspendable balance of %0d cells, %0d TLPs, kept %0d cycles", e,
+                                v, m_bal[e][v], m_tlps[e][v], now - m_odd_at[e][v]));
+      end
   endtask
 
   // Ask of another leaf, giving back what it holds
@@ -632,7 +718,7 @@ module tb_plsel;
     pool[e][v] += other_bal[e][v][l];
     other_bal[e][v][l] = 0;
     other_out[e][v][l] = 1'b1;
-    txq[e][v].push_back('{leaf: l, cells: cells, at: now});
+    txq[e][v].push_back('{leaf: l, cells: cells, tlps: 1, at: now});
   endtask
 
   // Requests and releases on the request network
@@ -649,8 +735,11 @@ module tb_plsel;
       check(!m_out[e][v], $sformatf("second ask outstanding for egress %0d ivc %0d", e, v));
       check(int'(ecr[d].give) == m_bal[e][v], $sformatf("egress %0d ivc %0d: gives back %0d, balance is %0d", e, v,
                                                          ecr[d].give, m_bal[e][v]));
+      check(int'(ecr[d].give_tlps) == m_tlps[e][v], $sformatf("egress %0d ivc %0d: gives back %0d TLPs, count is %0d",
+                                                               e, v, ecr[d].give_tlps, m_tlps[e][v]));
       pool[e][v] += int'(ecr[d].give);
       m_bal[e][v] = 0;
+      m_tlps[e][v] = 0;
       m_held[e][v] = 1'b0;
       m_hold_short[e][v] = 1'b0;
       m_pair[e][v] = 1'b0;
@@ -663,7 +752,8 @@ module tb_plsel;
           Tlp t = refused_now[k];
           bit fits;
           if (t.dst != e || ivc_of(t.vc, t.cls) != v) continue;
-          fits = ask_of(t) == int'(ecr[d].cells);
+          fits = ask_of(t) == int'(ecr[d].cells)
+              && ask_tlps_of(1, t.cells, ask_of(t)) == int'(ecr[d].tlps);
           single |= fits;
           // The ask may also cover a second TLP of the port that asked for the entry since its last ask
           if (!fits && t.cls != CLS_NP) begin
@@ -672,7 +762,8 @@ module tb_plsel;
               if (u == t || u.dst != e || ivc_of(u.vc, u.cls) != v || u.first_req < 0) continue;
               // A request decided in the cycle after the ask, before the bench sees the ask, finds it outstanding
               if (u.req_at <= m_last_ask[e][v][t.port] - 2 || t.cells + u.cells > ECR_ASK_MAX) continue;
-              if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)) begin
+              if ((t.cells + u.cells > ECR_ASK_MIN ? t.cells + u.cells : ECR_ASK_MIN) == int'(ecr[d].cells)
+                  && ask_tlps_of(2, t.cells + u.cells, int'(ecr[d].cells)) == int'(ecr[d].tlps)) begin
                 fits = 1'b1;
                 paired = 1'b1;
                 n_double_asks++;
@@ -686,17 +777,25 @@ module tb_plsel;
           m_last_ask[e][v][t.port] = now;
           if (t == first_after_reset) n_first_asks++;
         end
-        check(found, $sformatf("egress %0d ivc %0d: ask for %0d cells matches no TLP refused in this cycle", e, v,
-                               ecr[d].cells));
+        check(found, $sformatf("egress %0d ivc %0d: ask for %0d cells and %0d TLPs matches no TLP refused in this cycle",
+                               e, v, ecr[d].cells, ecr[d].tlps));
+        check(ecr[d].tlps >= 1 && int'(ecr[d].tlps) <= ECR_ASK_MIN, $sformatf(
+              "egress %0d ivc %0d: ask for %0d TLPs", e, v, ecr[d].tlps));
+        clear_marks(e, v);
         m_out[e][v] = 1'b1;
         m_pair[e][v] = paired && !single;
         m_touch[e][v] = now;
-        txq[e][v].push_back('{leaf: LEAF_ID, cells: int'(ecr[d].cells), at: now});
+        txq[e][v].push_back('{leaf: LEAF_ID, cells: int'(ecr[d].cells), tlps: int'(ecr[d].tlps), at: now});
         n_asks++;
       end else begin
-        check(ecr[d].give != '0, $sformatf("egress %0d ivc %0d: release of nothing", e, v));
-        check(now - m_touch[e][v] >= ECR_IDLE_CYCLES, $sformatf(
-              "egress %0d ivc %0d: balance released %0d cycles after its last use", e, v, now - m_touch[e][v]));
+        check(ecr[d].give != '0 || ecr[d].give_tlps != '0, $sformatf("egress %0d ivc %0d: release of nothing", e, v));
+        // A recalled or unspendable balance goes back at once, any other only after the idle time
+        if (m_odd_at[e][v] >= 0) n_odd_releases++;
+        else if (m_recall_at[e][v] >= 0) n_recall_releases++;
+        else
+          check(now - m_touch[e][v] >= ECR_IDLE_CYCLES, $sformatf(
+                "egress %0d ivc %0d: balance released %0d cycles after its last use", e, v, now - m_touch[e][v]));
+        clear_marks(e, v);
         last_release_gap = now - m_touch[e][v];
         n_releases++;
       end
@@ -727,6 +826,9 @@ module tb_plsel;
         if (!rsp_valid[i]) continue;
         check(int'(rsp[i].desc) == t.desc, $sformatf("%s: response desc %0d, expected %0d", kind(t),
                                                      rsp[i].desc, t.desc));
+        // A request decided after a recall may keep the balance in use
+        if (m_recall_at[t.dst][ivc_of(t.vc, t.cls)] >= 0 && t.req_at >= m_recall_at[t.dst][ivc_of(t.vc, t.cls)])
+          m_recall_due[t.dst][ivc_of(t.vc, t.cls)] = 1'b0;
         if (t.cls == CLS_P) begin
           p_decision_t d;
           d.req_at = t.req_at;
@@ -746,6 +848,7 @@ module tb_plsel;
             int v = ivc_of(t.vc, t.cls);
             // Grants driven after the request's cycle reached the table after the decision
             t.credit_seen = !m_out[t.dst][v] && m_grant_at[t.dst][v] <= t.req_at && m_bal[t.dst][v] >= t.cells
+                && m_tlps[t.dst][v] > 0
                 && (!m_held[t.dst][v] || m_owner[t.dst][v][t.port]);
             // A request of the holding port that the held grant does not
             // cover ends the hold when only the balance refused it, which
@@ -1148,6 +1251,7 @@ module tb_plsel;
       #1;
       take_responses();
       take_ecr();
+      check_sweep();
       ask_all_next = 1'b0;
     end
   end
@@ -1252,6 +1356,8 @@ module tb_plsel;
   task automatic random_traffic(int length);
     longint stop = now + length;
     other_pct = 3;
+    trim_pct = 25;
+    recall_pct = 2;
     while (now < stop) begin
       if (now % 500 == 0)
         for (int p = 0; p < NUM_PLANES; p++) begin
@@ -1272,6 +1378,8 @@ module tb_plsel;
                  n_grants, n_denies, n_off_ro, n_off_ido, n_local, queued_total(), fabric_total());
     end
     other_pct = 0;
+    trim_pct = 0;
+    recall_pct = 0;
     if (reset_at > 0) begin
       check(first_after_reset.first_req == first_cycle_after_reset, $sformatf(
             "reset: %s first asked in cycle %0d, not in the first cycle after reset (%0d)", kind(first_after_reset),
@@ -2068,6 +2176,196 @@ module tb_plsel;
     end
   endtask
 
+  // A grant of fewer TLPs than asked is spent by that many TLPs only. The
+  // cells left without a count go back at once, and the next TLP asks again.
+  task automatic ecr_trim(int rounds);
+    int dst = credit_dst();
+    int v = ivc_of(1'b0, CLS_P);
+    generate_on = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      int count = 1 + round % 3;
+      int cells = (round / 3 % 2 == 0) ? 1 : 2;
+      int asks;
+      int grants;
+      int releases;
+      Tlp first;
+      Tlp last;
+      longint start;
+      drain_credit(dst, v);
+
+      // Grant the first write, which asks for 9 cells, fewer TLPs than it asks for
+      trim_to = count;
+      first = make_tlp(round % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, cells);
+      queue[round % PPL].push_back(first);
+      offer_until(round % PPL, first, 100);
+      offer_only[round % PPL] = null;
+      trim_to = -1;
+      check(first.granted && m_bal[dst][v] == ECR_ASK_MIN - cells && m_tlps[dst][v] == count - 1, $sformatf(
+            "ecr_trim round %0d: %s granted %0b, balance %0d cells and %0d TLPs after a grant of %0d TLPs", round,
+            kind(first), first.granted, m_bal[dst][v], m_tlps[dst][v], count));
+
+      // Spend the rest of the count from the balance, one write per port
+      asks = n_asks;
+      grants = n_ecr_grants;
+      releases = n_releases;
+      for (int k = 1; k < count; k++) begin
+        Tlp w = make_tlp((round + k) % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, cells);
+        queue[(round + k) % PPL].push_back(w);
+        offer_until((round + k) % PPL, w, 100);
+        offer_only[(round + k) % PPL] = null;
+        check(w.granted, $sformatf("ecr_trim round %0d: %s not granted from the balance", round, kind(w)));
+      end
+      check(n_asks == asks && m_tlps[dst][v] == 0, $sformatf(
+            "ecr_trim round %0d: %0d asks while the count lasted, %0d TLPs left", round, n_asks - asks,
+            m_tlps[dst][v]));
+
+      // Wait for the cells without a count, which go back long before the idle time
+      start = now;
+      while (n_releases == releases && now < start + 2 * SWEEP_BOUND) step();
+      check(n_releases == releases + 1 && n_asks == asks && m_bal[dst][v] == 0, $sformatf(
+            "ecr_trim round %0d: %0d releases and %0d asks in %0d cycles after the count ran out", round,
+            n_releases - releases, n_asks - asks, now - start));
+      $display("[%0d] ecr_trim round %0d: grant of %0d TLPs for %0d-cell writes, %0d cells released %0d cycles after the last spend",
+               now, round, count, cells, ECR_ASK_MIN - count * cells, now - start);
+
+      // Offer the next write, which must ask again
+      last = make_tlp(round % PPL, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, cells);
+      queue[round % PPL].push_back(last);
+      start = now;
+      while (!last.granted && now < start + 100) step();
+      check(last.granted && n_asks == asks + 1 && n_ecr_grants == grants + 1, $sformatf(
+            "ecr_trim round %0d: %s granted %0b after %0d asks", round, kind(last), last.granted, n_asks - asks));
+      drain();
+    end
+  endtask
+
+  // Build a balance of 8 cells with a write or completion of one cell
+  task automatic ecr_seed_balance(int port, int dst, bit vc, cls_e cls, int round);
+    Tlp t = make_tlp(port, dst, vc, cls, 1'b0, 1'b0, 1'b1, 30 + port, 1);
+    queue[port].push_back(t);
+    offer_until(port, t, 100);
+    offer_only[port] = null;
+    check(t.granted && m_bal[dst][ivc_of(vc, cls)] == ECR_ASK_MIN - 1, $sformatf(
+          "ecr_recall round %0d: %s granted %0b, balance %0d", round, kind(t), t.granted,
+          m_bal[dst][ivc_of(vc, cls)]));
+  endtask
+
+  // A tx port recalls what the leaf holds of it: idle balances of three or
+  // four internal VCs, one of them spent in the cycle of the recall or in the
+  // cycle before it, or beside them a grant held for a two-TLP ask. Every one
+  // goes back within one sweep, and the balance of another egress port stays.
+  task automatic ecr_recall(int rounds);
+    int dst = credit_dst();
+    int other = ((LEAF_ID + 1) % NUM_LEAVES) * PPL;
+    int vp = ivc_of(1'b0, CLS_P);
+    int vc = ivc_of(1'b0, CLS_CPL);
+    int v1 = ivc_of(1'b1, CLS_P);
+    generate_on = 1'b0;
+    credits_full = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int variant = round % 4;
+      int holder = round % PPL;
+      int releases;
+      int keep;
+      string what;
+      longint start;
+      drain_credit(dst, vp);
+      drain_credit(dst, vc);
+      drain_credit(dst, v1);
+      drain_credit(other, vp);
+
+      // Leave balances at the recalled port and at another one
+      ecr_seed_balance(holder, dst, 1'b0, CLS_CPL, round);
+      ecr_seed_balance(holder, dst, 1'b1, CLS_P, round);
+      ecr_seed_balance(holder, other, 1'b0, CLS_P, round);
+      keep = m_bal[other][vp];
+      if (variant < 3) ecr_seed_balance(holder, dst, 1'b0, CLS_P, round);
+      releases = n_releases;
+
+      if (variant == 0) begin
+        // Recall idle balances
+        repeat (20) step();
+        recall_port = dst;
+        recall_cycle = now + 1;
+        step();
+      end else if (variant < 3) begin
+        // Spend from one balance in the cycle of the recall, or in the cycle before it
+        Tlp t = make_tlp(holder, dst, 1'b0, CLS_P, 1'b0, 1'b0, 1'b1, 0, 2);
+        repeat (20) step();
+        queue[holder].push_back(t);
+        offer_only[holder] = t;
+        start = now;
+        while (t.first_req < 0 && now < start + 100) step();
+        recall_port = dst;
+        recall_cycle = t.first_req + ((variant == 1) ? 1 : 2);
+        while (now <= recall_cycle) step();
+        offer_until(holder, t, 20);
+        offer_only[holder] = null;
+        check(t.granted && t.req_at < recall_cycle, $sformatf(
+              "ecr_recall round %0d: %s granted %0b, asked in cycle %0d, recall in cycle %0d", round, kind(t),
+              t.granted, t.req_at, recall_cycle));
+      end else begin
+        // Hold a grant for two TLPs, as in ecr_hold_wait, and recall it before its first spend
+        Tlp first = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 9);
+        Tlp part = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 4);
+        Tlp second = make_tlp(holder, dst, 1'b0, CLS_P, 1'b1, 1'b0, 1'b1, 0, 10);
+        Tlp nothing = new();
+        pool_frozen[dst][vp] = 1'b1;
+        queue[holder].push_back(first);
+        offer_only[holder] = first;
+        wait_ask(dst, vp, 100);
+        queue[holder].push_back(part);
+        queue[holder].push_back(second);
+        offer_only[holder] = part;
+        repeat (12) step();
+        pool_frozen[dst][vp] = 1'b0;
+        offer_until(holder, first, 100);
+        pool_frozen[dst][vp] = 1'b1;
+        offer_only[holder] = second;
+        wait_ask(dst, vp, 100);
+        check(first.granted && m_out[dst][vp] && m_pair[dst][vp], $sformatf(
+              "ecr_recall round %0d: %s granted %0b, no ask for two TLPs", round, kind(first), first.granted));
+        offer_only[holder] = nothing;
+        pool_frozen[dst][vp] = 1'b0;
+        start = now;
+        while (!m_held[dst][vp] && now < start + 100) step();
+        check(m_held[dst][vp] && m_bal[dst][vp] == 14 && m_tlps[dst][vp] == 2, $sformatf(
+              "ecr_recall round %0d: held %0b with %0d cells and %0d TLPs after the grant", round, m_held[dst][vp],
+              m_bal[dst][vp], m_tlps[dst][vp]));
+        repeat (4) step();
+        recall_port = dst;
+        recall_cycle = now + 1;
+        step();
+      end
+
+      // Wait for every balance of the recalled port
+      start = now;
+      while ((m_bal[dst][vp] > 0 || m_bal[dst][vc] > 0 || m_bal[dst][v1] > 0) && now < start + 2 * SWEEP_BOUND) step();
+      recall_cycle = -1;
+      check(m_bal[dst][vp] == 0 && m_bal[dst][vc] == 0 && m_bal[dst][v1] == 0 && m_tlps[dst][vp] == 0
+            && m_tlps[dst][vc] == 0 && m_tlps[dst][v1] == 0 && !m_held[dst][vp], $sformatf(
+            "ecr_recall round %0d: balances %0d, %0d and %0d left %0d cycles after the recall", round, m_bal[dst][vp],
+            m_bal[dst][vc], m_bal[dst][v1], now - start));
+      check(n_releases == releases + 3, $sformatf("ecr_recall round %0d: %0d releases, expected 3", round,
+                                                  n_releases - releases));
+      check(m_bal[other][vp] == keep, $sformatf("ecr_recall round %0d: balance of egress %0d changed from %0d to %0d",
+                                                round, other, keep, m_bal[other][vp]));
+      case (variant)
+        0: what = "idle";
+        1: what = "spend in the recall's cycle";
+        2: what = "spend in the cycle before";
+        default: what = "held two-TLP grant";
+      endcase
+      $display("[%0d] ecr_recall round %0d (%s): %0d balances released within %0d cycles of the recall", now, round,
+               what, n_releases - releases, now - start);
+
+      // Let the holding port ask again for what it still offers
+      for (int i = 0; i < PPL; i++) offer_only[i] = null;
+      drain();
+    end
+    credits_full = 1'b0;
+  endtask
+
   // Unacked remote grants that need an ack, per plane, to one leaf
   function automatic int depth_of(int plane, int leaf);
     int n = 0;
@@ -2286,6 +2584,8 @@ module tb_plsel;
       "ecr_latency": ecr_latency(cycles / 200);
       "ecr_hold_wait": ecr_hold_wait(cycles / 2000);
       "ecr_back_to_back": ecr_back_to_back(cycles / 1000);
+      "ecr_trim": ecr_trim(cycles / 500);
+      "ecr_recall": ecr_recall(cycles / 500);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -2298,6 +2598,8 @@ module tb_plsel;
              n_rebinds, n_hold_refused, n_hold_ended);
     $display("egress credit: asks %0d, grants %0d (other leaves %0d), grants spent by the asking port %0d, releases %0d",
              n_asks, n_ecr_grants, n_other_grants, n_held_spends, n_releases);
+    $display("egress credit: %0d grants of fewer TLPs than asked, %0d recalls, %0d releases after a recall, %0d of unspendable balances",
+             n_trims, n_recalls, n_recall_releases, n_odd_releases);
     $finish;
   end
 
