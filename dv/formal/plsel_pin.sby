@@ -14,7 +14,7 @@ pins: depth 14
 waits: mode bmc
 waits: depth 14
 reach: mode cover
-reach: depth 16
+reach: depth 20
 
 [engines]
 prove: abc pdr

@@ -36,6 +36,7 @@ module plsel_pin_harness
 
   // One remote egress port and two flow entries
   localparam logic [PORT_W-1:0] DST = PORT_W'(4);
+  localparam int DST_LEAF = 4 / PPL;
   localparam logic [FLOW_IDX_W-1:0] FLOW0 = FLOW_IDX_W'(3);
   localparam logic [FLOW_IDX_W-1:0] FLOW1 = FLOW_IDX_W'(77);
 
@@ -57,9 +58,9 @@ module plsel_pin_harness
       req_valid[i] = i_rst_n && i_req_valid[i];
       req_fields[i] = '{cls: i_req_cls[i], ro: i_req_ro[i], ido: i_req_ido[i], pass_p: i_req_pass_p[i],
                         flow: i_req_flow[i]};
-      // Requests of zero cells always find their egress credit, which keeps
-      // the credit entries out of the proof
+      // Requests of one cell, so that every grant of egress credit covers one TLP a cell
       req[i] = '0;
+      req[i].cells = CELL_CNT_W'(1);
       req[i].dst_port = DST;
       req[i].cls = cls_e'(i_req_cls[i]);
       req[i].ro = i_req_ro[i];
@@ -82,6 +83,32 @@ module plsel_pin_harness
   ack_t [NUM_PORTS-1:0] ack;
   logic [1:0] rsp_valid;
   ps_rsp_t [1:0] rsp;
+  logic [NUM_LEAVES-1:0] ecr_valid;
+  ecr_req_t [NUM_LEAVES-1:0] ecr;
+  logic [NUM_PORTS-1:0] ecg_valid;
+  ecr_grant_t [NUM_PORTS-1:0] ecg;
+
+  // Answer every ask of the egress port in the next cycle, with the cells and TLPs asked for
+  logic ecg_valid_r;
+  ecr_grant_t ecg_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecg_valid_r <= 1'b0;
+    end else begin
+      ecg_valid_r <= ecr_valid[DST_LEAF] && ecr[DST_LEAF].ask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ecg_r <= '{leaf: '0, ivc: ecr[DST_LEAF].ivc, recall: 1'b0, cells: ecr[DST_LEAF].cells, tlps: ecr[DST_LEAF].tlps};
+  end
+
+  always_comb begin
+    ecg_valid = '0;
+    ecg = '0;
+    ecg_valid[DST] = ecg_valid_r;
+    ecg[DST] = ecg_r;
+  end
 
   bpsw_plsel #(
       .LEAF_ID(0),
@@ -98,10 +125,10 @@ module plsel_pin_harness
       .i_ack(ack),
       .i_loc_ack_valid('0),
       .i_loc_ack('0),
-      .o_ecr_valid(),
-      .o_ecr(),
-      .i_ecg_valid('0),
-      .i_ecg('0),
+      .o_ecr_valid(ecr_valid),
+      .o_ecr(ecr),
+      .i_ecg_valid(ecg_valid),
+      .i_ecg(ecg),
       .i_tx_crd_avail('0),
       .i_up_crd_avail(up_crd_avail),
       .i_up_valid('0),
@@ -340,13 +367,35 @@ module plsel_pin_harness
     end
   end
 
-  // Pick a probe: one request with credit on exactly one plane after a drain
+  // Egress credit of each class of VC0, as the grants, spends, asks and
+  // releases leave it. Every TLP is one cell, so cells and TLPs stay equal.
+  logic [NUM_CLASSES-1:0][ECR_TLP_W-1:0] credit_left;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_left <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ECR_TLP_W-1:0] left;
+        left = credit_left[c];
+        for (int i = 0; i < PPL; i++) if (grant[i] && int'(fields_d2[i].cls) == c) left = left - ECR_TLP_W'(1);
+        if (ecr_valid[DST_LEAF] && int'(ecr[DST_LEAF].ivc) == c) left = '0;
+        if (ecg_valid_r && int'(ecg_r.ivc) == c) left = ecg_r.tlps;
+        credit_left[c] <= left;
+      end
+    end
+  end
+
+  // Pick a probe: one request with credit on exactly one plane after a drain,
+  // with egress credit for it and no release on the way
+  logic probe_credit;
   always_comb begin
     idle = slot_valid == '0 && req_valid_d1 == '0 && req_valid_d2 == '0 && desc_busy == '0 &&
            ack_gap == GAP_W'(IDLE_GAP);
+    probe_credit = i_req_cls[0] != 2'd3 && credit_left[2'(i_req_cls[0])] != '0 && !ecr_valid[DST_LEAF] &&
+                   !ecg_valid_r;
     probe_cls = i_req_cls[0];
     probe_plane = crd_d2[1][probe_cls];
-    probe = idle && req_valid == 2'b01 && !i_req_ro[0] && !i_req_ido[0] && i_req_cls[0] != 2'd3 &&
+    probe = idle && probe_credit && req_valid == 2'b01 && !i_req_ro[0] && !i_req_ido[0] && i_req_cls[0] != 2'd3 &&
             crd_d2[0][probe_cls] != crd_d2[1][probe_cls];
   end
 
@@ -354,7 +403,8 @@ module plsel_pin_harness
     if (!i_rst_n) begin
       probe_pipe <= '0;
     end else begin
-      probe_pipe <= {probe_pipe[1:0], probe};
+      // Drop a probe whose credit the next release takes before its decision
+      probe_pipe <= {probe_pipe[1], probe_pipe[0] && !ecr_valid[DST_LEAF], probe};
       probe_cls_pipe <= {probe_cls_pipe[0], probe_cls};
       probe_plane_pipe <= {probe_plane_pipe[0], probe_plane};
     end
@@ -469,10 +519,10 @@ module plsel_pin_harness
   a_ack_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(in_flight) <= ACK_DEPTH);
   a_idle_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe |-> ##2 grant[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe ##1 !ecr_valid[DST_LEAF] |-> ##1 grant[0]);
   a_idle_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      probe && cls_e'(probe_cls) == CLS_CPL |-> ##2 rsp[0].plane[0] == $past(probe_plane, 2));
+      probe && cls_e'(probe_cls) == CLS_CPL ##1 !ecr_valid[DST_LEAF] |-> ##1 rsp[0].plane[0] == $past(probe_plane, 2));
   a_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) legal);
 `endif
