@@ -711,9 +711,13 @@ Egress credit at plane selection
 Every TLP that ``bpsw_plsel`` grants must be covered by egress credit of its
 egress port and internal VC, whether the port is remote or local and
 whether the TLP is a broadcast copy or was injected. Each plsel keeps one
-entry per egress port and internal VC (192 entries at full size). A grant
-subtracts the TLP's ``cells`` (from ``ps_req_t``) from the entry's balance,
-and only one grant a cycle may spend from one entry. The table takes a
+entry per egress port and internal VC (192 entries at full size), with a
+balance of cells and a count of the TLPs that the cells may start. The tx
+needs the count because every TLP that the cells start takes a link header
+credit. A grant subtracts the TLP's ``cells`` (from ``ps_req_t``) from the
+entry's balance and one TLP from its count, and it needs both, so a TLP is
+covered only when the balance holds its cells and the count is at least
+one. Only one grant a cycle may spend from one entry. The table takes a
 spend, an ask or the end of a hold in the cycle after the decision, so that
 the decision and the table update each have a cycle. The decision stage
 reads every entry with the change of the cycle before applied, so the next
@@ -721,7 +725,7 @@ decision sees it as if the table had taken it at once. At most one port
 changes an entry in a cycle, which keeps that bypass to one match per
 port.
 
-.. list-table:: Egress credit entry (12 bits)
+.. list-table:: Egress credit entry (16 bits)
    :header-rows: 1
    :widths: 18 10 72
 
@@ -733,6 +737,11 @@ port.
      - Cells the leaf may still spend. A grant is at most ``ECR_ASK_MAX``
        (18) cells and an ask gives the balance back, so the balance never
        exceeds 18.
+   * - ``tlps``
+     - 4
+     - TLPs the leaf may still start from the balance. A grant is at most
+       ``ECR_ASK_MIN`` (9) TLPs and an ask gives the count back, so the
+       count never exceeds 9.
    * - ``state``
      - 2
      - Idle, ask outstanding, or grant held for the asking port
@@ -744,7 +753,7 @@ port.
      - Touched since the last idle tick
    * - ``stale``
      - 1
-     - Unused for a whole tick period, due for release
+     - Unused for a whole tick period, or recalled, due for release
 
 When the path rule allows a TLP and its own limits leave room (ack depth,
 flow count, local depth) but the balance is short, plsel sends an ask on
@@ -752,8 +761,12 @@ the channel toward the egress port's leaf. It does not ask while a request
 of another port for the same entry is covered by the balance and allowed
 by its own rule and limits, even if that request then loses a conflict,
 because the ask gives the balance back. The ask gives back the whole
-balance and asks for the TLP's cells, or ``ECR_ASK_MIN`` (9) if that is
-more, or ``ECR_ASK_MIN_NP`` (2) for NP. While the ask is outstanding the
+balance and its count and asks for the TLP's cells, or ``ECR_ASK_MIN`` (9)
+if that is more, or ``ECR_ASK_MIN_NP`` (2) for NP. It asks for a count of
+one TLP, plus one TLP for every cell that the ask adds above the TLP's own,
+because the leaf may spend those cells on TLPs of one cell each. A 1-cell
+write therefore asks for 9 cells and 9 TLPs, a 4-cell write for 9 cells
+and 6 TLPs, and a 12-cell write for 12 cells and 1 TLP. While the ask is outstanding the
 entry holds nothing, and no other TLP of the leaf can spend from it or ask
 for it. When the grant arrives, its cells become the balance and are held
 for the port that asked. Only a TLP of that port can spend them, and what
@@ -773,7 +786,8 @@ An ask also covers a second TLP of the asking port. When a TLP of the port
 other than the one that asked requests the same entry while the port's ask
 is outstanding or its grant held, plsel notes that TLP's cells, and the
 port's next ask for the entry is for both TLPs, provided they need no more
-than ``ECR_ASK_MAX`` (18) cells together. The note keeps the latest such
+than ``ECR_ASK_MAX`` (18) cells together. Such an ask is for two TLPs plus
+one for every cell that it adds above their cells. The note keeps the latest such
 TLP, is dropped when that TLP is granted, and is not used when that TLP is
 itself the one that asks. NP asks stay at one TLP. The grant of an ask that
 covers two TLPs stays held for the asking port after its first spend and
@@ -785,6 +799,14 @@ bit), so a port has at most one two-TLP ask outstanding or held, and its
 other asks cover one TLP each. The record is dropped at the port's first
 spend from the entry, at the end of the hold, and when the entry is
 released or asked for again.
+
+The tx grants the cells that were asked for, and may grant fewer TLPs than
+were asked for, but never none (section "Egress credit" under "Egress"). The
+leaf then starts no more TLPs than the grant allows. An entry that is left
+with cells and no count, or with a count and no cells, cannot be spent, so
+the sweep (below) releases it as soon as it comes by, as if it were stale.
+Every release gives back the cells and the count together, and a release
+of a count without cells is legal.
 
 With two-TLP asks, a flow of 256-byte writes from one port gets two 9-cell
 TLPs for every round trip of an ask, while one TLP per ask held it to 9 cells per round trip. Under the
@@ -819,13 +841,28 @@ cycles.
 A balance goes back to its tx when it has not been used for a whole period
 of ``ECR_IDLE_CYCLES`` (256) cycles. An entry is used when a request that
 the path rule allows asks for it, or when it is spent, asked for or
-granted. A tick every 256 cycles marks the unused entries with a balance
-as stale. One sweep per channel visits an entry a cycle and sends a
+granted. A tick every 256 cycles marks the unused entries that hold cells
+or a count as stale. One sweep per channel visits an entry a cycle and sends a
 release for a stale one, so a balance is released between 256 and 512
 cycles after its last use, plus up to one sweep (48 cycles at full size).
 While a grant is held, only requests of the port that holds it count as
 use, so a grant held for a port that does not return is released the same
 way even while other ports wait for the entry.
+
+A tx recalls the credit that the leaves keep for it with a grant message
+that has ``recall`` set. Its cells and count are zero, and its leaf and
+internal VC are ignored. Every plsel then marks each entry of that egress
+port that holds cells or a count and has no ask outstanding as stale at
+once, whether or not it was used in the current tick period, and held
+grants are marked too. The sweep releases the marked entries as usual, so
+they go back within one pass of the sweep unless a request spends from
+them first. A spend decided in the cycle of the recall reaches the table a
+cycle later, and it keeps the mark, so the rest of its balance goes back as
+well. A spend or a request that the path rule allows, decided after the
+recall, puts the entry back in use as it would after an idle tick, and its
+rest then stays with the leaf until the count runs out, the next ask, the
+idle release or another recall. A recalled held grant is released like any
+other, and its port asks again.
 
 Plsel sends the ask when the TLP is refused for credit in its decision
 stage, not when the TLP enters the scheduling window of ordq. A TLP
@@ -849,9 +886,15 @@ every seven cycles plus the cycles until ordq asks for the waiting TLP
 again, which is why an ask covers two TLPs.
 
 The tx model of the unit bench lends 24 cells per P and Cpl class and 8 per
-NP class of each egress port, grants whole asks in arrival order, and takes
-asks from three simulated leaves. The bench checks every spend, ask and
-release against its own copy of the balances.
+NP class of each egress port, grants the cells of every ask in arrival
+order, and takes asks from three simulated leaves. In the random tests it
+grants fewer TLPs than asked in a quarter of the grants, and it recalls the
+credit of a random egress port in 2% of the cycles. The bench checks every
+spend, ask and release against its own copy of the balances and counts,
+works out the count of every ask from the rule above, and checks that an
+entry that cannot be spent, and a recalled entry that no request has used
+since the recall, go back within 112 cycles at full size (two cycles for
+each entry of the channel, plus 16).
 
 Fabric
 ------

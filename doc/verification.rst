@@ -389,7 +389,18 @@ rules. All unit tests run in ``make test``.
        decision cycles must each see the other's spend or ask: of 8 cells
        left, 5 and then 5 cells leave the second write short, 3 and then 3
        cells are both granted without delay, and an ask for 17 cells leaves
-       nothing for a 2-cell write in the next cycle. Every
+       nothing for a 2-cell write in the next cycle. A grant of 1, 2 or 3
+       TLPs for an ask of 9 cells and 9 or 8 TLPs must start exactly that
+       many 1- or 2-cell writes without another ask, its leftover cells
+       must go back within one sweep, and the next write must ask again.
+       A recall must bring back every balance of its egress port within
+       one sweep, whether idle, spent in the cycle of the recall or in the
+       cycle before it, or held for a two-TLP ask, and must leave the
+       balance of another egress port alone. In the random tests the tx
+       model grants fewer TLPs than asked and recalls at random, and the
+       bench checks every spend against the count, every give and count
+       given back, the count of every ask, and that recalled idle
+       balances and unspendable ones go back within one sweep. Every
        test also checks that a stream whose plane another stream holds is
        refused while it has writes in flight and a free plane would be
        found, and that it leaves the plane once drained. Only
@@ -412,6 +423,8 @@ rules. All unit tests run in ``make test``.
        ``plsel_ecr_latency_p8``, ``plsel_ecr_latency_p2``,
        ``plsel_ecr_hold_wait_p8``, ``plsel_ecr_hold_wait_p2``,
        ``plsel_ecr_back_to_back_p8``, ``plsel_ecr_back_to_back_p2``,
+       ``plsel_ecr_trim_p8``, ``plsel_ecr_trim_p2``,
+       ``plsel_ecr_recall_p8``, ``plsel_ecr_recall_p2``,
        ``plsel_wait_slots_p8``, ``plsel_wait_slots_p2``,
        ``plsel_plane_bind_p8``, ``plsel_plane_bind_p2``
      - all pass in the last run of these tests
@@ -1549,11 +1562,15 @@ Formal
 of two ports, two planes, one remote egress port, two flow entries, two
 descriptors per port and at most two dispatches in flight. Acks may come at
 any time after the grant, and P acks of one plane come back in dispatch
-order. Local egress ports, local acks, the depth estimate and egress credit
-are not in the harness. The plane occupancy and its hold of a stream that
+order. Local egress ports, local acks and the depth estimate are not in
+the harness. The plane occupancy and its hold of a stream that
 shares its plane are in the proved design, but no property of the harness
-is about them. Its
-requests carry zero cells, so they always find their egress credit. Any status other than PASS fails the target, and so does a
+is about them. Its requests carry one cell each, and the harness grants
+every ask of the egress port in full in the next cycle, without trimmed
+grants or recalls, so egress credit also runs in the proved design, but
+no property is about it. The harness keeps its own count of each class's
+credit, and the idle probe below counts only when that count covers the
+probe and no release of the egress port is on the way. Any status other than PASS fails the target, and so does a
 missing tool or a task that runs past 1,800 s.
 
 .. list-table::
@@ -1583,11 +1600,12 @@ missing tool or a task that runs past 1,800 s.
        stream in flight
      - no failure within 14 steps
    * - ``reach``
-     - smtbmc cover, depth 16
+     - smtbmc cover, depth 20
      - seven cover points, among them two ports sharing one flow entry
        (R6), and a plain P that keeps its plane while only the other plane
        has credit
-     - all reached, the last at step 13
+     - all reached, the last (the idle probe, which first needs an ask
+       and its grant) at step 16
 
 The bounded tasks prove nothing beyond depth 14, because abc pdr did not
 converge on them. The overflow limits of the ack and flow counts cannot be

@@ -218,6 +218,7 @@ module tb_plsel;
   int n_trims = 0;
   int n_recalls = 0;
   int n_recall_releases = 0;
+  int n_recall_due_met = 0;
   int n_odd_releases = 0;
   bit ask_always = 1'b0;
   bit ask_all_next = 1'b0;
@@ -791,7 +792,10 @@ module tb_plsel;
         check(ecr[d].give != '0 || ecr[d].give_tlps != '0, $sformatf("egress %0d ivc %0d: release of nothing", e, v));
         // A recalled or unspendable balance goes back at once, any other only after the idle time
         if (m_odd_at[e][v] >= 0) n_odd_releases++;
-        else if (m_recall_at[e][v] >= 0) n_recall_releases++;
+        else if (m_recall_at[e][v] >= 0) begin
+          n_recall_releases++;
+          n_recall_due_met += int'(m_recall_due[e][v]);
+        end
         else
           check(now - m_touch[e][v] >= ECR_IDLE_CYCLES, $sformatf(
                 "egress %0d ivc %0d: balance released %0d cycles after its last use", e, v, now - m_touch[e][v]));
@@ -2598,8 +2602,8 @@ module tb_plsel;
              n_rebinds, n_hold_refused, n_hold_ended);
     $display("egress credit: asks %0d, grants %0d (other leaves %0d), grants spent by the asking port %0d, releases %0d",
              n_asks, n_ecr_grants, n_other_grants, n_held_spends, n_releases);
-    $display("egress credit: %0d grants of fewer TLPs than asked, %0d recalls, %0d releases after a recall, %0d of unspendable balances",
-             n_trims, n_recalls, n_recall_releases, n_odd_releases);
+    $display("egress credit: %0d grants of fewer TLPs than asked, %0d recalls, %0d releases after a recall (%0d due), %0d of unspendable balances",
+             n_trims, n_recalls, n_recall_releases, n_recall_due_met, n_odd_releases);
     $finish;
   end
 
