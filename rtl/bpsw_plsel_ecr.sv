@@ -173,9 +173,9 @@ module bpsw_plsel_ecr
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
       logic [CELL_CNT_W-1:0] least;
-      logic [CELL_CNT_W:0] both;
+      logic [  CELL_CNT_W:0] both;
       logic [CELL_CNT_W-1:0] cells;
-      logic [ECR_TLP_W-1:0] spare;
+      logic [ ECR_TLP_W-1:0] spare;
       least = (i_chk_req[p].cls == CLS_NP) ? CELL_CNT_W'(ECR_ASK_MIN_NP)
           : CELL_CNT_W'(ECR_ASK_MIN);
       both = {1'b0, i_chk_req[p].cells} + {1'b0, more_cells_r[p]};

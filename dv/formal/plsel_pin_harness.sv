@@ -100,7 +100,13 @@ module plsel_pin_harness
   end
 
   always_ff @(posedge i_clk) begin
-    ecg_r <= '{leaf: '0, ivc: ecr[DST_LEAF].ivc, recall: 1'b0, cells: ecr[DST_LEAF].cells, tlps: ecr[DST_LEAF].tlps};
+    ecg_r <= '{
+        leaf: '0,
+        ivc: ecr[DST_LEAF].ivc,
+        recall: 1'b0,
+        cells: ecr[DST_LEAF].cells,
+        tlps: ecr[DST_LEAF].tlps
+    };
   end
 
   always_comb begin
