@@ -858,11 +858,12 @@ grants are marked too. The sweep releases the marked entries as usual, so
 they go back within one pass of the sweep unless a request spends from
 them first. A spend decided in the cycle of the recall reaches the table a
 cycle later, and it keeps the mark, so the rest of its balance goes back as
-well. A spend or a request that the path rule allows, decided after the
-recall, puts the entry back in use as it would after an idle tick, and its
-rest then stays with the leaf until the count runs out, the next ask, the
-idle release or another recall. A recalled held grant is released like any
-other, and its port asks again.
+well. A spend decided after the recall clears the mark, as every spend
+clears the stale flag, and a request that the path rule allows after the
+recall clears it at the next tick if the sweep has not released the entry
+by then. The rest of such a balance stays with the leaf until its count
+runs out, the next ask, the idle release or another recall. A recalled
+held grant is released like any other, and its port asks again.
 
 Plsel sends the ask when the TLP is refused for credit in its decision
 stage, not when the TLP enters the scheduling window of ordq. A TLP
