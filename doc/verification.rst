@@ -1072,6 +1072,11 @@ the test is meant to check.
        bound, and all 48 TC0 writes must be delivered after the credits
        return.
      -
+   * - ``top_ecr_vc1_window4_p_stall``, ``top_ecr_vc1_window1_p_stall``
+       and their ``_full`` lines
+     - As ``top_ecr_small_window_p_stall`` with a VC1 P window of 4 headers
+       and 64 data credits, or of 1 header and 32 data credits.
+     -
    * - ``top_vc_weights_remote_2_0``, ``top_vc_weights_remote_3_1`` and
        their ``_full`` lines
      - As ``top_vc_weights`` at the last port with weight fields 2,0 or
@@ -1231,6 +1236,18 @@ the test is meant to check.
        300 entries spent back to back, 250 spent at a grant, 50 given back
        after a spend, 5 requests at a release and 300 grants while the link
        frees staging.
+     -
+   * - ``top_ecr_spend_race_full``
+     - At full size, the first two ports of every leaf send bursts of 1 to
+       6 TC0 TLPs to port PPL + 1 every 40 to 160 cycles for 14,000 cycles.
+       Of the TLPs 60% are writes, 20% reads and 20% completions, and their
+       length is 1 to 4 DW (70%), 9 to 24 DW (20%) or 64 to 128 DW (10%).
+       Ports 1, PPL, 2 PPL and 3 PPL also send a 1-DW write, read and
+       completion on TC5 every 500 to 530 cycles. The partner offers VC0 P
+       and VC0 Cpl 8 headers and 64 data credits and returns every TLP's
+       credits 2 to 40 cycles after it. Every posted TLP must leave within
+       the posted bound, some TC5 traffic must reach the port on VC1, and
+       everything must drain.
      -
    * - ``top_ord_stream_planes``
      - Ports 1 and 3 PPL + 1 send 64 runs of 24 to 40 single-cell TLPs to

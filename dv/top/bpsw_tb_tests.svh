@@ -180,6 +180,8 @@ class bpsw_tests;
       "top_ecr_small_window_p_data_stall": ecr_small_window(1, 1, 16, 256);
       "top_ecr_window4_cpl_stall": ecr_small_window(0, 0, 4, 64);
       "top_ecr_window1_cpl_stall": ecr_small_window(0, 0, 1, 32);
+      "top_ecr_vc1_window4_p_stall": ecr_small_window(1, 0, 4, 64);
+      "top_ecr_vc1_window1_p_stall": ecr_small_window(1, 0, 1, 32);
       "top_ur_link_stamp": ur_link_stamp();
       "top_ur_kind6_stamp": ur_kind6_stamp();
       "top_ur_kind6_stamp_egress_first": ur_kind6_stamp_egress_first();
@@ -187,6 +189,7 @@ class bpsw_tests;
       "top_reserved_fmt": reserved_fmt();
       "top_reset_repeat": reset_repeat();
       "top_ecr_spend_race": ecr_spend_race();
+      "top_ecr_trickle_race": ecr_trickle_race();
       "top_ord_stream_planes": ord_stream_planes();
       "top_rdp_queue_full": rdp_queue_full();
       "top_ecr_converge_small_window": ecr_converge_small_window();
@@ -5897,6 +5900,106 @@ class bpsw_tests;
     check_hazard(HZ_GIVE_AFTER_SPEND, 50);
     if (gap > 0) check_hazard(HZ_RELEASE_AT_REQUEST, 5);
     check_hazard(HZ_RETURN_AT_GRANT, 300);
+  endtask
+
+  // Length of a sparse-load TLP: 1 to 4 DW, 9 to 24 DW or 64 to 128 DW
+  function int sparse_length();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 70) return 1 + $urandom_range(3);
+    if (pick < 90) return 9 + $urandom_range(15);
+    return 64 + $urandom_range(64);
+  endfunction
+
+  // Bursts of 1 to 6 TC0 TLPs from one port every 40 to 160 cycles until a cycle: 60% writes,
+  // 20% reads and 20% completions
+  task sparse_burst_source(int src, int dst, longint stop_cycle);
+    while (env.cycle < stop_cycle) begin
+      int count;
+      count = 1 + $urandom_range(5);
+      for (int n = 0; n < count; n++) begin
+        bpsw_tlp tlp;
+        int pick;
+        pick = $urandom_range(99);
+        if (pick < 60) tlp = write(src, dst, sparse_length());
+        else if (pick < 80) tlp = read(src, dst, sparse_length());
+        else tlp = completion_to(src, dst, sparse_length());
+        env.send(src, tlp);
+      end
+      throttle(src, 16);
+      env.wait_cycles(40 + $urandom_range(120));
+    end
+  endtask
+
+  // TC0 bursts to port PPL + 1 from the first two ports of every leaf, beside a TC5 trickle of a
+  // 1-DW write, read and completion every 500 to 530 cycles from ports 1, PPL, 2 * PPL and
+  // 3 * PPL. The partner offers VC0 P and VC0 Cpl 8 headers and 64 data credits and returns
+  // every TLP's credits 2 to 40 cycles after it. The scoreboard's progress count is the judge:
+  // every write must leave within the posted bound while the VC1 classes hardly send.
+  task ecr_trickle_race();
+    int dst;
+    int gap;
+    int traffic_cycles;
+    int sources[$];
+    int trickle[$];
+    longint vc1_bytes;
+    longint stop_cycle;
+    dst = ppl + 1;
+
+    // Take the run length from +traffic_cycles and the trickle's gap from +trickle_gap (0: none)
+    if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 14000;
+    if (!$value$plusargs("trickle_gap=%d", gap)) gap = 500;
+    for (int p = 0; p < num_ports; p++) if (p % ppl < 2 && p != dst) sources.push_back(p);
+    trickle = '{1, ppl, 2 * ppl, 3 * ppl};
+    env.tx[dst].init_hdr[0][CLS_P] = 8;
+    env.tx[dst].init_data[0][CLS_P] = 64;
+    env.tx[dst].init_hdr[0][CLS_CPL] = 8;
+    env.tx[dst].init_data[0][CLS_CPL] = 64;
+    start();
+    env.enumerate(1, 1, 2, 1);
+    return_jitter(dst);
+
+    // Start the bursts and the trickle
+    vc1_bytes = env.tx[dst].bytes_vc[1];
+    stop_cycle = env.cycle + traffic_cycles;
+    $display("[%0d] TC0 bursts from %0d ports to port %0d until cycle %0d, TC5 trickle every %0d to %0d cycles from ports %0d, %0d, %0d and %0d",
+             env.cycle, sources.size(), dst, stop_cycle, gap, gap + 30, trickle[0], trickle[1],
+             trickle[2], trickle[3]);
+    foreach (sources[k]) begin
+      fork
+        automatic int src = sources[k];
+        sparse_burst_source(src, dst, stop_cycle);
+      join_none
+    end
+    if (gap > 0) begin
+      foreach (trickle[k]) begin
+        fork
+          automatic int src = trickle[k];
+          release_trickle(src, dst, gap, stop_cycle);
+        join_none
+      end
+    end
+
+    // Report progress until the traffic stops, then drain
+    while (env.cycle < stop_cycle) begin
+      env.wait_cycles(2000);
+      $display("[%0d] %0d TLPs delivered at port %0d, %0d outstanding, longest progress count %0d (bound %0d)",
+               env.cycle, env.sb.delivered_port[dst], dst, env.sb.outstanding_at(dst),
+               env.sb.longest_progress_wait, env.sb.stall_bound);
+    end
+    env.wait_cycles(600);
+    env.drain(40000, "bursts and trickle to one egress");
+    return_jitter_stop = 1;
+
+    // Check that the trickle arrived on VC1 and that no posted TLP outstayed the bound
+    vc1_bytes = env.tx[dst].bytes_vc[1] - vc1_bytes;
+    $display("[%0d] %0d TLPs delivered at port %0d, %0d bytes on VC1, longest progress count %0d (bound %0d)",
+             env.cycle, env.sb.delivered_port[dst], dst, vc1_bytes, env.sb.longest_progress_wait,
+             env.sb.stall_bound);
+    if (gap > 0) env.check(vc1_bytes > 0, $sformatf("port %0d: no TC5 TLP delivered on VC1", dst));
+    env.check(env.sb.longest_progress_wait <= env.sb.stall_bound, $sformatf(
+              "a posted TLP counted %0d cycles with its egress port idle and holding P credits, bound %0d",
+              env.sb.longest_progress_wait, env.sb.stall_bound));
   endtask
 
   // A random run of single-cell TLPs of one stream: plain, RO and IDO writes of two requesters,
