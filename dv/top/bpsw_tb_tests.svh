@@ -5926,7 +5926,6 @@ class bpsw_tests;
         else tlp = completion_to(src, dst, sparse_length());
         env.send(src, tlp);
       end
-      throttle(src, 16);
       env.wait_cycles(40 + $urandom_range(120));
     end
   endtask
