@@ -77,11 +77,8 @@ module bpsw_plsel_ecr
   ecr_state_e [PPL-1:0] new_state;
   logic [NUM_LEAVES-1:0] release_pending;
 
-  // Recalls of every tx port, and those of the last cycle. A spend made in the
-  // cycle of a recall reaches tbl_r a cycle later, and must not clear the stale
-  // flag that the recall set.
+  // Recalls of every tx port
   logic [NUM_PORTS-1:0] recall;
-  logic [NUM_PORTS-1:0] recall_r;
 
   // Release sweep and idle tick
   logic [NUM_LEAVES-1:0][CHAN_W-1:0] sweep_r;
@@ -480,16 +477,7 @@ module bpsw_plsel_ecr
     for (int e = 0; e < NUM_PORTS; e++) recall[e] = i_ecg_valid[e] && i_ecg[e].recall;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recall_r <= '0;
-    end else begin
-      recall_r <= recall;
-    end
-  end
-
-  // Apply the change of the last cycle to every entry. A spend keeps the stale
-  // flag of a recall in its own cycle.
+  // Apply the change of the last cycle to every entry
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tbl_now[e] = tbl_r[e];
@@ -500,7 +488,7 @@ module bpsw_plsel_ecr
             tbl_now[e].bal   = pend_bal_r[p];
             tbl_now[e].tlps  = pend_tlps_r[p];
             tbl_now[e].owner = pend_owner_r[p];
-            tbl_now[e].stale = recall_r[e/NUM_IVCS] && pend_state_r[p] != ECR_OUT;
+            tbl_now[e].stale = 1'b0;
           end
         end
       end
@@ -545,17 +533,14 @@ module bpsw_plsel_ecr
           entry.stale = 1'b0;
         end
 
-        // Mark an unspent balance stale after a whole tick period without use
-        if (tick) begin
-          entry.stale = (entry.bal != '0 || entry.tlps != '0) && !entry.used;
-          entry.used  = 1'b0;
-        end
-
-        // Mark what the tx port recalls stale at once, used or not, unless it is asked for
-        if (recall[PORT] && (entry.bal != '0 || entry.tlps != '0) && entry.state != ECR_OUT) begin
+        // Mark an unspent balance stale after a whole tick period without use,
+        // and at a recall of its tx port when it was not used since the last
+        // tick or recall. A balance in use keeps serving its TLPs.
+        if (tick) entry.stale = (entry.bal != '0 || entry.tlps != '0) && !entry.used;
+        if (recall[PORT] && (entry.bal != '0 || entry.tlps != '0) && !entry.used
+            && entry.state != ECR_OUT)
           entry.stale = 1'b1;
-          entry.used  = 1'b0;
-        end
+        if (tick || recall[PORT]) entry.used = 1'b0;
         tbl_r[e] <= entry;
       end
     end
@@ -595,13 +580,25 @@ module bpsw_plsel_ecr
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_check
     a_tlps_max :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_r[e].tlps <= ECR_TLP_W'(ECR_ASK_MIN));
-    // A recall leaves every entry of its port that holds credit stale, with a
-    // spend of the same cycle applied
+    // A recall leaves every entry of its port that holds credit and was not in
+    // use stale, and clears the use marks of the port
+    logic wanted;
+    always_comb begin
+      wanted = 1'b0;
+      for (int p = 0; p < PPL; p++) begin
+        if (i_want[p] && int'(chk_entry[p]) == e
+            && (tbl_now[e].state != ECR_HELD || int'(tbl_now[e].owner) == p))
+          wanted = 1'b1;
+      end
+    end
     a_recall_stale :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        recall[e/NUM_IVCS]
+        recall[e/NUM_IVCS] && !tbl_now[e].used && !wanted
         |=> (tbl_now[e].bal == '0 && tbl_now[e].tlps == '0) || tbl_now[e].state == ECR_OUT
         || tbl_now[e].stale);
+    a_recall_unmarks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        recall[e/NUM_IVCS] |=> !tbl_r[e].used);
   end
 
   // Only one port changes an entry in a cycle

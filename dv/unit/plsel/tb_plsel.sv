@@ -203,6 +203,10 @@ module tb_plsel;
   bit m_hold_short[NUM_PORTS][NUM_IVCS];
   bit m_pair[NUM_PORTS][NUM_IVCS];
   longint m_touch[NUM_PORTS][NUM_IVCS];
+  // Last response to a request for a balance, and the last recall of each egress port. A recall
+  // releases only a balance that was not used since the last recall or idle tick.
+  longint m_used_at[NUM_PORTS][NUM_IVCS];
+  longint m_port_recall_at[NUM_PORTS];
   longint m_grant_at[NUM_PORTS][NUM_IVCS];
   longint m_last_ask[NUM_PORTS][NUM_IVCS][PPL];
   int other_bal[NUM_PORTS][NUM_IVCS][NUM_LEAVES];
@@ -220,6 +224,9 @@ module tb_plsel;
   int n_recall_releases = 0;
   int n_recall_due_met = 0;
   int n_odd_releases = 0;
+  // Idle ticks of the egress credit table, which clear its use marks as a recall does
+  bit tick_seen;
+  always @(posedge clk) if (dut.u_ecr.tick) tick_seen = 1'b1;
   bit ask_always = 1'b0;
   bit ask_all_next = 1'b0;
   Tlp refused_now[$];
@@ -570,6 +577,7 @@ module tb_plsel;
 
   // Fill the modelled tx pools and forget every balance and ask
   task automatic reset_credit();
+    for (int e = 0; e < NUM_PORTS; e++) m_port_recall_at[e] = now;
     for (int e = 0; e < NUM_PORTS; e++)
       for (int v = 0; v < NUM_IVCS; v++) begin
         pool[e][v] = pool_size[v];
@@ -585,6 +593,7 @@ module tb_plsel;
         m_pair[e][v] = 1'b0;
         pool_frozen[e][v] = 1'b0;
         m_touch[e][v] = now;
+        m_used_at[e][v] = now;
         m_grant_at[e][v] = 0;
         for (int i = 0; i < PPL; i++) begin
           m_owner[e][v][i] = 1'b0;
@@ -692,9 +701,12 @@ module tb_plsel;
         n_recalls++;
         for (int v = 0; v < NUM_IVCS; v++)
           if ((m_bal[e][v] > 0 || m_tlps[e][v] > 0) && !m_out[e][v]) begin
+            longint last_use;
+            last_use = m_touch[e][v] > m_used_at[e][v] ? m_touch[e][v] : m_used_at[e][v];
             m_recall_at[e][v] = now;
-            m_recall_due[e][v] = 1'b1;
+            m_recall_due[e][v] = last_use < m_port_recall_at[e] || now - last_use > ECR_IDLE_CYCLES;
           end
+        m_port_recall_at[e] = now;
       end else check(recall_cycle != now, $sformatf("recall of egress %0d meets a grant in cycle %0d", e, now));
     end
   endtask
@@ -830,8 +842,9 @@ module tb_plsel;
         if (!rsp_valid[i]) continue;
         check(int'(rsp[i].desc) == t.desc, $sformatf("%s: response desc %0d, expected %0d", kind(t),
                                                      rsp[i].desc, t.desc));
-        // A request decided after a recall may keep the balance in use
-        if (m_recall_at[t.dst][ivc_of(t.vc, t.cls)] >= 0 && t.req_at >= m_recall_at[t.dst][ivc_of(t.vc, t.cls)])
+        m_used_at[t.dst][ivc_of(t.vc, t.cls)] = now;
+        // A request decided in or after the cycle of a recall may keep the balance in use
+        if (m_recall_at[t.dst][ivc_of(t.vc, t.cls)] >= 0 && now >= m_recall_at[t.dst][ivc_of(t.vc, t.cls)])
           m_recall_due[t.dst][ivc_of(t.vc, t.cls)] = 1'b0;
         if (t.cls == CLS_P) begin
           p_decision_t d;
@@ -2286,6 +2299,19 @@ module tb_plsel;
       if (variant < 3) ecr_seed_balance(holder, dst, 1'b0, CLS_P, round);
       releases = n_releases;
 
+      // Recall once to clear the use marks that the grants left. The seeded balances are in use, so
+      // they stay unless an idle tick falls in the wait.
+      repeat (4) step();
+      recall_port = dst;
+      recall_cycle = now + 1;
+      tick_seen = 1'b0;
+      repeat (SWEEP_BOUND) step();
+      recall_cycle = -1;
+      if (!tick_seen)
+        check(n_releases == releases, $sformatf(
+              "ecr_recall round %0d: %0d balances in use released at a recall", round, n_releases - releases));
+      releases = n_releases;
+
       if (variant == 0) begin
         // Recall idle balances
         repeat (20) step();
@@ -2342,10 +2368,25 @@ module tb_plsel;
         step();
       end
 
-      // Wait for every balance of the recalled port
+      // Wait for the idle balances of the recalled port. A balance used in or just before the recall's
+      // cycle stays, unless an idle tick follows, and goes at the next recall.
       start = now;
-      while ((m_bal[dst][vp] > 0 || m_bal[dst][vc] > 0 || m_bal[dst][v1] > 0) && now < start + 2 * SWEEP_BOUND) step();
+      tick_seen = 1'b0;
+      while ((m_bal[dst][vc] > 0 || m_bal[dst][v1] > 0 || (variant == 0 && m_bal[dst][vp] > 0))
+             && now < start + 2 * SWEEP_BOUND) step();
       recall_cycle = -1;
+      if (variant != 0) begin
+        repeat (SWEEP_BOUND) step();
+        if (!tick_seen)
+          check(m_bal[dst][vp] > 0, $sformatf("ecr_recall round %0d: a balance used at the recall was released",
+                                              round));
+        repeat (4) step();
+        recall_port = dst;
+        recall_cycle = now + 1;
+        start = now;
+        while (m_bal[dst][vp] > 0 && now < start + 2 * SWEEP_BOUND) step();
+        recall_cycle = -1;
+      end
       check(m_bal[dst][vp] == 0 && m_bal[dst][vc] == 0 && m_bal[dst][v1] == 0 && m_tlps[dst][vp] == 0
             && m_tlps[dst][vc] == 0 && m_tlps[dst][v1] == 0 && !m_held[dst][vp], $sformatf(
             "ecr_recall round %0d: balances %0d, %0d and %0d left %0d cycles after the recall", round, m_bal[dst][vp],
