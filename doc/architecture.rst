@@ -1183,14 +1183,14 @@ cycle after another, so every fit that a grant uses already counts the
 grant before it. At an idle port the grant is on ``o_ecg`` four cycles
 after the request was on ``i_ecr``.
 
-Tx lends a P or Cpl class only what the partner's credit already covers.
 The partner can stop returning the credits of a class at any time, and a
-cell lent beyond its credit would then stay in staging or in the fabric
-for as long as the partner waits. Because every lent P and Cpl cell can
-leave on credit the partner has already given, a stall of one class never
-keeps credit that another class needs. This holds for any window down to
-one header and 32 data credits, for header and for data stalls, and with
-or without VC1.
+cell lent beyond its credit then stays in staging or in the fabric for as
+long as the partner waits. Tx therefore lends a P or Cpl class freely what
+the partner's credit already covers, and beyond that only a bounded part
+of the shared remainder. Every cell lent within credit can leave, so a
+stall of one class never keeps more than that bound of the credit that
+another class needs. This holds for any window down to one header and 32
+data credits, for header and for data stalls, and with or without VC1.
 
 To judge the cover, tx counts for every P and Cpl class the TLPs that the
 cells it has lent may still start (``T``) beside the lent cells (``L``).
@@ -1215,16 +1215,33 @@ largest Max Payload Size is 512 bytes and tx drops a larger TLP without
 sending it. The cells are always granted whole. The count is the one asked
 for if it is covered, and otherwise the largest smaller count that is
 covered, so a leaf that asks nine TLPs for a single-cell TLP still gets one
-from a one-header window. A request that not even one TLP covers waits for
-its own partner, and it counts as neither pending for the turn nor as a
-claimant. While the port is contained or its link is down, tx drops every
-staged TLP without taking credit, so it lends as if every count were
-infinite. NP needs no cover, because it is lent only its own allotment.
+from a one-header window.
 
-The data bound counts two credits a cell, so a class whose partner holds
-its data credits low is lent less than those credits would carry. A TLP
-without data, such as a message or a UR completion, is not lent while the
-data credits available are below two a cell (``tx_ecr_dataless_wait``).
+A class whose lent TLPs its partner's credit does not cover may keep what
+it holds, and so may the Cpl class of a VC whose P class is in that state,
+because a completion waits behind every P of its VC staged ahead of it. A
+request that not even one TLP covers, or a Cpl request behind such a P
+class, is granted for one TLP only while the classes that
+may keep their cells then hold at most 18 cells of the remainder beyond
+their reserves (``STALL_SHARED``, ``ECR_SHARED`` less ``ECR_ASK_MAX`` plus
+``ECR_RESERVE``). Every other class can then still reach an 18-cell ask
+from its reserve once the cells that can leave have left. Such a request
+counts as neither pending for the turn nor as a claimant. Lending a
+stalled class that much lets a broadcast copy or a write for a port whose
+partner holds its credits wait in that port's staging instead of holding
+every later TLP of its ingress queue (``top_bcast_vc1_held``,
+``top_bcast_vc_off``).
+
+While the port is contained or its link is down, tx drops every staged TLP
+without taking credit, so it lends as if every count were infinite. NP
+needs no cover, because it is lent only its own allotment.
+
+The data bound counts two credits a cell, so it can find a TLP uncovered
+that the partner's data credits would carry, for example a TLP without
+data, such as a message or a UR completion, while fewer than two credits a
+cell remain. Such a TLP is then lent only within the bound above, so it
+waits while other classes that stall hold that bound
+(``tx_ecr_dataless_wait``).
 
 The leaves may keep what they were lent without spending it. When the
 oldest request of a P or Cpl class has waited 32 cycles (``RECALL_WAIT``)

@@ -15,7 +15,8 @@ the P window, the plane occupancy of plane selection and the egress credit
 ask that covers two TLPs, found rows O1 and O2 and no fault in the plane
 occupancy. A sixth review, of egress credit counted in whole TLPs and lent
 only within the partner's credit, with the recall of unspent balances,
-found rows W1 to W5.
+found rows W1 to W5, and the top-level tests of the changed design found
+row W6.
 
 Severity is critical for a fault that loses, duplicates or misorders a TLP,
 hangs the switch or misses a stated target, and major for one that would
@@ -375,9 +376,11 @@ passing entries go.
        but the lender's bound counts 18, so the write waits for as long as
        the partner holds its credits.
      - critical
-     - Not fixed. The request carries cells, not data credits, so the bound
-       counts two a cell. Carrying exact data would add a field to every
-       ordering queue descriptor, the plane selection request and the
+     - Partly fixed. The request carries cells, not data credits, so the
+       bound counts two a cell. Such a write is lent within the bound on what
+       stalled classes keep (W6), so it waits only while other stalled
+       classes hold that bound. Carrying exact data would add a field to
+       every ordering queue descriptor, the plane selection request and the
        balance (known issues, ``tx_ecr_dataless_wait``).
      - ``tx_ecr_trim_w1`` (passes) covers the single-TLP case only
    * - W4
@@ -398,3 +401,15 @@ passing entries go.
      - A grant counts as two TLPs of the turn only when it has a count of two
        or more.
      - ``tx_vc_weights_*`` (see the last run)
+   * - W6
+     - Port 3's partner holds its VC0 P credits while port 0 broadcasts. The
+       copy for port 3 is never covered, so it is never lent, the broadcast
+       stays at the head of port 0's P queue, and the copies for the other
+       ports and every later write of port 0 wait for as long as the hold
+       lasts.
+     - critical
+     - A request that its partner's credit does not cover, or a Cpl request
+       behind a P class lent beyond its credit, is lent while the classes
+       that may keep their cells hold at most 18 cells of the remainder
+       beyond their reserves (``STALL_SHARED``).
+     - ``top_bcast_vc1_held``, ``top_bcast_vc_off`` (see the last run)

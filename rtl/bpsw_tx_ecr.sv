@@ -39,6 +39,7 @@ module bpsw_tx_ecr
   localparam int CLAIM_WAIT = 32;
   localparam int WAIT_W = $clog2(CLAIM_WAIT + 1);
   localparam int RECALL_WAIT = 32;
+  localparam int STALL_SHARED = ECR_SHARED - (ECR_ASK_MAX - ECR_RESERVE);
   localparam int RECALL_W = $clog2(RECALL_WAIT + 1);
   localparam int TURN_IDLE = 48;
   localparam int TURN_HOLD = 16;
@@ -138,6 +139,18 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0] covered_r;
   logic [NUM_IVCS-1:0] staged_ok_r;
   logic [NUM_IVCS-1:0] staged_ok_nxt;
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] offer_tlps_nxt;
+
+  // Classes lent beyond the partner's credit, whose cells may stay as long as the partner holds
+  // it, and the heads that may still be lent so within STALL_SHARED cells of the remainder
+  logic [NUM_IVCS-1:0] beyond_nxt;
+  logic [NUM_IVCS-1:0] stays_nxt;
+  logic [NUM_IVCS-1:0] stays_r;
+  logic [NUM_IVCS-1:0] safe_nxt;
+  logic [NUM_IVCS-1:0][HELD_W-1:0] over_r;
+  logic [SUM_W-1:0] stay_total_nxt;
+  logic [SUM_W-1:0] stay_total_r;
+  logic [NUM_IVCS-1:0] spare_ok;
   logic [NUM_IVCS-1:0][HELD_W-1:0] over_nxt;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] extra_r;
   logic [NUM_IVCS-1:0][CELL_CNT_W-1:0] extra_nxt;
@@ -355,6 +368,13 @@ module bpsw_tx_ecr
         data_room = tlp_room(SLACK_W'(i_avail_data[c] >> TLP_DATA_SHIFT), lent_tlps_nxt[c]);
       cover_tlps_nxt[c] = tlp_min(head_tlps_nxt[c], tlp_min(hdr_room, data_room));
       if (c % NUM_CLASSES == int'(CLS_NP)) cover_tlps_nxt[c] = head_tlps_nxt[c];
+      offer_tlps_nxt[c] = cover_tlps_nxt[c] != '0 ? cover_tlps_nxt[c] : ECR_TLP_W'(1);
+
+      // Partner's credit for the lent TLPs alone
+      beyond_nxt[c] = c % NUM_CLASSES != int'(CLS_NP) && !(
+          (i_hdr_inf[c] || SLACK_W'(lent_tlps_nxt[c]) <= SLACK_W'(i_avail_hdr[c])) &&
+          (i_data_inf[c] || SLACK_W'(CELL_DATA_MAX) * SLACK_W'(held_nxt[c]) <= SLACK_W'(i_avail_data[c]) ||
+           SLACK_W'(TLP_DATA_MAX) * SLACK_W'(lent_tlps_nxt[c]) <= SLACK_W'(i_avail_data[c])));
 
       // Partner's credit for the staged TLPs and one TLP of the head
       staged_data = SLACK_W'(CELL_DATA_MAX) *
@@ -364,6 +384,46 @@ module bpsw_tx_ecr
       staged_data_ok = i_data_inf[c] || staged_data <= SLACK_W'(i_avail_data[c]) ||
           staged_tlp_data <= SLACK_W'(i_avail_data[c]);
       staged_ok_nxt[c] = c % NUM_CLASSES != int'(CLS_NP) && staged_hdr && staged_data_ok;
+    end
+  end
+
+  // Bound the cells that may stay. A completion waits behind every P of its VC staged ahead of
+  // it, so the Cpl class of a VC whose P class is lent beyond its credit may stay too. A head that
+  // its partner's credit does not cover, or a Cpl head behind such a P class, is lent only while
+  // the classes that may stay then keep at most STALL_SHARED cells of the remainder, which
+  // leaves every other class room for an ECR_ASK_MAX ask from its reserve. Lending a stalled class
+  // that much keeps a broadcast copy or a write for a port whose partner holds its credits from
+  // holding the TLPs behind it at ingress.
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      int p;
+      int q;
+      p = v * NUM_CLASSES + int'(CLS_P);
+      q = v * NUM_CLASSES + int'(CLS_CPL);
+      stays_nxt[p] = beyond_nxt[p];
+      stays_nxt[q] = beyond_nxt[q] || beyond_nxt[p];
+      stays_nxt[v*NUM_CLASSES+int'(CLS_NP)] = 1'b0;
+    end
+    stay_total_nxt = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (stays_nxt[c]) stay_total_nxt = stay_total_nxt + SUM_W'(over_nxt[c]);
+    end
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      safe_nxt[c] = c % NUM_CLASSES == int'(CLS_NP) || (cover_tlps_nxt[c] != '0 &&
+          !(c % NUM_CLASSES == int'(CLS_CPL) && stays_nxt[c]));
+    end
+  end
+
+  // Check the bound on what may stay for a head granted beyond its credit, from the registered
+  // class state of the same cycle as its fit
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [SUM_W-1:0] after;
+      int q;
+      q = (c / NUM_CLASSES) * NUM_CLASSES + int'(CLS_CPL);
+      after = stay_total_r + SUM_W'(extra_r[c]) + (stays_r[c] ? '0 : SUM_W'(over_r[c]));
+      if (c % NUM_CLASSES == int'(CLS_P) && !stays_r[q]) after = after + SUM_W'(over_r[q]);
+      spare_ok[c] = !covered_r[c] && after <= SUM_W'(STALL_SHARED);
     end
   end
 
@@ -407,6 +467,9 @@ module bpsw_tx_ecr
     if (!i_rst_n) begin
       cover_tlps_r <= '0;
       covered_r    <= '0;
+      stays_r      <= '0;
+      over_r       <= '0;
+      stay_total_r <= '0;
       staged_ok_r  <= '0;
       extra_r      <= '0;
       pool_r       <= '0;
@@ -416,8 +479,11 @@ module bpsw_tx_ecr
       last_ivc_r   <= '0;
       hold_need_r  <= '0;
     end else begin
-      cover_tlps_r <= cover_tlps_nxt;
-      for (int c = 0; c < NUM_IVCS; c++) covered_r[c] <= cover_tlps_nxt[c] != '0;
+      cover_tlps_r <= offer_tlps_nxt;
+      covered_r    <= safe_nxt;
+      stays_r      <= stays_nxt;
+      over_r       <= over_nxt;
+      stay_total_r <= stay_total_nxt;
       staged_ok_r  <= staged_ok_nxt;
       extra_r      <= extra_nxt;
       pool_r       <= pool_nxt;
@@ -502,7 +568,7 @@ module bpsw_tx_ecr
       long_short[c] = short_head[c] && short_wait_r[c] == WAIT_W'(CLAIM_WAIT);
       claim_holds[c] = p_or_cpl && claim_valid_r && claim_ivc_r != IVC_W'(c)
           && pair_over[c][claim_ivc_r];
-      allowed[c] = fits[c] && covered_r[c] && !claim_holds[c];
+      allowed[c] = fits[c] && (covered_r[c] || spare_ok[c]) && !claim_holds[c];
       if (p_or_cpl && 1'(c / NUM_CLASSES) != turn_vc_r && turn_keep
           && !(claim_valid_r && claim_ivc_r == IVC_W'(c)) && crowds[c])
         allowed[c] = 1'b0;
@@ -777,6 +843,11 @@ module bpsw_tx_ecr
   logic [SUM_W-1:0] shared_used;
   logic [NUM_VCS-1:0][SUM_W-1:0] ref_hold_need;
   logic [SUM_W-1:0] np_held;
+  logic [NUM_IVCS-1:0] ref_beyond;
+  logic [NUM_IVCS-1:0] ref_stays;
+  logic [NUM_IVCS-1:0] ref_safe;
+  logic [NUM_IVCS-1:0] ref_spare;
+  logic [SUM_W-1:0] ref_stay_total;
 
   function automatic logic [SUM_W-1:0] over_reserve(logic [SUM_W-1:0] cells);
     return cells > SUM_W'(ECR_RESERVE) ? cells - SUM_W'(ECR_RESERVE) : '0;
@@ -838,13 +909,48 @@ module bpsw_tx_ecr
     end
   end
 
+  // Classes lent beyond their credit, and the heads lent within the bound on what may stay
+  always_comb begin
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      int lent;
+      int tlps;
+      lent = int'(held_r[c]);
+      tlps = int'(lent_tlps_r[c]);
+      ref_beyond[c] = c % NUM_CLASSES != int'(CLS_NP) &&
+          !((hdr_inf_prev_r[c] || tlps <= int'(hdr_prev_r[c])) &&
+            (data_inf_prev_r[c] || CELL_DATA_MAX * lent <= int'(data_prev_r[c]) ||
+             TLP_DATA_MAX * tlps <= int'(data_prev_r[c])));
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      ref_stays[v*NUM_CLASSES+int'(CLS_P)] = ref_beyond[v*NUM_CLASSES+int'(CLS_P)];
+      ref_stays[v*NUM_CLASSES+int'(CLS_CPL)] = ref_beyond[v*NUM_CLASSES+int'(CLS_CPL)] ||
+          ref_beyond[v*NUM_CLASSES+int'(CLS_P)];
+      ref_stays[v*NUM_CLASSES+int'(CLS_NP)] = 1'b0;
+    end
+    ref_stay_total = '0;
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      if (ref_stays[c]) ref_stay_total = ref_stay_total + over_reserve(SUM_W'(held_r[c]));
+    end
+    for (int c = 0; c < NUM_IVCS; c++) begin
+      logic [SUM_W-1:0] after;
+      int q;
+      q = (c / NUM_CLASSES) * NUM_CLASSES + int'(CLS_CPL);
+      ref_safe[c] = c % NUM_CLASSES == int'(CLS_NP) ||
+          (ref_cover[c] != 0 && !(c % NUM_CLASSES == int'(CLS_CPL) && ref_stays[c]));
+      after = ref_stay_total + ref_extra[c] + (ref_stays[c] ? '0 : over_reserve(SUM_W'(held_r[c])));
+      if (c % NUM_CLASSES == int'(CLS_P) && !ref_stays[q]) after = after + over_reserve(SUM_W'(held_r[q]));
+      ref_spare[c] = !ref_safe[c] && after <= SUM_W'(STALL_SHARED);
+    end
+  end
+
   // The registered class state matches the lent counts and credit it was computed for
   for (genvar c = 0; c < NUM_IVCS; c++) begin : g_state_chk
     a_head_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         queued_r[c] != '0 |-> head_ask_r[c] == ask_r[c][order_r[c][0]] &&
         head_tlps_r[c] == ask_tlps_r[c][order_r[c][0]] &&
-        int'(cover_tlps_r[c]) == ref_cover[c] && covered_r[c] == (ref_cover[c] != 0) &&
+        int'(cover_tlps_r[c]) == (ref_cover[c] != 0 ? ref_cover[c] : 1) &&
+        covered_r[c] == ref_safe[c] && spare_ok[c] == ref_spare[c] &&
         SUM_W'(extra_r[c]) == ref_extra[c] &&
         SUM_W'(pool_r[c]) == held_total + SUM_W'(head_ask_r[c]) &&
         fits[c] == ref_fits[c]);

@@ -166,6 +166,7 @@ module tb_tx #(
   bit ecr_auto;
   longint grants_seen;
   longint recalls_seen;
+  longint beyond_grants;
   longint grant_wait_most[NUM_IVCS];
   int grant_tlps_most[NUM_IVCS];
   // TLPs spent from balances that have not yet left staging, and the check of the lender's count
@@ -438,6 +439,36 @@ module tb_tx #(
     return n;
   endfunction
 
+  // A P or Cpl class lent beyond its partner's credit, by the bench's counts: more TLPs than
+  // headers, or more than two data credits a cell and 32 a TLP
+  function automatic bit beyond_credit(int c);
+    if (c % NUM_CLASSES == int'(CLS_NP) || fc_mode[c] == FC_INF) return 1'b0;
+    return budget_tlps(c) > limit_hdr[c] - used_hdr[c] ||
+        (2 * lent_cells(c) > limit_data[c] - used_data[c] &&
+         32 * budget_tlps(c) > limit_data[c] - used_data[c]);
+  endfunction
+
+  // Cells of the remainder beyond their reserves that the classes that may stay keep, with a grant
+  // of the given cells to class c lent beyond its credit. A Cpl class waits behind the P of its
+  // VC, so it may stay while that P class may. The lent cells are the bench's count, or the
+  // lender's where the bench does not follow every dropped TLP (lender_cells).
+  function automatic int stay_cells(int c, int cells, bit lender_cells = 1'b0);
+    int n;
+    n = 0;
+    for (int d = 0; d < NUM_IVCS; d++) begin
+      int p;
+      int lent;
+      p = (d / NUM_CLASSES) * NUM_CLASSES + int'(CLS_P);
+      if (d % NUM_CLASSES == int'(CLS_NP)) continue;
+      if (!(d == c || beyond_credit(d) || (d % NUM_CLASSES == int'(CLS_CPL) &&
+            (beyond_credit(p) || p == c))))
+        continue;
+      lent = (lender_cells ? int'(u_dut.u_ecr.held_r[d]) : lent_cells(d)) + (d == c ? cells : 0);
+      if (lent > POOL_RESERVE) n += lent - POOL_RESERVE;
+    end
+    return n;
+  endfunction
+
   // Mark a spent TLP as gone from staging, once
   function automatic void tlp_left(Tlp t);
     if (t.granted == 0 || t.left) return;
@@ -490,17 +521,12 @@ module tb_tx #(
           "grant of %0d cells to leaf %0d class %0d, asked %0d", ecg.cells, s, c, asked[s][c]));
     check(ecg.tlps != '0 && int'(ecg.tlps) <= asked_tlps[s][c], $sformatf(
           "grant of %0d TLPs to leaf %0d class %0d, asked %0d", ecg.tlps, s, c, asked_tlps[s][c]));
-    // A P or Cpl grant fits the partner's headers beside every TLP still lent, by the bench's count
-    if (budget_check && c % NUM_CLASSES != int'(CLS_NP) && fc_mode[c] != FC_INF)
-      check(budget_tlps(c) + int'(ecg.tlps) <= limit_hdr[c] - used_hdr[c], $sformatf(
-            "grant of %0d TLPs to class %0d beside %0d lent, %0d headers available",
-            ecg.tlps,
-            c,
-            budget_tlps(
-                c
-            ),
-            limit_hdr[c] - used_hdr[c]
-            ));
+    // Count the grants beyond the partner's headers, by the bench's count. The bound on what they
+    // may keep is checked once the link is quiet (budget_compare), where the bench's count of lent
+    // cells no longer lags the lender's.
+    if (budget_check && c % NUM_CLASSES != int'(CLS_NP) && fc_mode[c] != FC_INF &&
+        budget_tlps(c) + int'(ecg.tlps) > limit_hdr[c] - used_hdr[c])
+      beyond_grants++;
     balance[s][c] += int'(ecg.cells);
     balance_tlps[s][c] += int'(ecg.tlps);
     if (stop_done && c == stop_class && cycle > stop_at) stop_granted += int'(ecg.cells);
@@ -643,6 +669,11 @@ module tb_tx #(
             )
             ));
     end
+    // The random tests drop TLPs that the bench does not follow cell by cell, so the bound is
+    // taken over the lender's lent cells, with the bench's own TLP and credit counts
+    check(stay_cells(-1, 0, 1'b1) <= POOL_SHARED - 14, $sformatf(
+          "classes lent beyond their partner's credit keep %0d cells of the remainder, at most 18",
+          stay_cells(-1, 0, 1'b1)));
   endtask
 
   // Send a request or release from a leaf outside the automatic model. A request is for one TLP,
@@ -2217,10 +2248,8 @@ module tb_tx #(
     check(on_lane[0] != 0 && on_lane[1] != 0, "TLPs of the moving class arrive on both lanes");
     $display("stalled classes held up to %0d cells each, %0d of the remainder together", lent_most,
              kept_most);
-    check(
-        lent_most == 0, $sformatf(
-        "stalled classes hold no lent cells while class %0d moves (up to %0d held)", move, lent_most
-        ));
+    check(kept_most <= POOL_SHARED - 14, $sformatf(
+          "stalled classes keep up to %0d cells of the remainder, at most 18", kept_most));
 
     // Release the stalled classes
     foreach (stalled[i]) begin
@@ -2462,18 +2491,11 @@ module tb_tx #(
           "[%0d] round %0d: stop at cycle %0d with %0d cells lent, %0d headers and %0d data credits left; %0d cells left, %0d granted and %0d given back since, %0d stay and %0d are balance, %0d TLPs lent",
           cycle, round, stop_at, stop_held, avail_hdr, avail_data, stop_left, stop_granted,
           stop_given, stay, kept - stay, budget_tlps(c));
-      check(stay == 0, $sformatf(
-            "round %0d: %0d cells of granted TLPs of class %0d stay after the stop", round, stay, c
-            ));
-      if (ahead >= 0)
-        check(stuck_cells(ahead) == 0, $sformatf(
-              "round %0d: %0d cells of granted TLPs of class %0d stay after the stop",
-              round,
-              stuck_cells(
-                  ahead
-              ),
-              ahead
-              ));
+      // The stopped classes keep at most 18 cells of the remainder beyond their reserves
+      stay = kept > POOL_RESERVE ? kept - POOL_RESERVE : 0;
+      if (ahead >= 0 && lent_cells(ahead) > POOL_RESERVE) stay += lent_cells(ahead) - POOL_RESERVE;
+      check(stay <= POOL_SHARED - 14, $sformatf(
+            "round %0d: the stopped classes keep %0d cells of the remainder, at most 18", round, stay));
       check(int'(u_dut.u_ecr.held_r[c]) == kept, $sformatf(
             "round %0d: design lends %0d cells to class %0d, the bench counts %0d",
             round,
