@@ -64,12 +64,14 @@ module bpsw_plsel_ecr
   logic [PPL-1:0][ENTRY_W-1:0] pend_entry_r;
   logic [PPL-1:0][CELL_CNT_W-1:0] pend_bal_r;
   logic [PPL-1:0][ECR_TLP_W-1:0] pend_tlps_r;
+  logic [PPL-1:0] pend_has_tlp_r;
   ecr_state_e [PPL-1:0] pend_state_r;
   logic [PPL-1:0][LOCAL_W-1:0] pend_owner_r;
 
   // Entries as the decision stage sees them, with the pending changes
   logic [PPL-1:0][CELL_CNT_W-1:0] view_bal;
   logic [PPL-1:0][ECR_TLP_W-1:0] view_tlps;
+  logic [PPL-1:0] view_has_tlp;
   ecr_state_e [PPL-1:0] view_state;
   logic [PPL-1:0][LOCAL_W-1:0] view_owner;
   logic [PPL-1:0][CELL_CNT_W-1:0] new_bal;
@@ -144,21 +146,30 @@ module bpsw_plsel_ecr
   logic [NUM_LEAVES-1:0] release_fire;
   logic [NUM_LEAVES-1:0] release_touched;
 
+  // Entries whose count allows a spend. The flag is found before the read, so
+  // that the count check of a request waits for no compare after it.
+  logic [ENTRIES-1:0] entry_has_tlp;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) entry_has_tlp[e] = tbl_r[e].tlps != '0;
+  end
+
   // Read every checked entry, and take a pending change of it instead
   always_comb begin
     for (int p = 0; p < PPL; p++) begin
-      chk_entry[p]  = ENTRY_W'(i_chk_idx[p]);
-      view_bal[p]   = tbl_r[chk_entry[p]].bal;
-      view_tlps[p]  = tbl_r[chk_entry[p]].tlps;
-      view_state[p] = tbl_r[chk_entry[p]].state;
-      view_owner[p] = tbl_r[chk_entry[p]].owner;
+      chk_entry[p]    = ENTRY_W'(i_chk_idx[p]);
+      view_bal[p]     = tbl_r[chk_entry[p]].bal;
+      view_tlps[p]    = tbl_r[chk_entry[p]].tlps;
+      view_has_tlp[p] = entry_has_tlp[chk_entry[p]];
+      view_state[p]   = tbl_r[chk_entry[p]].state;
+      view_owner[p]   = tbl_r[chk_entry[p]].owner;
       for (int q = 0; q < PPL; q++) begin
         if (pend_valid_r[q] && pend_entry_r[q] == chk_entry[p]) begin
           view_state[p] = pend_state_r[q];
           if (pend_fresh_r[q]) begin
-            view_bal[p]   = pend_bal_r[q];
-            view_tlps[p]  = pend_tlps_r[q];
-            view_owner[p] = pend_owner_r[q];
+            view_bal[p]     = pend_bal_r[q];
+            view_tlps[p]    = pend_tlps_r[q];
+            view_has_tlp[p] = pend_has_tlp_r[q];
+            view_owner[p]   = pend_owner_r[q];
           end
         end
       end
@@ -195,8 +206,7 @@ module bpsw_plsel_ecr
       logic mine;
       chk_leaf[p] = LEAF_W'(i_chk_req[p].dst_port >> LOCAL_BITS);
       mine = view_state[p] == ECR_IDLE || (view_state[p] == ECR_HELD && int'(view_owner[p]) == p);
-      o_crd_ok[p] = i_chk_valid[p] && mine && view_bal[p] >= i_chk_req[p].cells
-          && view_tlps[p] != '0;
+      o_crd_ok[p] = i_chk_valid[p] && mine && view_bal[p] >= i_chk_req[p].cells && view_has_tlp[p];
       rec_same[p] = rec_valid_r[p] && rec_entry_r[p] == chk_entry[p];
       rec_mine[p] = rec_same[p] && !rec_served_r[p];
       rec_others[p] = 1'b0;
@@ -466,12 +476,13 @@ module bpsw_plsel_ecr
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PPL; p++) begin
-      pend_fresh_r[p] <= i_spend[p] || o_ask_sent[p];
-      pend_entry_r[p] <= chk_entry[p];
-      pend_bal_r[p]   <= new_bal[p];
-      pend_tlps_r[p]  <= new_tlps[p];
-      pend_state_r[p] <= new_state[p];
-      pend_owner_r[p] <= o_ask_sent[p] ? LOCAL_W'(p) : view_owner[p];
+      pend_fresh_r[p]   <= i_spend[p] || o_ask_sent[p];
+      pend_entry_r[p]   <= chk_entry[p];
+      pend_bal_r[p]     <= new_bal[p];
+      pend_tlps_r[p]    <= new_tlps[p];
+      pend_has_tlp_r[p] <= new_tlps[p] != '0;
+      pend_state_r[p]   <= new_state[p];
+      pend_owner_r[p]   <= o_ask_sent[p] ? LOCAL_W'(p) : view_owner[p];
     end
   end
 
