@@ -211,7 +211,8 @@ rules. All unit tests run in ``make test``.
        none, while three leaves queue 36 such TLPs. Eight 17-cell TLPs of
        another class must then leave within 4,000 cycles and start on both
        lanes, the stalled class must have sent exactly eight, and it may
-       hold no lent cell while the other class moves. VC0 Cpl
+       keep at most 18 cells of the remainder beyond its reserve while the
+       other class moves. VC0 Cpl
        stalls and VC0 P moves with VC1 disabled (also with data credits
        alone, and with two ports per leaf) and enabled, and VC0 P stalls
        while VC1 P moves.
@@ -225,7 +226,8 @@ rules. All unit tests run in ``make test``.
        a window of 32 header and 512 data credits. Eight 17-cell TLPs of
        the third class must then leave within 4,000 cycles and start on
        both lanes, each stalled class must have sent exactly eight, and
-       neither may hold a lent cell while the third class moves. The Cpl classes of both
+       together they may keep at most 18 cells of the remainder beyond their
+       reserves while the third class moves. The Cpl classes of both
        VCs stall while VC0 P moves (also with data credits alone, and with
        two ports per leaf), and VC0 P and VC1 Cpl stall while VC1 P moves
        (also with data credits alone).
@@ -259,9 +261,11 @@ rules. All unit tests run in ``make test``.
      - passes
    * - ``bpsw_tx``
      - The partner stops returning one class's credits at random points,
-       eight times a test. 1,500 cycles after each stop no granted TLP of
-       that class may stay in staging or in the fabric, because everything
-       lent leaves on the credit left at the stop. The lender's lent cells
+       eight times a test. 1,500 cycles after each stop the stopped classes
+       may keep at most 18 cells of the remainder beyond their reserves in
+       staging, in the fabric or as balances, because everything lent within
+       the credit left at the stop leaves and the rest is lent only within
+       that bound. The lender's lent cells
        and lent TLP count must then equal the bench's count of balances and
        granted TLPs not yet sent. Single-cell TLPs on VC0 and VC1, a data-limited window, mixed sizes,
        and a Cpl class stopped together with the P class of its VC.
@@ -272,7 +276,11 @@ rules. All unit tests run in ``make test``.
    * - ``bpsw_tx``
      - A class whose partner gives one header and 32 data credits sends
        80 single-cell TLPs, each asked as 9 cells and 9 TLPs. Every grant
-       must be trimmed to one TLP and every TLP must be sent.
+       must be trimmed to one TLP and every TLP must be sent. In every tx
+       test the classes lent beyond their partner's credit, by the bench's
+       TLP and credit counts, may keep at most 18 cells of the remainder
+       beyond their reserves whenever the link has been quiet for eight
+       cycles.
      - ``tx_ecr_trim_w1``
      - passes
    * - ``bpsw_tx``

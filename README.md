@@ -22,9 +22,11 @@ to a local egress port or up one of the planes to the egress port's leaf.
 ## Status
 
 `bpsw_top` is on the main line at both sizes (`PORTS_PER_LEAF` and `NUM_PLANES` of 8, and of 2),
-with every unit instantiated. Each tx lends its staging to the leaves as egress credit, which plane
-selection asks for and spends before a TLP enters the fabric, and writes two cells a cycle into two
-staging banks. Read ports read before they take fabric credit, read a refused cell again and pass a
+with every unit instantiated. Each tx lends its staging to the leaves as egress credit, counted in
+cells and in the TLPs those cells may start, which plane selection asks for and spends before a TLP
+enters the fabric. Tx lends freely what the link partner's credit covers and only a bounded part of
+the shared staging beyond it, and recalls balances that the leaves keep without spending them. It
+writes two cells a cycle into two staging banks. Read ports read before they take fabric credit, read a refused cell again and pass a
 held head packet with the packet behind it. The buffer stores TLPs in two-cell units shared between
 consecutive TLPs, one bank per macro, and local streams wait for the leaf's grant of older posted
 start cells. `dv/known_issues.txt` lists every test,
@@ -184,7 +186,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 | Unit | Instances | Cells | Worst setup slack (ps) | Worst path | Storage (bits) |
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 373,840 | -1.8 | read-port cell input (`i_rp_cell`) to a lane code register (`code_lane`) | 101,984 |
-| bpsw_tx | 32 | 53,389 | -85.8 | a lender state register through the held count and the uncovered part of each class to the least uncovered part of the other guarded classes (`u_ecr`, `spared_r`) | 567,552 |
+| bpsw_tx | 32 | 55,094 | +4.7 | valid input of a lane (`i_valid`) to a staging bank count register (`used_r`) | 570,624 |
 | bpsw_plsel | 4 | 244,044 | -589.3 | destination leaf of a port's request in the decision stage (`s2_leaf`) through the rank of the choosers of its row and the free-plane pick to another port's stream table (`u_stream`, `tbl_r`) | 54,160 |
 | bpsw_spine | 8 | 79,385 | +5.7 | earlier run: a register that synthesis left unnamed to the downlink cell output (`o_cell`) against the fabric link budget | 86,720 (derived, see `storage_total`) |
 | bpsw_ordq | 32 | 143,785 | -122.1 | leaf start status input (`i_start_stat`) to a read-port slot register (`u_rdp.slot_ready_r`) | 282,752 |
@@ -236,7 +238,7 @@ earlier run were not laid out again on the current RTL.
 
 | Unit | Size | Cells after synthesis | Furthest step | Routed nets | Router DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| bpsw_rx | full | 23,374 | sign-off, failed (RTL before the storage cut) | 29,659 of 29,659 | 0 | +134.4 ps | +35.3 ps | +492.8 ps | -41.0 ps |
+| bpsw_rx | full | 22,434 | sign-off, failed (BC hold on `hdr_r`) | 28,809 of 28,809 | 0 | +160.8 ps | +41.3 ps | +471.0 ps | -27.5 ps |
 | bpsw_cfg | full | 49,830 | detailed routing, stopped by the run limit in its first iteration | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_err | full | 35,808 | detailed routing, ended for lack of memory | not reached | not reached | not reached | not reached | not reached | not reached |
 | bpsw_route | reduced | 6,869 | sign-off, passed | 9,686 of 9,686 | 0 | +163.6 ps | +101.1 ps | +560.8 ps | +19.6 ps |
