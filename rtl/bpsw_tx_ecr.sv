@@ -396,12 +396,9 @@ module bpsw_tx_ecr
   // holding the TLPs behind it at ingress.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      int p;
-      int q;
-      p = v * NUM_CLASSES + int'(CLS_P);
-      q = v * NUM_CLASSES + int'(CLS_CPL);
-      stays_nxt[p] = beyond_nxt[p];
-      stays_nxt[q] = beyond_nxt[q] || beyond_nxt[p];
+      stays_nxt[v*NUM_CLASSES+int'(CLS_P)] = beyond_nxt[v*NUM_CLASSES+int'(CLS_P)];
+      stays_nxt[v*NUM_CLASSES+int'(CLS_CPL)] = beyond_nxt[v*NUM_CLASSES+int'(CLS_CPL)] ||
+          beyond_nxt[v*NUM_CLASSES+int'(CLS_P)];
       stays_nxt[v*NUM_CLASSES+int'(CLS_NP)] = 1'b0;
     end
     stay_total_nxt = '0;
