@@ -49,16 +49,16 @@ target and feature that does not work yet, with its reason.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Zero-load cut-through latency across leaves | at most 36 cycles | 30 cycles | `make test` (`top_perf_latency`) |
-| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.5%, missed | `make test` (`top_perf_uniform`) |
+| Egress utilization, uniform random, 256-byte writes | at least 92% | 61.6%, missed | `make test` (`top_perf_uniform`) |
 | Egress utilization, next-leaf permutation | at least 85% | 85.9% | `make test` (`top_perf_perm`) |
 | One flow on one uplink through the read port | at least 0.95 cells a cycle | 1.000 | `make test` (`rdp_rate_p8`) |
 | One stream of single-cell writes through the ordering queue | one TLP a cycle | 1.000 against the testbench's read-port model | `make test` (`ordq_small_tlp_stream_p8`) |
 | One internal VC through one fabric hop | 1 cell a cycle | 1.000 | `make test` (`leaf_rate_p8`, `spine_rate_p8`) |
 | Buffer read stall rate, eight writers and readers at line rate | under 20% with refusals and lane waits | 2.87% | `make test` (`buf_linerate_ppl8`) |
-| Total storage | at most 5,242,880 bits | missed, 5,395,651 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
+| Total storage | at most 5,242,880 bits | missed, 5,401,923 bits summed from the unit runs of the current RTL (the spine's figure derived, see `storage_total` in the known issues), the ordering queues 132,352 bits over their line | `make synth` (per unit) |
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, only bpsw_route has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
-| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-589.3 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps), bpsw_tx (-85.8 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
+| Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-643.8 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
 | Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
@@ -187,7 +187,7 @@ once. Flat, the leaf did not finish technology mapping within the time limit.
 |---|---|---|---|---|---|
 | bpsw_leaf | 4 | 373,840 | -1.8 | read-port cell input (`i_rp_cell`) to a lane code register (`code_lane`) | 101,984 |
 | bpsw_tx | 32 | 55,094 | +4.7 | valid input of a lane (`i_valid`) to a staging bank count register (`used_r`) | 570,624 |
-| bpsw_plsel | 4 | 244,044 | -589.3 | destination leaf of a port's request in the decision stage (`s2_leaf`) through the rank of the choosers of its row and the free-plane pick to another port's stream table (`u_stream`, `tbl_r`) | 54,160 |
+| bpsw_plsel | 4 | 279,784 | -643.8 | plane occupancy tick counter (`occ_tick_r`) through the dispatches of the ports to a plane occupancy flag (`occ_used_r`), see `plsel_timing` | 57,360 |
 | bpsw_spine | 8 | 79,385 | +5.7 | earlier run: a register that synthesis left unnamed to the downlink cell output (`o_cell`) against the fabric link budget | 86,720 (derived, see `storage_total`) |
 | bpsw_ordq | 32 | 143,785 | -122.1 | leaf start status input (`i_start_stat`) to a read-port slot register (`u_rdp.slot_ready_r`) | 282,752 |
 | bpsw_route | 4 | 98,605 | +271.1 | earlier run: request input (`i_req`) to a window hit register (`s1_win_hit_r`) | 0 |
@@ -206,13 +206,13 @@ document, Storage). The figures below are the sums of the unit runs above.
 | Buffer unit links, nullify marks and free lists | 73,728 | 73,440 | bpsw_buf |
 | Fabric input buffers | 176,000 | 173,440 | bpsw_leaf 86,720, bpsw_spine 86,720 |
 | Tx per-TLP arrays | 32,768 | 39,424, over | bpsw_tx |
-| Egress credit | 12,000 | 13,328, over | bpsw_plsel 9,488, bpsw_tx 3,840 |
+| Egress credit | 12,000 | 19,600, over | bpsw_plsel 12,688, bpsw_tx 6,912 |
 | Ordq descriptors, windows, read-port queues and P-ahead state | 150,400 | 282,752, over | bpsw_ordq |
 | Plsel stream and flow tables | 40,960 | 44,672, over | bpsw_plsel |
 | Error logs and queues, configuration arrays | 12,000 | 17,651, over | bpsw_err 11,232, bpsw_cfg 6,419 |
 | Other leaf and spine arrays | 16,000 | 15,264 | bpsw_leaf |
 | Arrays outside the storage table | 0 | 17,088, over | bpsw_rx (context and header pipelines) |
-| Total | 5,242,880 | 5,395,651, over | |
+| Total | 5,242,880 | 5,401,923, over | |
 
 A vector of one range counts as an array when it is written one entry at a time (Architecture document,
 Storage). A flop that synthesis names after a process's local, where the local only copies a register,
