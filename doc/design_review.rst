@@ -357,7 +357,10 @@ passing entries go.
      - While the port is contained or its link is down, tx lends as if every
        credit count were infinite, because it drops every staged TLP without
        taking credit.
-     - ``top_link_down_mid_tlp``, ``top_contain_*`` (see the last run)
+     - ``top_link_down_mid_tlp`` and ``top_link_down_mid_tlp_full`` (pass),
+       ``top_contain_mid_tlp``, ``top_contain_reads_out`` and
+       ``top_contain_reads_out_full`` (pass). No test holds the partner's
+       credits of a down or contained port.
    * - W2
      - Four leaves each hold an unspent 9-cell Cpl balance of port 9 when its
        link goes down for four cycles and comes back with a Cpl window of one
@@ -391,8 +394,9 @@ passing entries go.
      - minor
      - A leaf releases on a recall only a balance it has not used since the
        last recall or idle tick, and clears the use marks of that port.
-     - ``top_perf_uniform``, ``top_perf_perm``, ``tx_vc_weights_*`` (see
-       the last run)
+     - ``top_perf_uniform`` (61.6%, fails its target as before),
+       ``top_perf_perm`` (passes, 85.9%), ``tx_vc_weights_*`` (pass, but for
+       the two listed before the change)
    * - W5
      - Every two-TLP grant to a class with a one-header window is trimmed to
        one TLP, but the lending turn counted it as two, so the VC got about
@@ -400,7 +404,8 @@ passing entries go.
      - minor
      - A grant counts as two TLPs of the turn only when it has a count of two
        or more.
-     - ``tx_vc_weights_*`` (see the last run)
+     - ``tx_vc_weights_*`` (pass, but for the two listed before the change).
+       No test runs a one-header window under the turn.
    * - W6
      - Port 3's partner holds its VC0 P credits while port 0 broadcasts. The
        copy for port 3 is never covered, so it is never lent, the broadcast
@@ -412,4 +417,7 @@ passing entries go.
        behind a P class lent beyond its credit, is lent while the classes
        that may keep their cells hold at most 18 cells of the remainder
        beyond their reserves (``STALL_SHARED``).
-     - ``top_bcast_vc1_held``, ``top_bcast_vc_off`` (see the last run)
+     - ``top_bcast_vc1_held``, ``top_bcast_vc_off`` (pass; both fail with
+       lending only within credit). ``top_random_full``,
+       ``top_stress_seed212`` and ``top_stress_seed217`` fail (known issues)
+       in ways that fit this bound.
