@@ -851,19 +851,15 @@ way even while other ports wait for the entry.
 
 A tx recalls the credit that the leaves keep for it with a grant message
 that has ``recall`` set. Its cells and count are zero, and its leaf and
-internal VC are ignored. Every plsel then marks each entry of that egress
-port that holds cells or a count and has no ask outstanding as stale at
-once, whether or not it was used in the current tick period, and held
-grants are marked too. The sweep releases the marked entries as usual, so
-they go back within one pass of the sweep unless a request spends from
-them first. A spend decided in the cycle of the recall reaches the table a
-cycle later, and it keeps the mark, so the rest of its balance goes back as
-well. A spend decided after the recall clears the mark, as every spend
-clears the stale flag, and a request that the path rule allows after the
-recall clears it at the next tick if the sweep has not released the entry
-by then. The rest of such a balance stays with the leaf until its count
-runs out, the next ask, the idle release or another recall. A recalled
-held grant is released like any other, and its port asks again.
+internal VC are ignored. Every plsel then marks as stale each entry of that
+egress port that holds cells or a count, has no ask outstanding and has not
+been used since the last recall or idle tick, held grants included, and
+clears the use marks of all entries of that port. The sweep releases the
+marked entries as usual, so an idle balance goes back within one pass of
+the sweep after a recall, and a balance in use goes back at the next recall
+if it is not used again in between. A tx that waits repeats its recall
+every 32 cycles, so a balance spent less often than that goes back within
+about two recalls, while one that keeps serving a stream of TLPs stays.
 
 Plsel sends the ask when the TLP is refused for credit in its decision
 stage, not when the TLP enters the scheduling window of ordq. A TLP

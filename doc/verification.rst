@@ -423,14 +423,18 @@ rules. All unit tests run in ``make test``.
        TLPs for an ask of 9 cells and 9 or 8 TLPs must start exactly that
        many 1- or 2-cell writes without another ask, its leftover cells
        must go back within one sweep, and the next write must ask again.
-       A recall must bring back every balance of its egress port within
-       one sweep, whether idle, spent in the cycle of the recall or in the
-       cycle before it, or held for a two-TLP ask, and must leave the
-       balance of another egress port alone. In the random tests the tx
+       A first recall must leave the balances that their grants just put in
+       use, unless an idle tick falls in the wait. A second recall must then
+       bring back every balance of its egress port that was not used in
+       between within one sweep, and keep one that was spent in the cycle
+       of the recall or in the cycle before it, or held for a two-TLP ask,
+       until a third recall brings it back. No recall may touch the balance
+       of another egress port. In the random tests the tx
        model grants fewer TLPs than asked and recalls at random, and the
        bench checks every spend against the count, every give and count
-       given back, the count of every ask, and that recalled idle
-       balances and unspendable ones go back within one sweep. Every
+       given back, the count of every ask, and that unspendable balances,
+       and balances recalled without use since the last recall or idle tick,
+       go back within one sweep. Every
        test also checks that a stream whose plane another stream holds is
        refused while it has writes in flight and a free plane would be
        found, and that it leaves the plane once drained. Only
