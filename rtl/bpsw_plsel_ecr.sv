@@ -608,8 +608,7 @@ module bpsw_plsel_ecr
         |=> (tbl_now[e].bal == '0 && tbl_now[e].tlps == '0) || tbl_now[e].state == ECR_OUT
         || tbl_now[e].stale);
     a_recall_unmarks :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        recall[e/NUM_IVCS] |=> !tbl_r[e].used);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) recall[e/NUM_IVCS] |=> !tbl_r[e].used);
   end
 
   // Only one port changes an entry in a cycle

@@ -356,7 +356,7 @@ module bpsw_tx
 
   // Lend without the partner's credit while the port drains. Every staged TLP is then dropped
   // without taking credit, and ingress queues behind the port would otherwise wait for good.
-  assign lend_hdr_inf  = fc_hdr_inf | {NUM_IVCS{drain}};
+  assign lend_hdr_inf = fc_hdr_inf | {NUM_IVCS{drain}};
   assign lend_data_inf = fc_data_inf | {NUM_IVCS{drain}};
 
   // Decode each lane's cell. Type 1 configuration requests become Type 0 on entry.

@@ -935,7 +935,8 @@ module bpsw_tx_ecr
       ref_safe[c] = c % NUM_CLASSES == int'(CLS_NP) ||
           (ref_cover[c] != 0 && !(c % NUM_CLASSES == int'(CLS_CPL) && ref_stays[c]));
       after = ref_stay_total + ref_extra[c] + (ref_stays[c] ? '0 : over_reserve(SUM_W'(held_r[c])));
-      if (c % NUM_CLASSES == int'(CLS_P) && !ref_stays[q]) after = after + over_reserve(SUM_W'(held_r[q]));
+      if (c % NUM_CLASSES == int'(CLS_P) && !ref_stays[q])
+        after = after + over_reserve(SUM_W'(held_r[q]));
       ref_spare[c] = !ref_safe[c] && after <= SUM_W'(STALL_SHARED);
     end
   end
