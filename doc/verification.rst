@@ -1567,8 +1567,11 @@ the harness. The plane occupancy and its hold of a stream that
 shares its plane are in the proved design, but no property of the harness
 is about them. Its requests carry one cell each, and the harness grants
 every ask of the egress port in full in the next cycle, without trimmed
-grants or recalls, so egress credit also runs in the proved design, but
-no property is about it. The harness keeps its own count of each class's
+grants or recalls, so egress credit also runs in the bounded tasks, but
+no property is about it. The unbounded task cuts the outputs of the egress
+credit module and leaves them free, which covers every answer the module
+can give, because abc pdr did not converge in 1,800 s in one of four runs
+with the module in. The harness keeps its own count of each class's
 credit, and the idle probe below counts only when that count covers the
 probe and no release of the egress port is on the way. Any status other than PASS fails the target, and so does a
 missing tool or a task that runs past 1,800 s.
@@ -1582,7 +1585,7 @@ missing tool or a task that runs past 1,800 s.
      - Properties
      - Result
    * - ``prove``
-     - abc pdr, unbounded
+     - abc pdr, unbounded, egress credit outputs free
      - a response exactly PS_LAT cycles after its request, with its
        descriptor; plane in range; ack request, flow tag and entry; one
        dispatch per flow entry per cycle

@@ -25,6 +25,9 @@ reach: smtbmc boolector
 [script]
 read_slang -D FORMAL --top plsel_pin_harness @FILES@
 prep -top plsel_pin_harness
+# The unbounded task cuts the egress credit module out, so that its outputs are free, which covers
+# every answer that the module can give
+prove: cutpoint -noscopeinfo w:dut.u_ecr.o_*
 flatten
 memory_map
 opt_clean
