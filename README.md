@@ -59,7 +59,7 @@ target and feature that does not work yet, with its reason.
 | Layout of one leaf and one plane, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed, only bpsw_route has passed on the current RTL, as the layout table below gives | `make pnr` (per unit) |
 | Top-level netlist at two ports per leaf and two planes | `top_smoke` passes, control outputs known after reset from unknown state | not yet run, synthesis of the top level stopped for lack of memory | `make netlist` |
 | Worst setup slack at 600 MHz, slow corner | 0 ps or more | missed by bpsw_plsel (-643.8 ps), bpsw_buf (-224.1 ps), bpsw_ordq (-122.1 ps) and bpsw_leaf (-1.8 ps), met by the other units, as the synthesis table below gives | `make synth` (per unit) |
-| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.3% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each, and every cover point | 99.8% of line points and 99.1% of branch points over the unit and two-port top-level tests; 66 of 66 cover points hit | `make coverage` |
 | Mutants | 30 rows, every survivor killed or proved equivalent, at most two waived | 30 rows: 23 killed, 5 proved equivalent on the current RTL (M22, M32, M39, M44, M47), 2 waived (M14, whose proof on the current RTL is undecided, and M45), none surviving | `make mutants`, `scripts/mutants.py equiv` |
 | Plane selection proof | pass | four tasks pass, pinning and waits bounded at depth 14 | `make formal` |
 | Ordering models | pass | four of five runs pass, every planted fault caught; `ordering_msg` ran past five minutes on a loaded machine | `make model` |
@@ -89,10 +89,10 @@ first, and the totals.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
 two cores, and it aims at half an hour on 8 cores. No run on two cores has been made, so the 2-core figure is an
-estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores shared with one layout,
-passed all six targets in 4,338 s and used 25,222 s of processor time (`make test` 21,021 s, `make mutants`
-2,329 s, `make elab` 903 s, `make formal` 476 s, `make lint` 467 s, `make coverage` 26 s), at least 12,611 s on
-two cores. Processor
+estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores shared with a few unit builds,
+passed all six targets in 1,751 s and used 12,014 s of processor time (`make test` 9,642 s, `make mutants`
+1,452 s, `make elab` 439 s, `make lint` 243 s, `make formal` 222 s, `make coverage` 16 s), at least 6,007 s on
+two cores. The run before it, on a machine shared with one layout, used 25,222 s. Processor
 time grows with the load of the machine, because the jobs share caches and cores. The build of `top_small`, for
 example, took 1,335 s at a load of 30 to 44 and 779 s at a load of 15 to 22.
 
