@@ -89,10 +89,10 @@ first, and the totals.
 
 The run must finish within 120 minutes on a 2-core machine, so its processor time must stay under 7,200 s on
 two cores, and it aims at half an hour on 8 cores. No run on two cores has been made, so the 2-core figure is an
-estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores shared with a few unit builds,
-passed all six targets in 1,751 s and used 12,014 s of processor time (`make test` 9,642 s, `make mutants`
-1,452 s, `make elab` 439 s, `make lint` 243 s, `make formal` 222 s, `make coverage` 16 s), at least 6,007 s on
-two cores. The run before it, on a machine shared with one layout, used 25,222 s. Processor
+estimate from processor time. The last complete `.ci/run`, on a clean clone on 8 cores with little else running, passed all six
+targets in 1,514 s and used 11,804 s of processor time (`make test` 9,511 s, `make mutants` 1,444 s, `make elab`
+419 s, `make lint` 236 s, `make formal` 178 s, `make coverage` 16 s), at least 5,902 s on two cores. An earlier
+run, on a machine shared with one layout, used 25,222 s. Processor
 time grows with the load of the machine, because the jobs share caches and cores. The build of `top_small`, for
 example, took 1,335 s at a load of 30 to 44 and 779 s at a load of 15 to 22.
 
