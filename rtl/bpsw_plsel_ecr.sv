@@ -79,8 +79,9 @@ module bpsw_plsel_ecr
   ecr_state_e [PPL-1:0] new_state;
   logic [NUM_LEAVES-1:0] release_pending;
 
-  // Recalls of every tx port
+  // Recalls of every tx port, and the entries that eligible TLPs ask for
   logic [NUM_PORTS-1:0] recall;
+  logic [ENTRIES-1:0] wanted;
 
   // Release sweep and idle tick
   logic [NUM_LEAVES-1:0][CHAN_W-1:0] sweep_r;
@@ -506,6 +507,20 @@ module bpsw_plsel_ecr
     end
   end
 
+  // Find the entries that an eligible TLP asks for. A held grant counts only
+  // its owner's TLPs, so it is released if the owner stops asking while other
+  // ports wait for the entry.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      wanted[e] = 1'b0;
+      for (int p = 0; p < PPL; p++) begin
+        if (i_want[p] && int'(chk_entry[p]) == e
+            && (tbl_now[e].state != ECR_HELD || int'(tbl_now[e].owner) == p))
+          wanted[e] = 1'b1;
+      end
+    end
+  end
+
   // Update the balances
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     localparam int PORT = e / NUM_IVCS;
@@ -519,14 +534,8 @@ module bpsw_plsel_ecr
         ecr_entry_t entry;
         entry = tbl_now[e];
 
-        // Mark the entry in use while an eligible TLP asks for it. A held grant
-        // counts only its owner's TLPs, so it is released if the owner stops
-        // asking while other ports wait for the entry.
-        for (int p = 0; p < PPL; p++) begin
-          if (i_want[p] && int'(chk_entry[p]) == e
-              && (entry.state != ECR_HELD || int'(entry.owner) == p))
-            entry.used = 1'b1;
-        end
+        // Mark the entry in use while an eligible TLP asks for it
+        if (wanted[e]) entry.used = 1'b1;
 
         // Apply the grants and releases
         if (i_ecg_valid[PORT] && !i_ecg[PORT].recall && i_ecg[PORT].leaf == LEAF_W'(LEAF_ID)
@@ -593,18 +602,9 @@ module bpsw_plsel_ecr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_r[e].tlps <= ECR_TLP_W'(ECR_ASK_MIN));
     // A recall leaves every entry of its port that holds credit and was not in
     // use stale, and clears the use marks of the port
-    logic wanted;
-    always_comb begin
-      wanted = 1'b0;
-      for (int p = 0; p < PPL; p++) begin
-        if (i_want[p] && int'(chk_entry[p]) == e
-            && (tbl_now[e].state != ECR_HELD || int'(tbl_now[e].owner) == p))
-          wanted = 1'b1;
-      end
-    end
     a_recall_stale :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        recall[e/NUM_IVCS] && !tbl_now[e].used && !wanted
+        recall[e/NUM_IVCS] && !tbl_now[e].used && !wanted[e]
         |=> (tbl_now[e].bal == '0 && tbl_now[e].tlps == '0) || tbl_now[e].state == ECR_OUT
         || tbl_now[e].stale);
     a_recall_unmarks :

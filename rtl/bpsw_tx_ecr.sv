@@ -131,10 +131,10 @@ module bpsw_tx_ecr
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_r;
   logic [NUM_IVCS-1:0][NUM_LEAVES-1:0] pending_nxt;
 
-  // Registered class state: TLPs the head may be granted on the partner's credit, whether it
-  // would be covered by the staged TLPs alone, the head's use of the shared remainder, and what
-  // the pool holds with the head granted
-  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] cover_tlps_r;
+  // Registered class state: TLPs offered to the head (its covered count, or one beyond credit),
+  // whether it would be covered by the staged TLPs alone, the head's use of the shared remainder,
+  // and what the pool holds with the head granted
+  logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] offer_tlps_r;
   logic [NUM_IVCS-1:0][ECR_TLP_W-1:0] cover_tlps_nxt;
   logic [NUM_IVCS-1:0] covered_r;
   logic [NUM_IVCS-1:0] staged_ok_r;
@@ -340,7 +340,8 @@ module bpsw_tx_ecr
   // A P or Cpl head of a cells and k TLPs is covered when the lent TLPs and k more fit in the
   // available headers, and the data of the lent cells and a more, or of the lent TLPs and k more
   // at TLP_DATA_MAX each, fits in the available data. The head is offered the most TLPs, up to
-  // its ask, that are covered. A head covered by the staged TLPs alone would gain from a recall.
+  // its ask, that are covered, or one TLP when none is. A head covered by the staged TLPs alone
+  // would gain from a recall.
   always_comb begin
     for (int c = 0; c < NUM_IVCS; c++) begin
       logic signed [SPAN_W-1:0] held;
@@ -462,7 +463,7 @@ module bpsw_tx_ecr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cover_tlps_r <= '0;
+      offer_tlps_r <= '0;
       covered_r    <= '0;
       stays_r      <= '0;
       over_r       <= '0;
@@ -476,7 +477,7 @@ module bpsw_tx_ecr
       last_ivc_r   <= '0;
       hold_need_r  <= '0;
     end else begin
-      cover_tlps_r <= offer_tlps_nxt;
+      offer_tlps_r <= offer_tlps_nxt;
       covered_r    <= safe_nxt;
       stays_r      <= stays_nxt;
       over_r       <= over_nxt;
@@ -516,7 +517,7 @@ module bpsw_tx_ecr
   end
 
   // Find the VCs with a covered P or Cpl head waiting. A head that its partner's credit does not
-  // cover waits for that partner alone, so it takes no turn and no claim.
+  // cover is lent only within the bound on what may stay, so it takes no turn and no claim.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       vc_asks[v] = 1'b0;
@@ -726,7 +727,7 @@ module bpsw_tx_ecr
       granted_r    <= 1'b0;
     end else begin
       least_r      <= least;
-      grant_tlps_r <= cover_tlps_r;
+      grant_tlps_r <= offer_tlps_r;
       granted_r    <= |grant;
     end
   end
@@ -947,7 +948,7 @@ module bpsw_tx_ecr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         queued_r[c] != '0 |-> head_ask_r[c] == ask_r[c][order_r[c][0]] &&
         head_tlps_r[c] == ask_tlps_r[c][order_r[c][0]] &&
-        int'(cover_tlps_r[c]) == (ref_cover[c] != 0 ? ref_cover[c] : 1) &&
+        int'(offer_tlps_r[c]) == (ref_cover[c] != 0 ? ref_cover[c] : 1) &&
         covered_r[c] == ref_safe[c] && spare_ok[c] == ref_spare[c] &&
         SUM_W'(extra_r[c]) == ref_extra[c] &&
         SUM_W'(pool_r[c]) == held_total + SUM_W'(head_ask_r[c]) &&
